@@ -1,0 +1,65 @@
+// Single-port RAM wrapper
+
+module bth_ram_sp #(
+    parameter int unsigned DEPTH = 64,
+    parameter int unsigned WIDTH = 32,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic              i_clk,
+    input  logic              i_enable,
+    input  logic              i_write,
+    input  logic [ADDR_W-1:0] i_addr,
+    input  logic [ WIDTH-1:0] i_wdata,
+    output logic [ WIDTH-1:0] o_rdata
+);
+
+  localparam int unsigned BITS = DEPTH * WIDTH;
+
+`ifdef BTH_SRAM_MACROS
+  if (BITS > 4096) begin : g_macro
+    bth_ram_sp_macro #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_macro (
+        .i_clk  (i_clk),
+        .i_enable(i_enable),
+        .i_write(i_write),
+        .i_addr (i_addr),
+        .i_wdata(i_wdata),
+        .o_rdata(o_rdata)
+    );
+  end else begin : g_flops
+`else
+  begin : g_flops
+`endif
+    logic [WIDTH-1:0] mem_r[DEPTH];
+    logic [WIDTH-1:0] rdata_r;
+
+    // Read first, one cycle latency
+    always_ff @(posedge i_clk) begin
+      if (i_enable) begin
+        if (i_write) begin
+          mem_r[i_addr] <= i_wdata;
+        end else begin
+          rdata_r <= mem_r[i_addr];
+        end
+      end
+    end
+
+    assign o_rdata = rdata_r;
+  end
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (DEPTH >= 2)
+    else $fatal(1, "bth_ram_sp: DEPTH must be at least 2");
+  end
+
+  property p_addr_in_range;
+    @(posedge i_clk) i_enable |-> (32'(i_addr) < DEPTH);
+  endproperty
+  a_addr_in_range :
+  assert property (p_addr_in_range);
+`endif
+
+endmodule
