@@ -1,0 +1,1 @@
+dv/unit/ctx/tb_ctx.sv

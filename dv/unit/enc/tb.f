@@ -1,0 +1,1 @@
+dv/unit/enc/tb_enc.sv

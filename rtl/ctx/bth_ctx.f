@@ -1,0 +1,3 @@
+rtl/ctx/bth_ctx_store.sv
+rtl/ctx/bth_ctx_table.sv
+rtl/ctx/bth_ctx.sv

@@ -1,0 +1,1 @@
+rtl/enc/bth_enc.sv
