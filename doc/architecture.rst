@@ -1,0 +1,434 @@
+Bethel-RS Architecture
+======================
+
+Bethel-RS is built as a chain of streaming units between a descriptor engine
+and an AXI4 manager. bth_cmdq fetches descriptors and turns them into jobs,
+bth_dma reads each job's buffers and streams the symbols with their
+reliabilities to the datapath, and the unit that finishes a job streams its
+output back to bth_dma, which writes it and reports the job complete.
+Decoding goes through the hard path at one symbol per cycle. Only words that
+the hard path cannot correct, or whose profile asks for it, reach the soft
+engine, which runs the time-domain modified Berlekamp-Massey algorithm of
+Sorger, "A New Reed-Solomon Code Decoding Algorithm Based on Newton's
+Interpolation", IEEE Trans. IT 39(2), 1993, sections V and VI.
+
+What the block does at its ports is defined in the Bethel-RS Interface
+Specification. This document describes how it is built.
+
+::
+
+                APB4                                 AXI4 64-bit manager
+                 |                                           |
+            +----v-----+  config   +----------+  desc rd  +--v-------+
+    irq <---| bth_regs |---------->| bth_cmdq |<--------->| bth_dma  |
+    Q-Ch <->|          |<----------|          | status wr |          |
+            +----------+  events   +----+-----+           +-+------+-+
+                                        | jobs              |      ^
+                                        v                   |      | data,
+                             input stream (symbol, rel) <---+      | outcome
+                       +-----------+-------------+                 |
+                       v           v             v                 |
+                   bth_enc      bth_syn      bth_ctx               |
+                       |           |       (word store,            |
+                       |           v        16 contexts)           |
+                       |        bth_hdd -------------------------->| hard
+                       |           | hard failure or policy        |
+                       |           v                               |
+                       |        bth_sort -> bth_newt -> bth_gmd    |
+                       |                                   |       |
+                       |                                bth_sel -->| soft
+                       +------------------------------------------>| encode
+
+
+Clocks and reset
+----------------
+
+The block runs on one clock at 64 MHz (15.625 ns) with one synchronous
+active-low reset. bth_regs and the Q-Channel logic sit on the free-running
+clock. Everything else runs on a core clock behind a clock-gate wrapper that
+stops only when the Q-Channel grants quiescence. The soft engine has a
+second gate of its own, open only while a pass runs. The Q-Channel request
+is the only asynchronous input and passes through the synchronizer wrapper.
+
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 56 30
+
+   * - Unit
+     - Role
+     - Hands on
+   * - bth_regs
+     - APB4 completer, queue and profile registers, context timeout,
+       interrupts, Q-Channel and core clock gate
+     - queue configuration, aborts, profiles
+   * - bth_cmdq
+     - descriptor prefetch, strict priority, validation, job tags, context
+       claims, in-order status records per queue, abort
+     - jobs and status writes to bth_dma
+   * - bth_dma
+     - AXI4 manager with 8 reads outstanding, unaligned buffers, 4 KB
+       splitting, packing of symbols with reliabilities, completion after the
+       last write response
+     - input streams, completions
+   * - bth_enc
+     - generator computed at job setup, LFSR encoder at one symbol per cycle,
+       shortening, puncturing, release of held-back symbols
+     - codeword stream
+   * - bth_syn
+     - syndromes at one symbol per cycle, erasures from held-back positions
+       and the erase threshold, erasure locator, zero-syndrome early exit
+     - syndrome record
+   * - bth_hdd
+     - errors-and-erasures Berlekamp-Massey, Chien search and Forney at four
+       or more positions per cycle, correction of the stored word
+     - hard result, or the word to the soft queue
+   * - bth_sort
+     - histogram and stable counting sort of the reliabilities, eight or more
+       per cycle
+     - tail of the Newton order
+   * - bth_newt
+     - column multipliers in closed form, erasure decoder on 32 lanes
+     - starting values of the tail
+   * - bth_gmd
+     - time-domain modified Berlekamp-Massey on 32 lanes, step script, body
+       replay, state save and load
+     - candidate values
+   * - bth_sel
+     - root count, erasure and error values, generalized distance, syndrome
+       check, decision and write-out
+     - soft result
+   * - bth_ctx
+     - word store for words in flight, 16 contexts, ownership, timers
+     - storage for the other units
+
+
+Streams and job headers
+-----------------------
+
+Every link between units is a valid/ready stream. A valid, once raised, holds
+with a stable payload until it is taken. Each stream carries a job header
+ahead of its data, with the job tag, queue, operation, profile copy, park
+flag, context and mask, so every stage finds the fields it needs without a
+side table. Output streams carry the job's data symbols in output order and
+then one outcome beat. A job that hits an error or an abort sends only its
+outcome beat.
+
+Errors and aborts ride the streams as flags. bth_cmdq also drives a level per
+job tag that is high while the tag's queue is aborting, and every place where
+a job can wait watches it.
+
+
+Job path
+--------
+
+bth_cmdq prefetches up to two descriptors per queue, picks the next job by
+strict priority (queue 0 first), checks it, copies its profile, claims its
+context if it has one and gives it one of 16 tags. One queue holds at most 13
+tags, so the other queues can always get one. bth_dma takes the job and
+streams its input to bth_enc (ENCODE and RELEASE), to bth_syn and the word
+store (DECODE) or to the resume path (RESUME).
+
+Jobs enter the datapath in issue order and leave it out of order, because a
+soft pass takes longer than a hard decode. Every issued job returns exactly
+one completion, from the unit that holds it last (bth_enc, bth_hdd or
+bth_sel). bth_cmdq completes by itself only descriptors it never issued
+(malformed, refused by a context claim, or fetched but not issued before an
+abort). bth_dma counts the outstanding data writes of each tag and forwards
+the completion only after the last write response, with any write error
+folded in. A status record therefore never overtakes its data, and a write
+error never needs a second completion.
+
+bth_cmdq keeps completions in a reorder table and writes status records in
+descriptor order per queue. It frees a tag, and any context the job holds,
+only after the status write has been answered, and moves ``CONS`` at the same
+time. A tag is never reused while any unit can still refer to it.
+
+
+Hard path
+---------
+
+bth_dma zips each symbol with its 4-bit reliability, and the stream enters
+bth_syn and a free stream slot of the word store together. bth_syn inserts
+zero symbols at held-back positions, erases symbols below the profile's
+threshold, runs the d-1 Horner syndromes and builds the erasure locator one
+factor per erasure. A word whose syndromes are all zero needs no decoding,
+and bth_hdd only copies its data out of the word store.
+
+bth_hdd is two pipeline stages behind bth_syn, so three words are in flight.
+The first stage runs Berlekamp-Massey from the erasure locator and forms the
+evaluator. The second runs the Chien search and Forney at four or more
+positions per cycle while it reads the stored word and streams the corrected
+data out. The checks that decide a failure (root count, degree and register
+length must agree, 2e+s <= d-1, nonzero values at non-erased roots, no
+correction with s = d-1) are listed in the interface specification, section
+Hard-decision decoding. For n = 256 the extension symbol enters only the last
+syndrome, and its error value is the final discrepancy when the first d-2
+syndromes already fix the locator.
+
+A failed word goes to the soft queue when its policy is soft on failure or
+the job may park, and otherwise completes FAILED. With policy soft always
+every word goes to the soft queue.
+
+
+Soft engine
+-----------
+
+The engine runs one pass at a time. Waiting words keep their word store
+slots, so the input stalls when the store is full and nothing is dropped. The
+soft queue serves the highest-priority queue first and the oldest word within
+a queue.
+
+Order and tail
+~~~~~~~~~~~~~~
+
+The Newton order puts the most reliable positions first, breaks ties by
+position and ends with the held-back positions. Only the tail, the last d-1
+places, drives the algorithm. The order inside the head changes no value at
+any position, so bth_sort ranks every position but passes on only the tail.
+It reads the reliabilities back from the word store after the hard decision,
+never during input, so its enables stay low on traffic the hard path handles.
+
+Column multipliers and erasure decoder
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+bth_newt derives the column multipliers of the job's code at setup. Each
+multiplier is a power of alpha times two entries of constant tables of partial
+products of (1 - alpha^m), where m runs over differences of position
+exponents. All positions take a few cycles on 32 lanes, nothing is cached per
+profile and nothing comes from software. The constant tables are the only
+generated RTL and are committed with their generator. bth_newt then erases
+the tail and solves for it from the syndromes, which is the generalized
+encoder of the paper at O(d^2) on 32 lanes. No step forms a product over the
+head position by position, because that costs O(nk) and misses the latency
+budget. The results are each tail position's time-domain syndrome in
+evaluation form and, for held-back positions, the re-encoded value a resume
+needs.
+
+Two phases of a pass
+~~~~~~~~~~~~~~~~~~~~
+
+bth_gmd has one array of 32 lanes and runs a pass in two phases.
+
+1. The tail row holds the d-1 tail positions, one per lane. The
+   discrepancies live only there, so every decision of the algorithm
+   (discrepancy search, shift, force to zero, swap and the skip of zero
+   discrepancies) is taken on this row at one step per cycle. Each step is
+   recorded in a step script of at most 2(d-1) entries with its kind, two
+   scalars and location. After the step that completes an attempt, the row's
+   values go to bth_sel as that candidate's tail values.
+2. The body rows hold 32 positions each in position order. Each row is
+   computed for a first pass or loaded from the context for a resume, runs
+   the whole script at two steps per cycle, sends its values at every
+   checkpoint to bth_sel and is stored to the context when the job may park.
+   The lanes carry the locator, K and derivative values of both polynomials.
+   A second register set holds the next row being loaded and the last row
+   being stored, so the single-port state accesses overlap the steps.
+
+The attempts erase the last s = d-1-m places for m = 0, 2, 4 and so on, while
+s covers the held-back positions. For odd d-1 the erasure counts are odd,
+which corrects everything the even counts would and more.
+
+Selection
+~~~~~~~~~
+
+bth_sel scores candidates as their values pass, without storing them. At each
+checkpoint it counts the roots in the tail row and finds which erased
+positions change by comparing products, which needs no inverse. It adds the
+distance of each changed position and queues only the head roots, at most 16
+per candidate, with their K and derivative values. After the last row it
+picks the accepted candidate with the lowest distance, ties to the larger m,
+and replays the tail script from the saved starting row up to that
+candidate's checkpoint to get its erasure and tail values. It then computes
+the error values and checks the corrected word's syndrome. If the check
+fails, the next candidate in score order is tried. Data is written only after
+a check passes, so a corrected word is always a codeword.
+
+The d-1 attempt leaves no check and is taken only when no other candidate is
+accepted and its distance is under the profile's acceptance limit. The
+interface specification, section Soft-decision decoding, states the trade
+between the two settings of that limit.
+
+
+Contexts and incremental redundancy
+-----------------------------------
+
+bth_ctx owns every context state change and runs every timer, so a claim,
+a resume, an expiry and a release of one context are ordered in one place.
+A DECODE that may park claims a free context at acceptance. On failure with
+held-back positions left the context is parked with the job's profile copy,
+the word and reliabilities, the tail order, the tail row and its starting
+values, the body rows, the step counters and degrees, and the distance of the
+d-1 attempt.
+
+A RESUME claims its context by compare-and-set, and an expiry or a release in
+the same cycle wins. The new symbols are sorted among themselves and appended
+after the old order. The tail row continues with the extra steps, and each
+body row is loaded, runs only those steps and is checked. Only the new
+attempts are checked, because every old attempt with a check left was
+rejected already and its rejection does not depend on the new symbols. The
+d-1 attempt is scored again with the new symbols.
+
+
+Memories
+--------
+
+Every RAM sits behind bth_ram_sp or bth_ram_tp. Arrays of 4,096 bits or less
+are flops, and larger ones map to IHP SG13G2 SRAM macros in synthesis and to
+behavioral models in simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 36 14 22
+
+   * - Store
+     - Unit
+     - Contents
+     - Size
+     - Implementation
+   * - Word store
+     - bth_ctx
+     - 8 stream slots and 16 context slots of 256 symbols with reliabilities,
+       8 symbols a row, 768 rows of 96 bits
+     - 72 kbit
+     - RM_IHPSG13_1P_1024x64 (symbols) and RM_IHPSG13_1P_1024x32
+       (reliabilities)
+   * - State banks
+     - bth_ctx
+     - per context 8 body rows of six 256-bit lane vectors, the tail row,
+       its starting values and scalars, 896 rows of 256 bits
+     - about 240 kbit
+     - four RM_IHPSG13_1P_1024x64 side by side, one row per access
+   * - Head-root queue
+     - bth_sel
+     - head roots of every candidate with K and derivative values, 16 per
+       candidate
+     - 256 x 32 bits
+     - RM_IHPSG13_2P_256x32
+   * - Step script
+     - bth_gmd
+     - up to 64 steps of one pass
+     - about 1.7 kbit
+     - flops
+   * - Tail starting row
+     - bth_gmd
+     - the row the final replay starts from
+     - about 1 kbit
+     - flops
+   * - Job table
+     - bth_cmdq
+     - 16 job records with profile copies and reorder state
+     - about 3.5 kbit
+     - flops
+   * - Read buffer
+     - bth_dma
+     - space reserved for read data in flight
+     - 64 x 64 bits
+     - flops
+
+The word store sees one row write per eight input symbols and one row read
+per eight output symbols on the hard path, so a single port with a row
+assembly register is enough.
+
+
+Flow control and errors
+-----------------------
+
+bth_dma reserves buffer space before it issues a read, so ``RREADY`` never
+falls and a stalled datapath never blocks the read channel. It issues a write
+only when the write data is ready. A descriptor read error completes that
+descriptor with an error status and the queue goes on. A read error on a job's
+input or an error on a data write completes the job with an error status, and
+the rest of its data is flushed without being written. A malformed descriptor
+completes with its reason code and moves no data.
+
+An abort stops fetching on its queue. bth_cmdq completes the queue's fetched
+but unissued descriptors as aborted and raises the abort level of the queue's
+issued tags. Each place where such a job can wait (word store, bth_hdd, the
+soft queue and the soft engine) stops writing its data, a soft pass stops at
+its next row boundary and frees any context it holds, and the job still
+returns its one completion. The other queues keep running.
+
+A status write error moves the queue to its error state with ``CONS`` at the
+failed record. Its remaining jobs drain and free their tags and contexts
+without status writes, so no queue can hold tags forever and quiescence stays
+reachable.
+
+
+Reset
+-----
+
+Reset is synchronous, so every clock gate is forced open while ``i_rst_n`` is
+low and the soft engine's control sees its reset edges even when a pass was
+running. The minimum reset length is 8 cycles. Control state is reset and
+nothing relies on initial values. RAM contents are not reset, and every
+valid bit that qualifies them is. The Q-Channel leaves reset in its run
+state.
+
+
+Power
+-----
+
+Power comes from doing less. The soft engine, bth_enc and the second stage of
+bth_hdd are idle most of the time. Their registers load only under a valid
+enable and the operands of their multiplier arrays are held still when idle.
+The soft engine's clock gate opens only for a pass, and bth_sort reads
+reliabilities only after a hard failure, so error-free traffic never wakes
+the soft path.
+
+The Q-Channel accepts a quiescence request only when every queue is drained
+and no AXI transaction is outstanding. It then gates the core clock, and
+otherwise it denies. Parked contexts keep their contents and their timers
+stop while the clock is stopped.
+
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 20 54
+
+   * - Figure
+     - Target
+     - Plan
+   * - Hard throughput, 200 back-to-back RS(255,223), 40-cycle memory
+     - >= 0.95 symbols per cycle
+     - three-word pipeline, descriptors and data prefetched across job
+       boundaries
+   * - Soft decision, worst-case RS(255,223), soft engine idle
+     - <= 1,200 cycles
+     - hard decision 120, sort and multipliers 80, erasure decoder 150, tail
+       row 70, body 8 rows of 32 cycles (256) plus row changes, final replay
+       and check 130, about 820 in all
+   * - Resume with 8 more check symbols
+     - <= 300 cycles
+     - context load 15, sort 10, tail row 20, body 8 rows at 12 state
+       accesses each about 110, final replay and check 70, about 230 in all
+   * - Soft passes at full rate
+     - one word in five
+     - one pass at a time, about 700 cycles per pass, and a queued word adds
+       the passes ahead of it
+   * - Flop toggles on error-free traffic
+     - <= 20% of the all-soft reference
+     - early exit, soft engine gated, operand isolation
+   * - Clock
+     - 64 MHz, slow corner of IHP SG13G2
+     - the longest path is one tail step (search, multiply, add, select)
+
+The hard pipeline keeps one symbol per cycle only while n exceeds the
+Berlekamp-Massey stage of about 2(d-1) cycles plus its overhead. The rate
+for short codes is given as a rule in the interface specification, section
+Performance.
+
+
+Later work
+----------
+
+The symbol width, maximum length and lane count are package parameters, so
+GF(2^10) codes up to 1,023 symbols change tables and sizes but not structure.
+The soft queue can feed a second soft engine. Symbol interleaving, Chase
+flipping and reliability output are not part of this release.

@@ -1,0 +1,174 @@
+Bethel-RS Design Review
+=======================
+
+The architecture was reviewed before design work began, against the
+requirements only, by working concrete cases through it. Every fault found
+is listed below with the case that shows it and the change made. The last
+column names the test or run that covers the case, and the integrator
+replaces "not yet run" with the outcome as each test lands.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 32 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Twenty errors of reliability 5 in the first 20 tail places can only be
+       corrected by the d-1 attempt, whose distance (about 530 against 15d =
+       495) fails Forney's bound, while without a bound too many errors are
+       never flagged.
+     - high
+     - The d-1 attempt is accepted only when no other candidate is and its
+       distance is under the profile's acceptance limit (reset 15d, 0x1FFF
+       always). The specification states the trade.
+     - top_soft_accept_limit, not yet run
+   * - 2
+     - A hard-corrected word's status is written before its last data burst,
+       so software reads stale data, and a later SLVERR on that burst needs a
+       second completion.
+     - high
+     - bth_dma forwards the single completion after the last write response
+       with errors folded in, and ``CONS`` moves after the status write
+       response.
+     - top_data_write_err_last, fv_cmdq_order, not yet run
+   * - 3
+     - A job waiting for the soft engine is completed by bth_cmdq on an
+       abort, its tag is reused, and the soft pass later completes the new
+       owner's tag.
+     - high
+     - bth_cmdq completes only descriptors it never issued. Aborts are
+       broadcast per tag, issued jobs return their one completion as
+       aborted, and tags are freed after the status write.
+     - top_abort_soft_queue, top_abort_soft_engine, top_abort_hdd,
+       top_abort_parked, not yet run
+   * - 4
+     - A resume is accepted one cycle before its context expires, and the
+       context is freed and taken by another queue while the resume waits.
+     - high
+     - A resume claims its context by compare-and-set in bth_ctx, an expiry
+       or release in the same cycle wins, a busy context cannot be released,
+       and the timers live in bth_ctx.
+     - top_resume_expiry_race, top_resume_release_race, fv_ctx_owner, not
+       yet run
+   * - 5
+     - A status write fails while one queue holds all 16 tags, nothing
+       drains, the other queues get no tag and quiescence is denied forever.
+     - high
+     - A queue in error drains its jobs without status writes and has a
+       stated restart, and one queue holds at most 13 tags.
+     - top_status_err_full, not yet run
+   * - 6
+     - A reset in mid soft pass closes the soft engine's clock gate, its
+       control flops miss the reset edge, and a phantom completion or a hang
+       follows.
+     - high
+     - Every clock gate is forced open during reset, the Q-Channel leaves
+       reset in its run state, and the minimum reset length is 8 cycles.
+     - top_reset_soft_pass, gl_reset_from_x, not yet run
+   * - 7
+     - With one cached set of column multipliers, a resume after another
+       profile's pass re-derives them (255 cycles or more) and breaks the
+       300-cycle figure, and interleaved profiles push first passes to about
+       1,170 cycles.
+     - high
+     - The multipliers are a closed form from constant tables, computed in a
+       few cycles with nothing cached, and the body rows run two steps per
+       cycle.
+     - perf_soft and perf_resume with interleaved profiles, not yet run
+   * - 8
+     - The tail row's 17 checkpoints can carry 408 erasure and error values in
+       about 64 cycles, and storing them through 64-bit macros breaks the
+       latency budget.
+     - high
+     - bth_sel scores erased positions by products as the values pass, queues
+       only head roots, and replays the tail script for the winner at the
+       end.
+     - perf_soft with the 32 least reliable symbols in error, not yet run
+   * - 9
+     - RS(255,224) with 16 errors, one at the least reliable symbol, is missed
+       by every even erasure count although s = 1 corrects it.
+     - medium
+     - Attempts use an even number of key equations, so odd d-1 gives odd
+       erasure counts.
+     - top_soft_odd_check, not yet run
+   * - 10
+     - A parked context's profile is rewritten before its resume, which then
+       runs with the new n, d and mask, and a multiplier cache keyed by
+       profile index serves a stale set.
+     - medium
+     - A context stores its job's profile copy and the resume uses it, a
+       resume mask must name positions still held back, and nothing is
+       cached by profile index.
+     - top_profile_rewrite, not yet run
+   * - 11
+     - A resume needs 6 reads and 6 writes per body row on single-port state
+       banks, about 336 cycles when done one after another.
+     - medium
+     - A second lane register set overlaps loads and stores with the steps,
+       and the resume budget counts the context load.
+     - perf_resume, not yet run
+   * - 12
+     - Two adjacent words fail hard, the second waits about 800 cycles for the
+       engine, and its latency reaches 1,779 cycles.
+     - medium
+     - The latency figures hold with the soft engine idle at the hard
+       decision, the specification states the queued bound, and the soft
+       queue serves queues by priority.
+     - perf_soft, both cases reported, not yet run
+   * - 13
+     - With policy soft always on error-free traffic the step script is
+       empty, so the all-soft reference is cheap and the 20% toggle ratio
+       fails by construction.
+     - medium
+     - The reference is the same stream at the use-case-1 channel point with
+       policy soft always, and soft always on error-free traffic is reported
+       beside it.
+     - perf_toggle with both references, not yet run
+   * - 14
+     - For n = 256 the general position rule maps position 0 and the
+       extension symbol both to x^0.
+     - low
+     - The rule uses n' = min(n, 255) and position 255 is defined on its
+       own.
+     - top_n256, not yet run
+
+A second review of the corrected plan found three more cases in the hard
+path.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 32 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A
+     - With d-1 symbols erased by the threshold, erasure decoding always
+       finds a codeword, so the hard path would accept any word and write
+       wrong data as corrected.
+     - high
+     - A word with s = d-1 and a nonzero syndrome is a hard failure, and the
+       soft attempts decide it.
+     - top_hard_d1_error, not yet run
+   * - B
+     - With syndromes (x, 0, ..., 0) Berlekamp-Massey returns a locator of
+       degree 0 with register length 1, so a check of root count against
+       degree alone passes a word that is not a codeword.
+     - high
+     - The root count, the locator degree and the register length L must all
+       agree.
+     - top_hard_bm_length, unit_hdd, not yet run
+   * - C
+     - An erased symbol that was already right has a Forney value of zero,
+       which a nonzero-value check would turn into a false failure.
+     - medium
+     - A zero value fails only at a non-erased position, and a word whose
+       syndromes are all zero takes the early exit as OK even with threshold
+       erasures.
+     - top_hard_erased_right, top_hard_zero_syndrome_erased, not yet run

@@ -1,0 +1,462 @@
+Bethel-RS Test Plan
+===================
+
+The block is verified against the Bethel-RS Interface Specification, never
+against the RTL. A transaction-level reference model in Python computes every
+expected status record and output buffer. It uses galois for field
+arithmetic, NumPy for the channel and reedsolo as an independent decoder, and
+it writes vector files that the SystemVerilog testbench reads. The testbench
+drives the block through an APB4 bus-functional model and an AXI4 memory
+model, compares every status record and every byte of memory with the
+model's, and exits non-zero on the first mismatch. Every test prints its
+progress as it runs and runs with assertions on.
+
+Each test has a short name, which the testbench takes as its test selector.
+Random tests run on fixed seeds 1 to 8 in CI, so every failure can be
+repeated.
+
+
+Stimulus and checks
+-------------------
+
+Channel
+~~~~~~~
+
+Soft-decision traffic comes from a BPSK channel on additive white Gaussian
+noise. Each coded bit is sent as +1 or -1 with noise variance 1/(2 Es/N0),
+where Es/N0 is per coded bit. The bit LLR is 2y/sigma^2 and the hard symbol
+comes from the signs. The symbol reliability is min(15, floor(m)), where m is
+the smallest LLR magnitude among the symbol's 8 bits. The use-case-1 channel
+point is Es/N0 = 5.0 dB, and the random soft tests also run at 4.5 dB and
+5.5 dB.
+
+Memory and bus models
+~~~~~~~~~~~~~~~~~~~~~
+
+The AXI4 memory model returns read data after a latency of 0 to 64 cycles,
+drops ``i_awready``, ``i_wready`` and ``i_arready`` at random, and can answer
+any chosen address with SLVERR or DECERR. The APB model inserts random idle
+cycles between accesses. The perf tests use a fixed 40-cycle latency with no
+backpressure.
+
+Checks in every top-level test
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* An AXI protocol monitor checks the AXI rules of the interface
+  specification, including burst size and length, 4 KB boundaries, strobes,
+  outstanding limits and ``o_rready`` and ``o_bready`` high outside reset.
+* A memory checker fails on any write outside a job's ``DST`` or status
+  record, and on any data write after its job's status record.
+* A scoreboard checks every status record, its order per queue, ``CONS``,
+  ``IRQ_STATUS`` and ``o_irq`` against the model.
+* A monitor on the link between bth_gmd and bth_sel checks every candidate's
+  values against the model.
+* A watchdog fails the test when no queue makes progress for 100,000 cycles.
+
+When two attempts of one word yield different accepted codewords, the model
+reports the word separately and it does not count as a miss.
+
+
+Unit tests
+----------
+
+Only the hardest units have a testbench of their own, in the unit's folder
+under ``dv/unit``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Test
+     - Checks
+   * - unit_gf
+     - Multiplier and inverse on every input against galois
+   * - unit_cmdq
+     - bth_cmdq with a stub bth_dma and bth_ctx. Fetch order, priority,
+       prefetch depth, tag limits, completions in random order, status order
+       per queue, abort, descriptor read errors, status write errors with
+       drain and restart.
+   * - unit_dma
+     - bth_dma with the AXI memory model. Unaligned buffers, 4 KB splits,
+       8 reads outstanding, ``o_rready`` high with a stalled datapath, write
+       completion after the last response, error folding.
+   * - unit_hdd
+     - bth_syn and bth_hdd from model vectors. Random errors and erasures
+       inside and outside the radius, the three cases of the second review,
+       n = 256 with the extension in error.
+   * - unit_gmd
+     - bth_gmd candidate values at every checkpoint against the model for
+       random tails, long runs of zero discrepancy and resume continuation
+   * - unit_ctx
+     - bth_ctx claims, compare-and-set, expiry and release in random cycles
+       against a scoreboard of owners
+
+
+Top-level tests
+---------------
+
+Normal operation
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Checks
+   * - top_smoke
+     - ``ID`` and ``VERSION``, one ENCODE and one DECODE on queue 0
+   * - top_regs_access
+     - Every register's reset value, access and fields, every ``o_pslverr``
+       cause, ``i_pstrb`` on every register, reserved bits, ``PSTATUS`` for
+       every failing check
+   * - top_encode
+     - ENCODE against reedsolo for random profiles, first roots and
+       puncture masks, n = 16 to 255
+   * - top_release
+     - RELEASE of random subsets of the held-back symbols
+   * - top_hard_random
+     - DECODE with random errors and held-back positions inside and outside
+       the radius, policy 0, results against the model
+   * - top_hard_threshold
+     - Threshold erasures at every ``ERASE_THRESH`` value
+   * - top_short_codes
+     - Back-to-back DECODE of short codes against the short-code rate rule
+   * - top_priority_tags
+     - Strict priority across four queues, 13 tags on one queue with the
+       others still served, all 16 tags in use
+   * - top_soft_random
+     - DECODE at the three channel points with policies 1 and 2 against the
+       model
+   * - top_soft_attempts
+     - Every attempt's candidate against reedsolo's errors-and-erasures
+       decoder with the same positions erased
+   * - top_resume
+     - DECODE with ``PARK`` then RESUME, result against a fresh decode of
+       the combined word in the same order, parking again on a second
+       failure
+   * - top_ctx_claims
+     - CTX_NOT_FREE, ``CTX_RELEASE``, timeout and ``CTX_EXPIRED``,
+       ``CTX_STATE`` and ``CTX_OWNER``
+   * - top_qchannel
+     - Accept when quiescent, deny with work, wake on a ``PROD`` write while
+       stopped, timers held while stopped
+   * - top_random_mix
+     - Random operations on four queues with backpressure, error responses,
+       aborts and profile writes
+
+Errors, races and reset
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The last column names the finding of the design review that the test covers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 60 12
+
+   * - Test
+     - Checks
+     - Finding
+   * - top_malformed
+     - Every malformed reason and their precedence
+     -
+   * - top_desc_read_err
+     - Error on a descriptor read, queue goes on
+     -
+   * - top_data_read_err
+     - Error on ``SRC`` and on ``REL`` reads, nothing written
+     -
+   * - top_data_write_err_last
+     - SLVERR on the last data burst of a hard-corrected word, one status
+       record after it
+     - 2
+   * - top_status_err_full
+     - SLVERR on a status write with the job table full, traffic on another
+       queue, drain count, restart
+     - 5
+   * - top_abort_fetched
+     - Abort with descriptors fetched and not issued
+     -
+   * - top_abort_hdd
+     - Abort while a job is in bth_hdd
+     - 3
+   * - top_abort_soft_queue
+     - Abort while a job waits for the soft engine
+     - 3
+   * - top_abort_soft_engine
+     - Abort in mid soft pass, context freed
+     - 3
+   * - top_abort_parked
+     - Abort with a parked context and with a RESUME in flight
+     - 3
+   * - top_abort_race
+     - Abort in the cycle a job completes
+     -
+   * - top_abort_status_err
+     - Status write error during an abort
+     -
+   * - top_enable_clear
+     - ``ENABLE`` cleared with jobs in flight, then set again
+     -
+   * - top_prod_during_fetch
+     - ``PROD`` written in every cycle of a fetch
+     -
+   * - top_irq_w1c_race
+     - W1C of each ``IRQ_STATUS`` bit in the cycle it is set
+     -
+   * - top_profile_rewrite
+     - Profile rewritten between a DECODE and its RESUME, between two
+       queued soft jobs and in the cycle a job copies it
+     - 10
+   * - top_resume_expiry_race
+     - RESUME accepted in the cycle its context expires
+     - 4
+   * - top_resume_release_race
+     - ``CTX_RELEASE`` in the cycle of a RESUME, and during it
+     - 4
+   * - top_soft_accept_limit
+     - The 20-errors case of the finding, d-1 erasures with no errors, and
+       too many errors, each with ``ACCEPT`` = 0 and 0x1FFF
+     - 1
+   * - top_soft_odd_check
+     - RS(255,224) with 16 errors, one at the least reliable symbol
+     - 9
+   * - top_n256
+     - ENCODE and DECODE with n = 256, the extension in error, erased and
+       held back
+     - 14
+   * - top_reset_first_access
+     - Reset of 8 cycles, then an APB access in the first cycle after it
+     -
+   * - top_reset_traffic
+     - Reset at random cycles under traffic on four queues, then a full run
+     -
+   * - top_reset_soft_pass
+     - Reset in mid soft pass, then a job at once
+     - 6
+
+The findings on budgets (7, 8, 11, 12 and 13) are covered by the perf tests.
+
+Hard-path cases of the second review
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Checks
+   * - top_hard_d1_error
+     - s = d-1 by threshold with a nonzero syndrome fails under policy 0 and
+       goes soft under policy 1
+   * - top_hard_bm_length
+     - Syndromes (x, 0, ..., 0), built by adding a word with that syndrome
+       to a codeword, fail
+   * - top_hard_erased_right
+     - An erased symbol that was right, with other errors, is corrected with
+       a zero value at that position
+   * - top_hard_zero_syndrome_erased
+     - A codeword with threshold erasures up to and beyond d-1 gives OK with
+       ``ERASURES`` s
+
+Special cases of the requirements
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - Case
+     - Test
+     - Stimulus
+   * - Reliability ties
+     - top_soft_ties
+     - Words with runs of equal reliability across the tail boundary and
+       inside it
+   * - n = 256 with evaluation at zero
+     - top_n256
+     - The extension symbol in the tail with its location 0
+   * - Long runs of zero discrepancy
+     - top_soft_zero_disc
+     - Errors placed so that 8 or more steps in a row skip
+   * - d-1 erasures with no errors
+     - top_soft_d1_clean, top_hard_zero_syndrome_erased
+     - Every check symbol held back with a clean word, and d-1 threshold
+       erasures with a clean word
+   * - Too many errors
+     - top_too_many_errors
+     - More errors than any attempt can correct, flagged FAILED with nothing
+       written, on both paths
+   * - Every check symbol held back
+     - top_hard_all_held
+     - Hard failure, then the soft result
+
+
+Performance
+-----------
+
+Each perf test runs from its make target and prints the figure next to its
+target. The workloads and the way each figure is measured are given in the
+interface specification, section Performance.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - Test
+     - Make target
+     - Also covers
+   * - perf_hard
+     - ``make perf-hard``
+     -
+   * - perf_soft
+     - ``make perf-soft``
+     - findings 7, 8 and 12 (interleaved profiles, 32 least reliable
+       symbols in error, the queued case)
+   * - perf_resume
+     - ``make perf-resume``
+     - findings 7 and 11
+   * - perf_toggle
+     - ``make perf-toggle``
+     - finding 13 (both references)
+   * - synth
+     - ``make synth``
+     -
+
+The gate-level run gl_reset_from_x starts the synthesized netlist from X in
+Icarus, checks that every control output is known after reset, and runs
+top_smoke. It belongs to ``make pnr`` and covers finding 6.
+
+
+Proofs
+------
+
+The proofs run in SymbiYosys at small sizes. Each property is also written as
+concurrent SVA and runs in every Verilator test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 42 18
+
+   * - Proof
+     - Design and size
+     - Property
+     - Depth
+   * - fv_cmdq_order
+     - bth_cmdq, 2 queues, rings of 4
+     - No descriptor is lost or completed twice, and status records keep
+       descriptor order per queue
+     - unbounded (abc pdr)
+   * - fv_ctx_owner
+     - bth_ctx, 4 contexts
+     - A context has at most one owner, and a busy context is never released
+     - unbounded (abc pdr)
+   * - fv_qch_legal
+     - bth_regs
+     - The Q-Channel outputs follow the legal handshake from reset
+     - unbounded (abc pdr)
+   * - fv_gmd_bound
+     - bth_gmd control, d-1 = 4
+     - A soft pass ends within 2(d-1) steps
+     - bounded, 24 cycles
+   * - fv_gf_table
+     - bth_gf_mul, bth_gf_inv
+     - Equal to a table for every input
+     - exhaustive
+
+
+Cover points
+------------
+
+Each cover point must be hit by at least one test in ``make coverage``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Cover point
+     - Event
+   * - cov_hard_early_exit_erased
+     - Zero syndrome with threshold erasures
+   * - cov_hard_fail_s_eq_check
+     - s = d-1 with a nonzero syndrome
+   * - cov_hard_fail_bm_length
+     - Root count equal to degree but not to L
+   * - cov_hard_zero_value_erased
+     - Zero error value at an erased position
+   * - cov_hard_all_held
+     - Every check symbol held back
+   * - cov_ext_error
+     - Extension symbol corrected
+   * - cov_ext_erased
+     - Extension symbol erased by the threshold
+   * - cov_ext_held
+     - Extension symbol held back
+   * - cov_soft_d1_accept
+     - d-1 attempt accepted under the limit
+   * - cov_soft_d1_reject
+     - d-1 attempt rejected by the limit
+   * - cov_soft_gd_tie
+     - Two accepted candidates with equal distance
+   * - cov_soft_retry
+     - Best candidate fails its syndrome check and the next is taken
+   * - cov_soft_zero_disc_run
+     - 8 or more zero-discrepancy steps in a row
+   * - cov_soft_odd_attempt
+     - Odd erasure count accepted
+   * - cov_rel_tie_tail
+     - Equal reliabilities on both sides of the tail boundary
+   * - cov_tags_queue_max
+     - One queue holding 13 tags
+   * - cov_tags_all
+     - All 16 tags in use
+   * - cov_prefetch_full
+     - Two descriptors prefetched on one queue
+   * - cov_reads_max
+     - 8 reads outstanding
+   * - cov_burst_4k_split
+     - Burst split at a 4 KB boundary
+   * - cov_ws_full_stall
+     - Input stalled by a full word store
+   * - cov_abort_in_soft
+     - Abort reaching a job in the soft engine
+   * - cov_abort_complete_same_cycle
+     - Abort in the cycle a job completes
+   * - cov_status_err_drain
+     - Queue in ERROR with jobs draining
+   * - cov_status_err_during_abort
+     - Status write error while ABORTING
+   * - cov_resume_expiry_same_cycle
+     - RESUME and expiry of one context in one cycle
+   * - cov_resume_release_same_cycle
+     - RESUME and release of one context in one cycle
+   * - cov_release_expiry_same_cycle
+     - Release and expiry of one context in one cycle
+   * - cov_w1c_set_same_cycle
+     - W1C of a bit in the cycle it is set
+   * - cov_profile_write_at_copy
+     - Profile write in the cycle a job copies it
+   * - cov_prod_write_during_fetch
+     - ``PROD`` write while a descriptor read is outstanding
+   * - cov_queues_complete_same_cycle
+     - Two queues completing in one cycle
+   * - cov_qch_accept
+     - Quiescence accepted
+   * - cov_qch_deny
+     - Quiescence denied
+   * - cov_qch_wake
+     - ``o_qactive`` raised while stopped
+   * - cov_reset_soft_pass
+     - Reset during a soft pass
+   * - cov_apb_after_reset
+     - APB access in the first cycle after reset
+
+
+Coverage and mutants
+--------------------
+
+``make coverage`` must reach 90% of the RTL's lines and branches and hit
+every cover point above, and every exclusion carries a reason. ``make
+mutants`` applies 30 one-line faults drawn across the units, each against
+the test named for it in the mutant table, and a surviving mutant gets a new
+test or a proof of equivalence.

@@ -1,0 +1,325 @@
+#!/usr/bin/env python3
+"""Expand the top-level test cases into scenario files."""
+
+import argparse
+import json
+import pathlib
+import sys
+import zlib
+
+import records as rec
+import rscode
+from scenario import GenerationError, Scenario
+
+CASES_DIR = pathlib.Path(__file__).resolve().parent.parent / "tests" / "cases"
+
+
+def profile_from(spec):
+    keys = {"n": "n", "check": "check", "first_root": "first_root", "punct": "punct", "policy": "policy",
+            "thresh": "erase_thresh", "accept": "accept", "ext": "ext"}
+    return rscode.Profile(**{keys[key]: value for key, value in spec.items() if key in keys})
+
+
+def expand_jobs(scenario, queue, specs, shuffle):
+    entries = []
+    for spec in specs:
+        entries += [spec] * spec.get("count", 1)
+    if shuffle:
+        scenario.rng.shuffle(entries)
+    return [scenario.new_job(queue, spec) for spec in entries]
+
+
+def find_job(scenario, queue_index, seq):
+    queue = scenario.queues[queue_index]
+    for job in queue.history + queue.pending:
+        if job.seq == seq:
+            return job
+    raise GenerationError(f"queue {queue_index} has no job {seq}")
+
+
+def register_checks(scenario):
+    """Reset values, access rules and PSTATUS codes of the register map."""
+    sc = scenario
+    sc.note("registers: identification and reset values")
+    sc.apbr(rec.REG_ID, rec.ID_VALUE)
+    sc.apbr(rec.REG_VERSION, rec.VERSION_VALUE)
+    for addr in (rec.REG_IRQ_STATUS, rec.REG_IRQ_ENABLE, rec.REG_CTX_TIMEOUT, rec.REG_CTX_RELEASE,
+                 rec.REG_CTX_STATE, rec.REG_CTX_OWNER, rec.REG_ERR_ADDR, rec.REG_ERR_INFO):
+        sc.apbr(addr, 0)
+    sc.apbr(rec.REG_QCH_STATUS, 0, 0x1)
+    for queue in range(rec.NUM_QUEUES):
+        sc.apbr(rec.reg_qctrl(queue), rec.QCTRL_RESET)
+        sc.apbr(rec.reg_qstatus(queue), rec.QSTATUS_DRAINED)
+        for addr in (rec.reg_desc_base(queue), rec.reg_stat_base(queue), rec.reg_prod(queue), rec.reg_cons(queue)):
+            sc.apbr(addr, 0)
+    for index in range(rec.NUM_PROFILES):
+        sc.apbr(rec.reg_pcode(index), rscode.PROFILE_RESET.pcode())
+        sc.apbr(rec.reg_ppunct(index), 0)
+        sc.apbr(rec.reg_ppolicy(index), rscode.PROFILE_RESET.ppolicy())
+        sc.apbr(rec.reg_pstatus(index), 1)
+
+    sc.note("registers: read-only and unmapped addresses give PSLVERR and change nothing")
+    read_only = [(rec.REG_ID, rec.ID_VALUE), (rec.REG_VERSION, rec.VERSION_VALUE), (rec.REG_CTX_STATE, 0),
+                 (rec.REG_CTX_OWNER, 0), (rec.REG_ERR_ADDR, 0), (rec.REG_ERR_INFO, 0),
+                 (rec.reg_qstatus(1), rec.QSTATUS_DRAINED), (rec.reg_pstatus(3), 1)]
+    for addr, value in read_only:
+        for strb in (0xF, 0x1, 0x0):
+            sc.apbw(addr, 0xFFFFFFFF, strb=strb, error=1)
+        sc.apbr(addr, value)
+    for addr in (0x02C, 0x0FC, 0x118, 0x11C, 0x178, 0x17C, 0x180, 0x1FC, 0x280, 0x2FC, 0x300, 0x800, 0xFFC):
+        sc.apbw(addr, 0x12345678, error=1)
+        sc.apbr(addr, 0, error=1)
+    sc.emit("apb_prot", "7")
+    sc.apbr(rec.REG_ID, rec.ID_VALUE)
+    sc.emit("apb_prot", "0")
+
+    sc.note("registers: byte strobes and reserved bits")
+    sc.apbw(rec.REG_CTX_TIMEOUT, 0xA1B2C3D4)
+    sc.apbw(rec.REG_CTX_TIMEOUT, 0x55667788, strb=0x5)
+    sc.apbr(rec.REG_CTX_TIMEOUT, 0xA166C388)
+    sc.apbw(rec.REG_CTX_TIMEOUT, 0x00000000, strb=0x0)
+    sc.apbr(rec.REG_CTX_TIMEOUT, 0xA166C388)
+    sc.apbw(rec.REG_CTX_TIMEOUT, 0)
+    sc.apbw(rec.REG_IRQ_ENABLE, 0xFFFFFFFF, strb=0x1)
+    sc.apbr(rec.REG_IRQ_ENABLE, 0x000000FF)
+    sc.apbw(rec.REG_IRQ_ENABLE, 0xFFFFFFFF, strb=0xE)
+    sc.apbr(rec.REG_IRQ_ENABLE, 0x00001FFF)
+    sc.apbw(rec.REG_IRQ_ENABLE, 0)
+    sc.apbr(rec.REG_CTX_RELEASE, 0)
+    sc.apbw(rec.REG_CTX_RELEASE, 0x5)
+    sc.apbr(rec.REG_CTX_STATE, 0)
+    for queue in range(rec.NUM_QUEUES):
+        sc.apbw(rec.reg_desc_base(queue), 0xFFFFFFFF)
+        sc.apbr(rec.reg_desc_base(queue), 0xFFFFFFE0)
+        sc.apbw(rec.reg_stat_base(queue), 0x12345678, strb=0x3)
+        sc.apbr(rec.reg_stat_base(queue), 0x00005670)
+        sc.apbw(rec.reg_stat_base(queue), 0xFFFFFFFF)
+        sc.apbr(rec.reg_stat_base(queue), 0xFFFFFFF0)
+        sc.apbw(rec.reg_prod(queue), 0xFFFFFFFF)
+        sc.apbr(rec.reg_prod(queue), 0x3)
+        sc.apbw(rec.reg_cons(queue), 0xFFFFFFFE)
+        sc.apbr(rec.reg_cons(queue), 0x2)
+        sc.apbw(rec.reg_qctrl(queue), 0xFFFFFCFC)
+        sc.apbr(rec.reg_qctrl(queue), 0xC << rec.QCTRL_SIZE_SHIFT)
+        sc.apbw(rec.reg_prod(queue), 0xABC)
+        sc.apbr(rec.reg_prod(queue), 0xABC)
+        sc.apbw(rec.reg_qctrl(queue), 0xD << rec.QCTRL_SIZE_SHIFT, error=1)
+        sc.apbw(rec.reg_qctrl(queue), 0x1 << rec.QCTRL_SIZE_SHIFT, error=1)
+        sc.apbr(rec.reg_qctrl(queue), 0xC << rec.QCTRL_SIZE_SHIFT)
+        sc.apbw(rec.reg_qctrl(queue), rec.QCTRL_RESET)
+        for addr in (rec.reg_desc_base(queue), rec.reg_stat_base(queue), rec.reg_prod(queue), rec.reg_cons(queue)):
+            sc.apbw(addr, 0)
+    for index in range(rec.NUM_PROFILES):
+        sc.apbw(rec.reg_pcode(index), 0xFFFFFFFF)
+        sc.apbr(rec.reg_pcode(index), 0xFF3F03FF)
+        sc.apbw(rec.reg_ppolicy(index), 0xFFFFFFFF)
+        sc.apbr(rec.reg_ppolicy(index), 0x1FFF00F3)
+        sc.apbw(rec.reg_ppunct(index), 0xFFFFFFFF)
+        sc.apbr(rec.reg_ppunct(index), 0xFFFFFFFF)
+        sc.apbw(rec.reg_ppunct(index), 0)
+
+    sc.note("registers: PSTATUS names the first failing check")
+    failing = [
+        dict(n=15, check=4), dict(n=300, check=4, ext=1), dict(n=0, check=40, policy=3),
+        dict(n=256, check=4, ext=0), dict(n=255, check=4, ext=1), dict(n=100, check=1),
+        dict(n=100, check=33, policy=3), dict(n=20, check=32), dict(n=16, check=16), dict(n=100, check=4, punct=0x10),
+        dict(n=100, check=32, punct=0x1), dict(n=100, check=8, policy=3), dict(n=256, check=32, ext=1),
+        dict(n=16, check=15, punct=0x7FFF), dict(n=255, check=2, policy=2),
+    ]
+    for position, fields in enumerate(failing):
+        index = position % rec.NUM_PROFILES
+        sc.set_profile(index, rscode.Profile(**fields))
+    for index in range(rec.NUM_PROFILES):
+        sc.set_profile(index, rscode.PROFILE_RESET)
+
+    sc.note("registers: ring registers are locked while a queue runs")
+    queue = sc.setup_queue(3, 2)
+    sc.poll(rec.reg_qstatus(3), rec.QSTATE_RUNNING, 0x3, 1000)
+    sc.apbw(rec.reg_desc_base(3), 0x12340000, error=1)
+    sc.apbw(rec.reg_stat_base(3), 0x12340000, error=1)
+    sc.apbw(rec.reg_cons(3), 1, error=1)
+    sc.apbw(rec.reg_qctrl(3), 0x3 << rec.QCTRL_SIZE_SHIFT | rec.QCTRL_ENABLE, error=1)
+    sc.apbw(rec.reg_qctrl(3), 0x2 << rec.QCTRL_SIZE_SHIFT | rec.QCTRL_ENABLE)
+    sc.apbr(rec.reg_desc_base(3), queue.desc_base)
+    sc.apbr(rec.reg_stat_base(3), queue.stat_base)
+    sc.apbr(rec.reg_cons(3), 0)
+    sc.apbw(rec.reg_qctrl(3), 0, strb=0x1)
+    sc.poll(rec.reg_qstatus(3), rec.QSTATE_DISABLED | rec.QSTATUS_DRAINED, 0x7, 1000)
+    sc.apbw(rec.reg_qctrl(3), rec.QCTRL_ABORT, strb=0x1)
+    sc.apbr(rec.reg_qstatus(3), rec.QSTATE_DISABLED, 0x3)
+    sc.apbr(rec.REG_IRQ_STATUS, 0)
+    sc.apbw(rec.reg_cons(3), 1)
+    sc.apbr(rec.reg_cons(3), 1)
+    sc.apbw(rec.reg_cons(3), 0)
+
+
+def reset_values(scenario):
+    sc = scenario
+    sc.apbr(rec.REG_IRQ_STATUS, 0)
+    sc.apbr(rec.REG_ERR_INFO, 0)
+    sc.apbr(rec.REG_CTX_STATE, 0)
+    for queue in range(rec.NUM_QUEUES):
+        sc.apbr(rec.reg_qctrl(queue), rec.QCTRL_RESET)
+        sc.apbr(rec.reg_qstatus(queue), rec.QSTATUS_DRAINED)
+        sc.apbr(rec.reg_prod(queue), 0)
+        sc.apbr(rec.reg_cons(queue), 0)
+    for index in range(rec.NUM_PROFILES):
+        sc.apbr(rec.reg_pcode(index), rscode.PROFILE_RESET.pcode())
+        sc.apbr(rec.reg_pstatus(index), 1)
+
+
+def run_step(scenario, step, state):
+    sc = scenario
+    kind = step["do"]
+    if kind == "note":
+        sc.note(step["text"])
+    elif kind == "memory":
+        sc.memory(latency=step.get("latency", 40), write_latency=step.get("write_latency"),
+                  jitter=step.get("jitter", 0), stall=step.get("stall", [0, 0, 0]), gap=step.get("gap", [0, 0]),
+                  seed=sc.rng.randrange(1, 1 << 31))
+    elif kind == "profile":
+        profile = profile_from(step)
+        sc.note(f"profile {step['index']}: {profile.describe()} policy {profile.policy} "
+                f"threshold {profile.erase_thresh}")
+        sc.set_profile(step["index"], profile)
+    elif kind == "queue":
+        sc.setup_queue(step["index"], step.get("size_log2", 4), step.get("enable", True))
+    elif kind == "enable":
+        sc.enable_queue(step["queue"])
+    elif kind == "disable":
+        queue_index = step["queue"]
+        sc.apbw(rec.reg_qctrl(queue_index), 0, strb=0x1)
+        sc.poll(rec.reg_qstatus(queue_index), rec.QSTATE_DISABLED | rec.QSTATUS_DRAINED, 0x7, 100000)
+    elif kind == "err_clear":
+        sc.emit("err_clear")
+    elif kind == "irq_enable":
+        sc.apbw(rec.REG_IRQ_ENABLE, step.get("mask", 0x1FFF))
+    elif kind == "post":
+        queue_index = step["queue"]
+        queue = sc.queues[queue_index]
+        jobs = expand_jobs(sc, queue_index, step["jobs"], step.get("shuffle", False))
+        sc.note(f"queue {queue_index}: posting {len(jobs)} descriptors")
+        if step.get("perf"):
+            sc.emit("perf_window", *sc.hexs(queue.desc_base, queue.desc_base + queue.size * rec.DESC_BYTES,
+                                            queue.stat_base, queue.stat_base + queue.size * rec.STATUS_BYTES))
+            state["perf_jobs"] = jobs
+        if step.get("doorbell", True):
+            sc.doorbell(queue_index)
+    elif kind == "doorbell":
+        sc.doorbell(step["queue"])
+    elif kind == "wait":
+        for queue_index in step["queues"]:
+            sc.wait_queue(queue_index)
+    elif kind == "check":
+        for queue_index in step["queues"]:
+            sc.check_queue(queue_index, step.get("order", True))
+    elif kind == "irq":
+        sc.check_irq(step.get("done", []), step.get("qerr", []), step.get("abort_done", []), step.get("clear", True))
+    elif kind == "abort":
+        sc.abort(step["queue"], step.get("after_seq"), step.get("after_cycles"))
+    elif kind == "restart":
+        sc.restart(step["queue"])
+    elif kind == "idle":
+        sc.idle(step["cycles"])
+    elif kind == "order":
+        first = find_job(sc, *step["first"])
+        second = find_job(sc, *step["second"])
+        sc.note(f"status of {first.label} must come before {second.label}")
+        sc.emit("order", *sc.hexs(first.stat_addr, second.stat_addr))
+    elif kind == "regs":
+        register_checks(sc)
+    elif kind == "reset":
+        if "after_seq" in step:
+            job = find_job(sc, *step["after_seq"])
+            sc.note(f"reset after the status record of {job.label}")
+            sc.emit("wait_write", *sc.hexs(job.stat_addr, 200000))
+        if "after_cycles" in step:
+            sc.note(f"reset after {step['after_cycles']} cycles")
+            sc.idle(step["after_cycles"])
+        sc.emit("reset", f"{step.get('cycles', 8):x}")
+        sc.apbr(rec.REG_ID, rec.ID_VALUE)
+        sc.emit("mark")
+        sc.emit("err_clear")
+        state["old_regions"] = list(sc.regions)
+        sc.regions = []
+        sc.queues = {}
+        sc.profiles = {index: rscode.PROFILE_RESET for index in range(rec.NUM_PROFILES)}
+        reset_values(sc)
+    elif kind == "perf":
+        jobs = state["perf_jobs"]
+        if step.get("rule") == "short":
+            symbols = sum(max(sc.profiles[job.desc.profile].n, 2 * sc.profiles[job.desc.profile].check + 16, 32)
+                          for job in jobs)
+        else:
+            symbols = sum(job.symbols for job in jobs)
+        sc.emit("perf", *sc.hexs(symbols, int(round(step.get("min_rate", 0.95) * 1000))))
+    else:
+        raise GenerationError(f"unknown step '{kind}'")
+
+
+def build(case, seed):
+    mixed = zlib.crc32(case["name"].encode()) ^ (case.get("seed", 1) * 7919) ^ (seed * 104729)
+    scenario = Scenario(case["name"], mixed)
+    scenario.xfail = case.get("xfail")
+    if case.get("description"):
+        scenario.note(case["description"])
+    state = {}
+    for step in case["steps"]:
+        run_step(scenario, step, state)
+    for lo, length in state.get("old_regions", []):
+        scenario.emit("nowrite", *scenario.hexs(lo, lo + length))
+    return scenario
+
+
+def load_cases(cases_dir):
+    cases = {}
+    for path in sorted(cases_dir.glob("*.json")):
+        case = json.loads(path.read_text())
+        cases[case["name"]] = case
+    return cases
+
+
+def write_case(case, out_dir, seed):
+    scenario = build(case, seed)
+    text = scenario.finish()
+    out_dir.mkdir(parents=True, exist_ok=True)
+    (out_dir / "scenario.txt").write_text(text)
+    flag = f", expected to fail ({scenario.xfail})" if scenario.xfail else ""
+    print(f"gen_scenarios: {case['name']} seed {seed}: {scenario.job_count} descriptors, "
+          f"{len(text.splitlines())} lines -> {out_dir / 'scenario.txt'}{flag}")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--out", type=pathlib.Path, help="scenario folder, or the parent folder with --all")
+    parser.add_argument("--test", help="test name (default: the last part of --out)")
+    parser.add_argument("--all", action="store_true", help="write every test into <out>/<test>")
+    parser.add_argument("--seed", type=int, default=1, help="seed of the random stimulus")
+    parser.add_argument("--cases", type=pathlib.Path, default=CASES_DIR)
+    parser.add_argument("--list", action="store_true", help="print the test names")
+    args = parser.parse_args()
+
+    cases = load_cases(args.cases)
+    if args.list:
+        for name, case in cases.items():
+            print(name + (" (xfail)" if case.get("xfail") else ""))
+        return 0
+    if args.out is None:
+        parser.error("--out is required")
+    try:
+        if args.all:
+            for name, case in cases.items():
+                write_case(case, args.out / name, args.seed)
+        else:
+            name = args.test or args.out.name
+            if name not in cases:
+                parser.error(f"no test '{name}' in {args.cases}")
+            write_case(cases[name], args.out, args.seed)
+    except GenerationError as error:
+        print(f"gen_scenarios: FAIL {error}", file=sys.stderr)
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

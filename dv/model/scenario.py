@@ -1,0 +1,639 @@
+"""Scenario files for the top-level testbench."""
+
+import random
+from dataclasses import dataclass, field as dataclass_field
+
+import channel
+import decoder
+import field as gf
+import records as rec
+import rscode
+import soft
+import xcheck
+from records import Descriptor, Status
+
+PAGE = 4096
+ALL_ONES32 = 0xFFFFFFFF
+ALL_ONES64 = (1 << 64) - 1
+
+# Alternative classes of a case, counted per queue by the testbench
+CLASS_DONE = 0
+CLASS_ABORTED = 1
+CLASS_UNTOUCHED = 2
+
+# Conditions of an alternative on the consumer index saved at an abort
+COND_ALWAYS = 0
+COND_CONSUMED = 1
+COND_LEFT = 2
+
+# Rough cycle costs used for poll timeouts
+CYCLES_PER_JOB = 2000
+CYCLES_MIN_WAIT = 50000
+
+
+class GenerationError(Exception):
+    pass
+
+
+def fill_bytes(addr, length):
+    """Address-derived pattern that marks memory the design has not written."""
+    return [((address * 2654435761) >> 13) & 0xFF for address in range(addr, addr + length)]
+
+
+def pick(rng, value):
+    """An int, or a random int from an inclusive [lo, hi] pair."""
+    if isinstance(value, (list, tuple)):
+        return rng.randint(value[0], value[1])
+    return int(value)
+
+
+class Heap:
+    """Bump allocator that places buffers at random byte offsets, some across 4 KB pages."""
+
+    def __init__(self, base, rng):
+        self.next = base
+        self.rng = rng
+
+    def alloc(self, length, align=1, straddle=False):
+        start = (self.next + align - 1) // align * align
+        if align == 1:
+            start += self.rng.randrange(0, 64)
+        if straddle and length > 1:
+            page = (start // PAGE + 1) * PAGE
+            start = max(start, page - self.rng.randrange(1, length))
+        self.next = start + max(length, 1) + self.rng.randrange(16, 48)
+        return start
+
+
+@dataclass
+class Alternative:
+    cls: int
+    cond: int
+    word0: int
+    word1: int
+    mask0: int = ALL_ONES64
+    mask1: int = ALL_ONES64
+    dst: list = None
+
+
+@dataclass
+class Job:
+    queue: int
+    seq: int
+    ring_index: int
+    label: str
+    desc: Descriptor
+    desc_addr: int
+    stat_addr: int
+    dst_len: int
+    status: Status
+    dst_data: list = None
+    writes_data: bool = False
+    needs_soft: bool = False
+    src_len: int = 0
+    rel_len: int = 0
+    symbols: int = 0
+
+    @property
+    def dst_fill(self):
+        return fill_bytes(self.desc.dst, self.dst_len)
+
+    @property
+    def stat_fill(self):
+        return fill_bytes(self.stat_addr, rec.STATUS_BYTES)
+
+    def expected_dst(self):
+        return self.dst_data if self.writes_data else self.dst_fill
+
+
+@dataclass
+class Queue:
+    index: int
+    size_log2: int
+    desc_base: int
+    stat_base: int
+    prod: int = 0
+    posted: int = 0
+    pending: list = dataclass_field(default_factory=list)
+    history: list = dataclass_field(default_factory=list)
+    mode: str = "normal"
+    error_seq: int = -1
+
+    @property
+    def size(self):
+        return 1 << self.size_log2
+
+    def outstanding(self):
+        return len(self.pending)
+
+
+class Scenario:
+    """Writes the command stream that tb_top executes."""
+
+    def __init__(self, name, seed, base=0x0100_0000):
+        self.name = name
+        self.rng = random.Random(seed)
+        self.lines = []
+        self.heap = Heap(base, self.rng)
+        self.queues = {}
+        self.profiles = {index: rscode.PROFILE_RESET for index in range(rec.NUM_PROFILES)}
+        self.xfail = None
+        self.soft_jobs = 0
+        self.job_count = 0
+        self.budget = 100000
+        self.regions = []
+        self.emit("name", name)
+
+    # Raw commands
+    def emit(self, *tokens):
+        self.lines.append(" ".join(str(token) for token in tokens))
+
+    def hexs(self, *values):
+        return [f"{value:x}" for value in values]
+
+    def note(self, text):
+        self.emit("note", text)
+
+    def load(self, addr, data):
+        for offset in range(0, len(data), 64):
+            chunk = data[offset:offset + 64]
+            self.emit("load", f"{addr + offset:x}", f"{len(chunk):x}", *[f"{value:02x}" for value in chunk])
+
+    def apbw(self, addr, data, strb=0xF, error=0):
+        self.emit("apbw", *self.hexs(addr, data & ALL_ONES32, strb, error))
+
+    def apbr(self, addr, expected, mask=ALL_ONES32, error=0):
+        self.emit("apbr", *self.hexs(addr, expected & ALL_ONES32, mask & ALL_ONES32, error))
+
+    def poll(self, addr, expected, mask, timeout):
+        self.budget += timeout
+        self.emit("poll", *self.hexs(addr, expected, mask, timeout))
+
+    def idle(self, cycles):
+        self.budget += cycles
+        self.emit("idle", f"{cycles:x}")
+
+    def write_window(self, lo, length):
+        self.emit("win_add", *self.hexs(lo, lo + length))
+
+    def read_window(self, lo, length):
+        self.emit("rwin_add", *self.hexs(lo, lo + length))
+
+    def memory(self, latency=40, write_latency=None, jitter=0, stall=(0, 0, 0), gap=(0, 0), seed=1):
+        write_latency = latency if write_latency is None else write_latency
+        self.emit("mem_latency", *self.hexs(latency, write_latency, jitter))
+        self.emit("mem_stall", *self.hexs(*stall))
+        self.emit("mem_gap", *self.hexs(*gap))
+        self.emit("mem_seed", f"{seed:x}")
+
+    # Profiles
+    def set_profile(self, index, profile, check_status=True):
+        self.profiles[index] = profile
+        self.apbw(rec.reg_pcode(index), profile.pcode())
+        self.apbw(rec.reg_ppunct(index), profile.ppunct())
+        self.apbw(rec.reg_ppolicy(index), profile.ppolicy())
+        if check_status:
+            self.apbr(rec.reg_pstatus(index), profile.pstatus())
+
+    # Queues
+    def setup_queue(self, index, size_log2, enable=True):
+        size = 1 << size_log2
+        desc_base = self.heap.alloc(size * rec.DESC_BYTES, align=32)
+        stat_base = self.heap.alloc(size * rec.STATUS_BYTES, align=16)
+        queue = Queue(index, size_log2, desc_base, stat_base)
+        self.queues[index] = queue
+        self.regions.append((desc_base, size * rec.DESC_BYTES))
+        self.regions.append((stat_base, size * rec.STATUS_BYTES))
+        self.load(stat_base, fill_bytes(stat_base, size * rec.STATUS_BYTES))
+        self.note(f"queue {index}: ring of {size} at {desc_base:#x}, status at {stat_base:#x}")
+        self.apbw(rec.reg_qctrl(index), size_log2 << rec.QCTRL_SIZE_SHIFT)
+        self.apbw(rec.reg_desc_base(index), desc_base)
+        self.apbw(rec.reg_stat_base(index), stat_base)
+        self.apbw(rec.reg_cons(index), 0)
+        self.apbw(rec.reg_prod(index), 0)
+        self.apbr(rec.reg_qctrl(index), size_log2 << rec.QCTRL_SIZE_SHIFT)
+        if enable:
+            self.enable_queue(index)
+        return queue
+
+    def enable_queue(self, index):
+        self.apbw(rec.reg_qctrl(index), rec.QCTRL_ENABLE, strb=0x1)
+
+    # Jobs
+    def status_for(self, desc, ring_index, result, detail=0, outcome=None):
+        status = Status(result=result, detail=detail, user_tag=desc.user_tag, ctx=rec.status_context(desc),
+                        desc_index=ring_index)
+        if result == rec.RES_DESC_READ_ERR:
+            status.user_tag = 0
+            status.ctx = 0
+        if outcome is not None:
+            if result in (rec.RES_OK, rec.RES_CORRECTED, rec.RES_CORRECTED_SOFT):
+                status.errors = min(outcome.errors, 255)
+                status.erasures = min(outcome.erasures, 255)
+                status.gd = outcome.gd
+                status.soft = outcome.soft
+            elif result in (rec.RES_FAILED, rec.RES_FAILED_PARKED):
+                status.soft = outcome.soft
+        status.parked = int(result == rec.RES_FAILED_PARKED)
+        return status
+
+    def new_job(self, queue_index, spec):
+        queue = self.queues[queue_index]
+        if queue.outstanding() >= queue.size - 1:
+            raise GenerationError(f"queue {queue_index} ring of {queue.size} is full")
+        ring_index = queue.prod
+        seq = queue.posted
+        queue.prod = (queue.prod + 1) % queue.size
+        queue.posted += 1
+        self.job_count += 1
+
+        op_name = spec.get("op", "decode")
+        profile_index = spec.get("profile", 0)
+        profile = self.profiles[profile_index]
+        desc = Descriptor(op=0, profile=profile_index, user_tag=self.rng.randrange(1 << 16))
+        desc_addr = queue.desc_base + ring_index * rec.DESC_BYTES
+        stat_addr = queue.stat_base + ring_index * rec.STATUS_BYTES
+        label = f"q{queue_index}.{seq}"
+        straddle = self.rng.random() < spec.get("straddle", 0.3)
+        job = Job(queue_index, seq, ring_index, label, desc, desc_addr, stat_addr, 0, None)
+        outcome = None
+        src_data = []
+        rel_data = []
+
+        if op_name in ("encode", "release"):
+            data = [self.rng.randrange(256) for _ in range(profile.k)] if profile.valid else [0] * 16
+            src_data = data
+            if op_name == "encode":
+                desc.op = rec.OP_ENCODE
+                if profile.valid:
+                    codeword = self.checked_encode(profile, data)
+                    job.dst_data = rscode.first_transmission(profile, codeword)
+            else:
+                desc.op = rec.OP_RELEASE
+                desc.mask = self.release_mask(profile, spec)
+                if profile.valid:
+                    codeword = self.checked_encode(profile, data)
+                    job.dst_data = rscode.release(profile, codeword, desc.mask & profile.punct)
+            job.dst_len = len(job.dst_data) if job.dst_data is not None else 16
+            job.symbols = profile.k
+        elif op_name == "decode":
+            desc.op = rec.OP_DECODE
+            desc.park = spec.get("park", 0)
+            desc.ctx = spec.get("ctx", 0)
+            word, rel = self.make_word(profile, spec)
+            sent = profile.sent_positions()
+            src_data = [word[position] for position in sent]
+            rel_data = [rel[position] | self.rng.randrange(16) << 4 for position in sent]
+            hard = decoder.hard_decode(profile, word, rel)
+            self.cross_check(profile, word, rel, hard)
+            outcome = soft.decode(profile, word, rel, desc.park)
+            job.needs_soft = soft.needs_soft(profile, hard, desc.park)
+            job.dst_len = profile.k
+            job.dst_data = outcome.data(profile)
+            job.symbols = profile.n
+        else:
+            raise GenerationError(f"unknown op '{op_name}'")
+
+        # Allocate and fill the buffers
+        desc.src = self.heap.alloc(len(src_data), straddle=straddle)
+        if rel_data:
+            desc.rel = self.heap.alloc(len(rel_data), straddle=straddle)
+        desc.dst = self.heap.alloc(job.dst_len, straddle=straddle)
+        job.src_len = len(src_data)
+        job.rel_len = len(rel_data)
+        self.load(desc.src, src_data)
+        if rel_data:
+            self.load(desc.rel, rel_data)
+        self.load(desc.dst, job.dst_fill)
+
+        # Apply raw descriptor overrides
+        for key, value in spec.get("override", {}).items():
+            if key.endswith("_hi"):
+                name = key[:-3]
+                setattr(desc, name, getattr(desc, name) | value << 32)
+            else:
+                setattr(desc, key, value)
+        self.load(desc_addr, list(desc.pack()))
+
+        # Expected result, in the precedence of the result codes
+        fault = spec.get("fault")
+        detail = rec.malformed_detail(desc, profile) if fault != "desc_read" else rec.MAL_NONE
+        if fault == "desc_read":
+            job.status = self.status_for(desc, ring_index, rec.RES_DESC_READ_ERR)
+        elif detail != rec.MAL_NONE:
+            job.status = self.status_for(desc, ring_index, rec.RES_MALFORMED, detail)
+        elif fault in ("src_read", "rel_read"):
+            job.status = self.status_for(desc, ring_index, rec.RES_DATA_READ_ERR)
+        else:
+            if outcome is not None:
+                job.status = self.status_for(desc, ring_index, outcome.result, outcome=outcome)
+                job.writes_data = outcome.writes_data
+            else:
+                job.status = self.status_for(desc, ring_index, rec.RES_OK)
+                job.writes_data = True
+            if fault in ("dst_write", "dst_write_last"):
+                if not job.writes_data:
+                    raise GenerationError(f"{label}: a write fault needs a job that writes data")
+                job.status = self.status_for(desc, ring_index, rec.RES_DATA_WRITE_ERR)
+                job.writes_data = False
+        if job.needs_soft and job.status.result in (rec.RES_OK, rec.RES_CORRECTED, rec.RES_CORRECTED_SOFT,
+                                                    rec.RES_FAILED, rec.RES_FAILED_PARKED):
+            self.soft_jobs += 1
+        else:
+            job.needs_soft = False
+
+        # Set the error ranges of the fault
+        resp = {"slverr": 2, "decerr": 3, "exokay": 1}[spec.get("resp", "slverr")]
+        if fault == "desc_read":
+            self.emit("err_add", *self.hexs(0, desc_addr, desc_addr + rec.DESC_BYTES, resp))
+        elif fault == "src_read":
+            self.emit("err_add", *self.hexs(0, desc.src, desc.src + job.src_len, resp))
+        elif fault == "rel_read":
+            self.emit("err_add", *self.hexs(0, desc.rel, desc.rel + job.rel_len, resp))
+        elif fault in ("dst_write", "dst_write_last"):
+            low = desc.dst if fault == "dst_write" else (desc.dst + job.dst_len - 1) & ~7
+            self.emit("err_add", *self.hexs(1, low, desc.dst + job.dst_len, resp))
+        elif fault == "status_write":
+            self.emit("err_add", *self.hexs(1, stat_addr, stat_addr + rec.STATUS_BYTES, resp))
+            queue.error_seq = seq
+
+        # Allow reads of what the job may read and writes of what it may write
+        self.read_window(desc_addr, rec.DESC_BYTES)
+        if job.src_len:
+            self.read_window(desc.src, job.src_len)
+        if job.rel_len:
+            self.read_window(desc.rel, job.rel_len)
+        self.write_window(desc.dst, job.dst_len)
+        self.write_window(stat_addr, rec.STATUS_BYTES)
+        self.regions.append((desc.dst, job.dst_len))
+        queue.pending.append(job)
+        return job
+
+    def release_mask(self, profile, spec):
+        mask = spec.get("mask", "random")
+        held = profile.punct
+        if isinstance(mask, int):
+            return mask
+        if mask == "all":
+            return held
+        bits = [i for i in range(profile.check) if (held >> i) & 1]
+        if not bits:
+            raise GenerationError("RELEASE needs a profile with held-back symbols")
+        chosen = self.rng.sample(bits, self.rng.randint(1, len(bits)))
+        return sum(1 << bit for bit in chosen)
+
+    def checked_encode(self, profile, data):
+        codeword = rscode.encode(profile, data)
+        reference = xcheck.reedsolo_encode(profile, data)
+        if profile.ext:
+            last_root = gf.alpha_pow(profile.first_root + profile.check - 1)
+            reference = reference + gf.word_eval_many(reference, [last_root])
+        if codeword != reference:
+            raise GenerationError(f"{profile.describe()}: encoder disagrees with reedsolo")
+        return codeword
+
+    # Received words
+    def make_word(self, profile, spec):
+        rng = self.rng
+        data = [rng.randrange(256) for _ in range(profile.k)]
+        codeword = self.checked_encode(profile, data)
+        held = set(profile.held_positions())
+        sent = [position for position in range(profile.n) if position not in held]
+        thresh = profile.erase_thresh
+        low_range = spec.get("low_rel", [0, thresh - 1] if thresh else [0, 3])
+        high_range = spec.get("high_rel", [thresh, 15] if thresh else [4, 15])
+        word = list(codeword)
+        for position in held:
+            word[position] = 0
+
+        if "channel" in spec:
+            # Send the first transmission through the BPSK channel
+            link = channel.BpskChannel(spec["channel"], rng.randrange(1 << 30))
+            hard, reliability = link.transmit([codeword[position] for position in sent])
+            rel = [0] * profile.n
+            for position, symbol, value in zip(sent, hard, reliability):
+                word[position] = symbol
+                rel[position] = value
+            return word, rel
+
+        rel = [0] * profile.n
+        for position in sent:
+            rel[position] = pick(rng, high_range)
+
+        # Place the extension symbol's fault first
+        candidates = [position for position in sent if not (profile.ext and position == rscode.EXT_POSITION)]
+        ext_mode = spec.get("ext")
+        if ext_mode and not profile.ext:
+            raise GenerationError("ext faults need n = 256")
+        if ext_mode == "error":
+            word[rscode.EXT_POSITION] ^= rng.randrange(1, 256)
+        elif ext_mode == "erase":
+            rel[rscode.EXT_POSITION] = pick(rng, low_range)
+            word[rscode.EXT_POSITION] ^= rng.randrange(1, 256)
+        elif ext_mode == "erase_right":
+            rel[rscode.EXT_POSITION] = pick(rng, low_range)
+
+        if spec.get("pattern") == "bm_length":
+            return self.bm_length_word(profile, word), rel
+
+        # Unreliable symbols, some of them wrong, then reliable errors
+        low = min(pick(rng, spec.get("low", 0)), len(candidates))
+        low_wrong = min(pick(rng, spec.get("low_wrong", [0, low])), low)
+        errors = min(pick(rng, spec.get("errors", 0)), len(candidates) - low)
+        chosen = rng.sample(candidates, low + errors)
+        wrong_range = spec.get("low_wrong_rel", low_range)
+        for index, position in enumerate(chosen[:low]):
+            rel[position] = pick(rng, low_range)
+            if index < low_wrong:
+                rel[position] = pick(rng, wrong_range)
+                word[position] ^= rng.randrange(1, 256)
+        for position in chosen[low:]:
+            word[position] ^= rng.randrange(1, 256)
+        return word, rel
+
+    def bm_length_word(self, profile, word):
+        """Add a word whose syndromes are (x, 0, ..., 0) to the received word."""
+        if profile.ext or profile.punct:
+            raise GenerationError("the syndrome pattern needs a cyclic profile without puncturing")
+        factor = [1]
+        for j in range(1, profile.check):
+            factor = gf.poly_mul(factor, [gf.alpha_pow(profile.first_root + j), 1])
+        scale = self.rng.randrange(1, 256)
+        pattern = [gf.mul(value, scale) for value in reversed(factor)]
+        start = profile.n - len(pattern)
+        for offset, value in enumerate(pattern):
+            word[start + offset] ^= value
+        synd = rscode.syndromes(profile, word)
+        if synd[0] == 0 or any(synd[1:]):
+            raise GenerationError("syndrome pattern came out wrong")
+        return word
+
+    def cross_check(self, profile, word, rel, hard):
+        """Hold a cyclic hard decision against reedsolo wherever the rules make it bounded-distance."""
+        erased = decoder.threshold_erasures(profile, rel)
+        synd = rscode.syndromes(profile, word)
+        if profile.ext or len(profile.held_positions()) == profile.check or not any(synd):
+            return
+        if len(erased) >= profile.check:
+            return
+        mine = hard.word if hard.writes_data else None
+        if xcheck.reedsolo_decode(profile, word, erased) != mine:
+            raise GenerationError(f"{profile.describe()}: hard decision differs from reedsolo")
+
+    # Queue operations
+    def doorbell(self, queue_index):
+        queue = self.queues[queue_index]
+        self.apbw(rec.reg_prod(queue_index), queue.prod)
+
+    def wait_queue(self, queue_index):
+        queue = self.queues[queue_index]
+        timeout = max(CYCLES_MIN_WAIT, CYCLES_PER_JOB * len(queue.pending))
+        if queue.error_seq >= 0:
+            self.wait_error(queue_index, timeout)
+            return
+        self.poll(rec.reg_cons(queue_index), queue.prod, 0xFFF, timeout)
+
+    def wait_error(self, queue_index, timeout):
+        """Wait for the queue to reach ERROR and drain, then check the error registers."""
+        queue = self.queues[queue_index]
+        failed = next(job for job in queue.pending if job.seq == queue.error_seq)
+        self.note(f"queue {queue_index}: waiting for ERROR after the status write of {failed.label}")
+        self.poll(rec.reg_qstatus(queue_index), rec.QSTATE_ERROR | rec.QSTATUS_DRAINED, 0x7, timeout)
+        self.apbr(rec.reg_cons(queue_index), failed.ring_index, 0xFFF)
+        self.apbr(rec.REG_ERR_ADDR, failed.stat_addr)
+        self.apbr(rec.REG_ERR_INFO, 1 << 31 | queue_index)
+        self.apbr(rec.REG_IRQ_STATUS, 1 << (rec.IRQ_QERR + queue_index), 1 << (rec.IRQ_QERR + queue_index))
+        remaining = sum(1 for job in queue.pending if job.seq > queue.error_seq)
+        if remaining < 16:
+            # DRAIN_COUNT can only count jobs posted after the failed one
+            limit_mask = ~((1 << (16 + remaining.bit_length())) - 1) & ALL_ONES32
+            self.apbr(rec.reg_qstatus(queue_index), 0, limit_mask)
+        queue.mode = "error"
+
+    def abort(self, queue_index, after_seq=None, after_cycles=None):
+        queue = self.queues[queue_index]
+        if after_seq is not None:
+            job = next(job for job in queue.pending if job.seq == after_seq)
+            self.note(f"queue {queue_index}: abort after the status record of {job.label}")
+            self.emit("wait_write", *self.hexs(job.stat_addr, CYCLES_MIN_WAIT + CYCLES_PER_JOB * after_seq))
+        if after_cycles is not None:
+            self.note(f"queue {queue_index}: abort after {after_cycles} cycles")
+            self.idle(after_cycles)
+        self.apbw(rec.reg_qctrl(queue_index), rec.QCTRL_ENABLE | rec.QCTRL_ABORT, strb=0x1)
+        timeout = max(CYCLES_MIN_WAIT, CYCLES_PER_JOB * len(queue.pending))
+        self.poll(rec.reg_qstatus(queue_index), rec.QSTATE_DISABLED, 0x3, timeout)
+        self.apbr(rec.reg_qctrl(queue_index), queue.size_log2 << rec.QCTRL_SIZE_SHIFT)
+        bit = 1 << (rec.IRQ_ABORT_DONE + queue_index)
+        self.apbr(rec.REG_IRQ_STATUS, bit, bit)
+        self.emit("save_cons", *self.hexs(queue_index, queue.pending[0].ring_index if queue.pending else queue.prod,
+                                          queue.size))
+        queue.mode = "aborted"
+
+    def restart(self, queue_index):
+        queue = self.queues[queue_index]
+        if queue.mode == "error":
+            self.note(f"queue {queue_index}: restart after the status write error")
+            self.apbw(rec.reg_qctrl(queue_index), 0, strb=0x1)
+            self.poll(rec.reg_qstatus(queue_index), rec.QSTATE_DISABLED, 0x3, CYCLES_MIN_WAIT)
+            self.emit("err_clear")
+            bit = 1 << (rec.IRQ_QERR + queue_index)
+            self.apbw(rec.REG_IRQ_STATUS, bit)
+            self.apbr(rec.REG_ERR_INFO, 0, 1 << 31)
+            self.enable_queue(queue_index)
+            queue.error_seq = -1
+            queue.mode = "restarted_error"
+        elif queue.mode == "aborted":
+            self.note(f"queue {queue_index}: enable again after the abort")
+            self.enable_queue(queue_index)
+            queue.mode = "restarted_abort"
+        else:
+            raise GenerationError(f"queue {queue_index} has nothing to restart from")
+        timeout = max(CYCLES_MIN_WAIT, CYCLES_PER_JOB * len(queue.pending))
+        self.poll(rec.reg_cons(queue_index), queue.prod, 0xFFF, timeout)
+
+    # Checks
+    def alternatives(self, queue, job):
+        done = Alternative(CLASS_DONE, COND_ALWAYS, *job.status.words(), dst=job.expected_dst())
+        if job.status.result == rec.RES_DATA_WRITE_ERR:
+            done.dst = None
+        aborted_status = self.status_for(job.desc, job.ring_index, rec.RES_ABORTED)
+        aborted = Alternative(CLASS_ABORTED, COND_CONSUMED, *aborted_status.words())
+        fill = job.stat_fill
+        fill0 = int.from_bytes(bytes(fill[:8]), "little")
+        fill1 = int.from_bytes(bytes(fill[8:]), "little")
+        untouched = Alternative(CLASS_UNTOUCHED, COND_LEFT, fill0, fill1, dst=job.dst_fill)
+
+        if queue.mode == "normal":
+            return [done]
+        if queue.mode == "aborted":
+            done.cond = COND_CONSUMED
+            return [done, aborted, untouched]
+        if queue.mode == "restarted_abort":
+            done_after = Alternative(CLASS_DONE, COND_LEFT, done.word0, done.word1, dst=done.dst)
+            done.cond = COND_CONSUMED
+            return [done, aborted, done_after]
+        if queue.mode == "error":
+            if job.seq < queue.error_seq:
+                return [done]
+            untouched.cond = COND_ALWAYS
+            if job.seq == queue.error_seq:
+                untouched.dst = job.expected_dst()
+            else:
+                untouched.dst = None
+            return [untouched]
+        if queue.mode == "restarted_error":
+            return [done]
+        raise GenerationError(f"queue mode {queue.mode}")
+
+    def check_queue(self, queue_index, order=True):
+        queue = self.queues[queue_index]
+        jobs = queue.pending
+        self.note(f"queue {queue_index}: checking {len(jobs)} status records and buffers")
+        self.emit("tally_clear")
+        base = jobs[0].seq if jobs else 0
+        for job in jobs:
+            self.emit("case", job.label, *self.hexs(queue_index, job.seq - base, job.stat_addr, job.desc.dst,
+                                                   job.dst_len))
+            for alt in self.alternatives(queue, job):
+                tokens = self.hexs(alt.cls, alt.cond, alt.word0, alt.word1, alt.mask0, alt.mask1)
+                if alt.dst is None:
+                    self.emit("alt", *tokens, 0)
+                else:
+                    self.emit("alt", *tokens, 1, *[f"{value:02x}" for value in alt.dst])
+            self.emit("endcase")
+            if queue.mode in ("normal", "restarted_error") and job.writes_data:
+                self.emit("before", *self.hexs(job.desc.dst, job.desc.dst + job.dst_len, job.stat_addr))
+            if queue.mode == "normal" and job.status.result == rec.RES_MALFORMED:
+                self.emit("noread", *self.hexs(job.desc.src, job.desc.src + max(job.src_len, 1)))
+        if order and queue.mode in ("normal", "restarted_error"):
+            for first, second in zip(jobs, jobs[1:]):
+                self.emit("order", *self.hexs(first.stat_addr, second.stat_addr))
+        if queue.mode == "aborted":
+            self.emit("tally", *self.hexs(queue_index, CLASS_ABORTED, 0, 15))
+        queue.history.extend(jobs)
+        if queue.mode not in ("aborted", "error"):
+            queue.pending = []
+            queue.mode = "normal"
+
+    def check_irq(self, done=(), qerr=(), abort_done=(), clear=True):
+        expected = 0
+        for queue_index in done:
+            expected |= 1 << (rec.IRQ_DONE + queue_index)
+        for queue_index in qerr:
+            expected |= 1 << (rec.IRQ_QERR + queue_index)
+        for queue_index in abort_done:
+            expected |= 1 << (rec.IRQ_ABORT_DONE + queue_index)
+        self.apbr(rec.REG_IRQ_STATUS, expected, 0x1FFF)
+        self.emit("irq", 1 if expected else 0)
+        if clear and expected:
+            self.apbw(rec.REG_IRQ_STATUS, expected)
+            self.apbr(rec.REG_IRQ_STATUS, 0, 0x1FFF)
+            self.emit("irq", 0)
+
+    def finish(self):
+        if self.soft_jobs and not self.xfail:
+            raise GenerationError(f"{self.name}: {self.soft_jobs} jobs need the soft engine, mark the test xfail")
+        header = [self.lines[0], f"timeout {self.budget * 2 + 200000:x}"]
+        if self.xfail:
+            header.append(f"xfail {self.xfail}")
+        return "\n".join(header + self.lines[1:] + ["end"]) + "\n"

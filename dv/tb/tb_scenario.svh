@@ -1,0 +1,556 @@
+// Scenario runner
+
+localparam int unsigned RUNNER_POLL_GAP = 16;
+localparam int unsigned RUNNER_WAIT_STATES_MAX = 2;
+localparam longint unsigned RUNNER_STALL_LIMIT = 100000;
+localparam int unsigned RUNNER_QUEUES = 4;
+localparam int unsigned RUNNER_CLASSES = 4;
+localparam logic [11:0] RUNNER_REG_CONS = 12'h114;
+localparam logic [11:0] RUNNER_QUEUE_STRIDE = 12'h020;
+
+typedef logic [AXI_ADDR_W-1:0] runner_addr_t;
+
+string scenario_dir;
+string test_name = "unnamed";
+string xfail_reason = "";
+int scenario_fd;
+int unsigned error_count = 0;
+int unsigned case_count = 0;
+int unsigned command_count = 0;
+longint unsigned watchdog_limit = 64'd20_000_000;
+int unsigned saved_seq[RUNNER_QUEUES] = '{default: 0};
+int unsigned tally[RUNNER_QUEUES][RUNNER_CLASSES] = '{default: '{default: 0}};
+int unsigned apb_idle_max = 0;
+bit apb_right_after_reset = 1'b0;
+logic [31:0] apb_rng = 32'h2545_F491;
+
+function automatic void fail(string message);
+  error_count++;
+  $display("[%0d] ERROR %s", cycle, message);
+endfunction
+
+// Read the next hex field of the scenario
+function automatic logic [63:0] next_hex();
+  logic [63:0] value;
+  if ($fscanf(scenario_fd, "%h", value) != 1) begin
+    fail("scenario file ends inside a command");
+    return '0;
+  end
+  return value;
+endfunction
+
+function automatic runner_addr_t next_addr();
+  return runner_addr_t'(next_hex());
+endfunction
+
+// Print the verdict and end the run. The caller never resumes, because Verilator lets
+// the current process run on after $finish until it waits.
+task automatic finish_test();
+  int unsigned mem_violations = u_mem.violations;
+  int unsigned apb_violations = u_apb.violations;
+  if (mem_violations != 0) begin
+    fail($sformatf("AXI side saw %0d protocol or buffer violations", mem_violations));
+  end
+  if (apb_violations != 0) begin
+    fail($sformatf("APB side saw %0d protocol violations", apb_violations));
+  end
+  $display("[%0d] %0d commands, %0d cases checked, %0d errors", cycle, command_count, case_count,
+           error_count);
+  if (xfail_reason != "") begin
+    if (error_count != 0) begin
+      $display("XFAIL %s (%s)", test_name, xfail_reason);
+      $finish;
+      forever @(negedge clk);
+    end
+    $display("XPASS %s: expected to fail (%s) but passed", test_name, xfail_reason);
+    $fatal(1, "unexpected pass");
+  end
+  if (error_count == 0) begin
+    $display("PASS %s", test_name);
+    $finish;
+    forever @(negedge clk);
+  end
+  $display("FAIL %s (%0d errors)", test_name, error_count);
+  $fatal(1, "test failed");
+endtask
+
+// Watchdog
+always @(posedge clk) begin
+  if (cycle == watchdog_limit) begin
+    fail($sformatf("watchdog expired after %0d cycles, the design hangs", cycle));
+    finish_test();
+  end
+end
+
+// Insert random idle cycles between APB accesses, never right after a reset
+task automatic apb_gap();
+  int unsigned cycles;
+  if (apb_right_after_reset || apb_idle_max == 0) begin
+    apb_right_after_reset = 1'b0;
+    return;
+  end
+  apb_rng ^= apb_rng << 13;
+  apb_rng ^= apb_rng >> 17;
+  apb_rng ^= apb_rng << 5;
+  cycles = apb_rng % (apb_idle_max + 1);
+  repeat (cycles) @(negedge clk);
+endtask
+
+function automatic void check_wait_states(logic [11:0] addr, int unsigned waited);
+  if (waited > RUNNER_WAIT_STATES_MAX) begin
+    fail($sformatf(
+         "APB access to %03h took %0d wait states, at most %0d allowed",
+         addr,
+         waited,
+         RUNNER_WAIT_STATES_MAX
+         ));
+  end
+endfunction
+
+// APB access with the bus error and timeout handled
+task automatic apb_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb,
+                         logic expect_error);
+  logic        error;
+  bit          done;
+  int unsigned waited;
+  apb_gap();
+  u_apb.write(addr, data, strb, error, done, waited);
+  if (!done) begin
+    fail($sformatf("APB write %03h timed out, PREADY never rose", addr));
+    finish_test();
+  end
+  check_wait_states(addr, waited);
+  if (error !== expect_error) begin
+    fail($sformatf(
+         "APB write %03h <= %08h strb %1h: PSLVERR %0d, expected %0d",
+         addr,
+         data,
+         strb,
+         error,
+         expect_error
+         ));
+  end
+endtask
+
+task automatic apb_read(logic [11:0] addr, output logic [31:0] data, output logic error);
+  bit          done;
+  int unsigned waited;
+  apb_gap();
+  u_apb.read(addr, data, error, done, waited);
+  if (!done) begin
+    fail($sformatf("APB read %03h timed out, PREADY never rose", addr));
+    finish_test();
+  end
+  check_wait_states(addr, waited);
+endtask
+
+task automatic apb_check(logic [11:0] addr, logic [31:0] expected, logic [31:0] mask,
+                         logic expect_error);
+  logic [31:0] data;
+  logic        error;
+  apb_read(addr, data, error);
+  if (error !== expect_error) begin
+    fail($sformatf("APB read %03h: PSLVERR %0d, expected %0d", addr, error, expect_error));
+  end
+  if (expect_error && data != 0) begin
+    fail($sformatf("APB read %03h with PSLVERR returned %08h instead of 0", addr, data));
+  end
+  if (!expect_error && ((data ^ expected) & mask) != 0) begin
+    fail($sformatf("APB read %03h = %08h, expected %08h under mask %08h", addr, data, expected, mask
+         ));
+  end
+endtask
+
+task automatic apb_poll(logic [11:0] addr, logic [31:0] expected, logic [31:0] mask,
+                        longint unsigned timeout);
+  logic [31:0] data;
+  logic error;
+  longint unsigned start = cycle;
+  forever begin
+    apb_read(addr, data, error);
+    if (!error && (data & mask) == (expected & mask)) return;
+    if (cycle - start > timeout) begin
+      fail($sformatf(
+           "poll of %03h timed out after %0d cycles: %08h, waiting for %08h under mask %08h",
+           addr,
+           cycle - start,
+           data,
+           expected,
+           mask
+           ));
+      finish_test();
+    end
+    if (cycle - start > RUNNER_STALL_LIMIT && cycle - u_mem.last_handshake > RUNNER_STALL_LIMIT) begin
+      fail($sformatf(
+           "no AXI progress for %0d cycles while %03h reads %08h, the design hangs",
+           RUNNER_STALL_LIMIT,
+           addr,
+           data
+           ));
+      finish_test();
+    end
+    repeat (RUNNER_POLL_GAP) @(negedge clk);
+  end
+endtask
+
+task automatic apply_reset(int unsigned cycles);
+  rst_n = 1'b0;
+  repeat (cycles) @(negedge clk);
+  rst_n = 1'b1;
+  apb_right_after_reset = 1'b1;
+endtask
+
+function automatic string result_text(logic [63:0] word0, logic [63:0] word1);
+  return $sformatf(
+      {
+        "result %02h detail %02h tag %04h errors %0d erasures %0d ctx %0d soft %0d parked %0d ",
+        "gd %0d index %0d reserved %03h %08h"
+      },
+      word0[7:0],
+      word0[15:8],
+      word0[31:16],
+      word0[39:32],
+      word0[47:40],
+      word0[51:48],
+      word0[52],
+      word0[53],
+      word1[15:0],
+      word1[31:16],
+      word0[63:54],
+      word1[63:32]
+  );
+endfunction
+
+// One descriptor: the status record and DST must match one of the alternatives
+task automatic run_case();
+  string               label;
+  string               token;
+  string               misses = "";
+  logic         [ 1:0] queue;
+  int unsigned         seq;
+  runner_addr_t        stat_addr;
+  runner_addr_t        dst;
+  int unsigned         length;
+  logic         [63:0] word0;
+  logic         [63:0] word1;
+  bit                  matched = 1'b0;
+  void'($fscanf(scenario_fd, "%s", label));
+  queue     = 2'(next_hex());
+  seq       = 32'(next_hex());
+  stat_addr = next_addr();
+  dst       = next_addr();
+  length    = 32'(next_hex());
+  word0     = u_mem.peek_word(stat_addr);
+  word1     = u_mem.peek_word(stat_addr + 8);
+  case_count++;
+  forever begin
+    logic [ 1:0] alt_class;
+    logic [ 1:0] cond;
+    logic [63:0] exp0;
+    logic [63:0] exp1;
+    logic [63:0] mask0;
+    logic [63:0] mask1;
+    bit          check_dst;
+    bit          applies;
+    int          first_bad = -1;
+    logic [ 7:0] bad_expected = '0;
+    logic [ 7:0] bad_observed = '0;
+    void'($fscanf(scenario_fd, "%s", token));
+    if (token == "endcase") break;
+    if (token != "alt") begin
+      fail($sformatf("%s: unexpected '%s' inside a case", label, token));
+      finish_test();
+    end
+    alt_class = 2'(next_hex());
+    cond      = 2'(next_hex());
+    exp0      = next_hex();
+    exp1      = next_hex();
+    mask0     = next_hex();
+    mask1     = next_hex();
+    check_dst = next_hex() != 0;
+    if (check_dst) begin
+      for (int i = 0; i < int'(length); i++) begin
+        logic [7:0] expected = 8'(next_hex());
+        logic [7:0] observed = u_mem.peek(dst + runner_addr_t'(i));
+        if (first_bad < 0 && observed != expected) begin
+          first_bad    = i;
+          bad_expected = expected;
+          bad_observed = observed;
+        end
+      end
+    end
+    case (cond)
+      2'd1: applies = seq < saved_seq[queue];
+      2'd2: applies = seq >= saved_seq[queue];
+      default: applies = 1'b1;
+    endcase
+    if (!applies) continue;
+    if (((word0 ^ exp0) & mask0) != 0 || ((word1 ^ exp1) & mask1) != 0) begin
+      misses = {misses, $sformatf("\n    class %0d wants %s", alt_class, result_text(exp0, exp1))};
+    end else if (first_bad >= 0) begin
+      misses = {
+        misses,
+        $sformatf(
+            "\n    class %0d: DST byte %0d is %02h, expected %02h",
+            alt_class,
+            first_bad,
+            bad_observed,
+            bad_expected
+        )
+      };
+    end else if (!matched) begin
+      matched = 1'b1;
+      tally[queue][alt_class]++;
+    end
+  end
+  if (!matched) begin
+    fail($sformatf(
+         "%s: status at %08h has %s%s", label, stat_addr, result_text(word0, word1), misses));
+  end
+endtask
+
+task automatic run_load();
+  runner_addr_t addr = next_addr();
+  int unsigned  count = 32'(next_hex());
+  for (int unsigned i = 0; i < count; i++) begin
+    u_mem.poke(addr + runner_addr_t'(i), 8'(next_hex()));
+  end
+endtask
+
+task automatic run_perf();
+  longint unsigned symbols = next_hex();
+  longint unsigned min_milli = next_hex();
+  longint unsigned span;
+  longint unsigned rate_milli;
+  if (!u_mem.perf_seen_read || u_mem.perf_last_write <= u_mem.perf_first_read) begin
+    fail("throughput window saw no descriptor read or no status write");
+    return;
+  end
+  span = u_mem.perf_last_write - u_mem.perf_first_read;
+  rate_milli = symbols * 1000 / span;
+  $display(
+      "[%0d] throughput: %0d symbols in %0d cycles, %0d.%03d symbols per cycle (target %0d.%03d)",
+      cycle, symbols, span, rate_milli / 1000, rate_milli % 1000, min_milli / 1000,
+      min_milli % 1000);
+  if (rate_milli < min_milli) begin
+    fail("throughput below target");
+  end
+endtask
+
+task automatic run_command(string command);
+  string text;
+  command_count++;
+  case (command)
+    "name": begin
+      void'($fscanf(scenario_fd, "%s", test_name));
+      $display("[%0d] test %s", cycle, test_name);
+    end
+    "note": begin
+      void'($fgets(text, scenario_fd));
+      $write("[%0d] %s", cycle, text);
+    end
+    "xfail": begin
+      void'($fgets(text, scenario_fd));
+      xfail_reason = text.substr(1, text.len() - 2);
+      $display("[%0d] expected to fail: %s", cycle, xfail_reason);
+    end
+    "timeout":   watchdog_limit = next_hex();
+    "mem_latency": begin
+      int unsigned read_cycles = 32'(next_hex());
+      int unsigned write_cycles = 32'(next_hex());
+      u_mem.set_latency(read_cycles, write_cycles, 32'(next_hex()));
+    end
+    "mem_stall": begin
+      int unsigned aw_pct = 32'(next_hex());
+      int unsigned w_pct = 32'(next_hex());
+      u_mem.set_stalls(aw_pct, w_pct, 32'(next_hex()));
+    end
+    "mem_gap": begin
+      int unsigned r_pct = 32'(next_hex());
+      u_mem.set_gaps(r_pct, 32'(next_hex()));
+    end
+    "mem_seed":  u_mem.set_seed(32'(next_hex()));
+    "load":      run_load();
+    "win_add": begin
+      runner_addr_t lo = next_addr();
+      u_mem.add_window(lo, next_addr());
+    end
+    "rwin_add": begin
+      runner_addr_t lo = next_addr();
+      u_mem.add_read_window(lo, next_addr());
+    end
+    "win_clear": u_mem.clear_windows();
+    "err_add": begin
+      bit           is_write = next_hex() != 0;
+      runner_addr_t lo = next_addr();
+      runner_addr_t hi = next_addr();
+      u_mem.add_error(is_write, lo, hi, 2'(next_hex()));
+    end
+    "err_clear": u_mem.clear_errors();
+    "apb_prot":  u_apb.set_prot(3'(next_hex()));
+    "apb_idle":  apb_idle_max = 32'(next_hex());
+    "apbw": begin
+      logic [11:0] addr = 12'(next_hex());
+      logic [31:0] data = 32'(next_hex());
+      logic [ 3:0] strb = 4'(next_hex());
+      apb_write(addr, data, strb, next_hex() != 0);
+    end
+    "apbr": begin
+      logic [11:0] addr = 12'(next_hex());
+      logic [31:0] expected = 32'(next_hex());
+      logic [31:0] mask = 32'(next_hex());
+      apb_check(addr, expected, mask, next_hex() != 0);
+    end
+    "poll": begin
+      logic [11:0] addr = 12'(next_hex());
+      logic [31:0] expected = 32'(next_hex());
+      logic [31:0] mask = 32'(next_hex());
+      apb_poll(addr, expected, mask, next_hex());
+    end
+    "idle": begin
+      int unsigned cycles = 32'(next_hex());
+      repeat (cycles) @(negedge clk);
+    end
+    "reset": begin
+      int unsigned cycles = 32'(next_hex());
+      $display("[%0d] reset for %0d cycles", cycle, cycles);
+      apply_reset(cycles);
+    end
+    "mark":      u_mem.mark();
+    "wait_write": begin
+      longint unsigned start = cycle;
+      runner_addr_t addr = next_addr();
+      longint unsigned timeout = next_hex();
+      while (u_mem.written_order(
+          addr
+      ) == 0) begin
+        if (cycle - start > timeout) begin
+          fail($sformatf("no write to %08h within %0d cycles", addr, timeout));
+          finish_test();
+        end
+        @(negedge clk);
+      end
+    end
+    "order": begin
+      runner_addr_t first_addr = next_addr();
+      runner_addr_t second_addr = next_addr();
+      int unsigned  first = u_mem.written_order(first_addr);
+      int unsigned  second = u_mem.written_order(second_addr);
+      if (first == 0 || second == 0 || first >= second) begin
+        fail($sformatf(
+             "write to %08h (order %0d) should come before write to %08h (order %0d)",
+             first_addr,
+             first,
+             second_addr,
+             second
+             ));
+      end
+    end
+    "before": begin
+      runner_addr_t lo = next_addr();
+      runner_addr_t hi = next_addr();
+      runner_addr_t stat_addr = next_addr();
+      int unsigned  status_order = u_mem.written_order(stat_addr);
+      for (runner_addr_t beat = lo & ~runner_addr_t'(7); beat < hi; beat += 8) begin
+        if (u_mem.written_order(beat) > status_order) begin
+          fail($sformatf("data write to %08h came after the status record at %08h", beat, stat_addr
+               ));
+          break;
+        end
+      end
+    end
+    "nowrite": begin
+      runner_addr_t lo = next_addr();
+      runner_addr_t hi = next_addr();
+      if (u_mem.writes_in(lo, hi) != 0)
+        fail($sformatf("design wrote to %08h..%08h after the mark", lo, hi));
+    end
+    "noread": begin
+      runner_addr_t lo = next_addr();
+      runner_addr_t hi = next_addr();
+      if (u_mem.reads_in(lo, hi) != 0)
+        fail($sformatf("design read %08h..%08h after the mark", lo, hi));
+    end
+    "save_cons": begin
+      logic [ 1:0] queue = 2'(next_hex());
+      logic [31:0] base = 32'(next_hex());
+      logic [31:0] size = 32'(next_hex());
+      logic [31:0] data;
+      logic        error;
+      apb_read(RUNNER_REG_CONS + RUNNER_QUEUE_STRIDE * 12'(queue), data, error);
+      if (error) fail($sformatf("CONS of queue %0d read with PSLVERR", queue));
+      saved_seq[queue] = (data - base) & (size - 1);
+      $display("[%0d] queue %0d stopped with %0d descriptors consumed", cycle, queue,
+               saved_seq[queue]);
+    end
+    "case":      run_case();
+    "tally_clear": begin
+      foreach (tally[q, c]) tally[q][c] = 0;
+    end
+    "tally": begin
+      logic [1:0] queue = 2'(next_hex());
+      logic [1:0] alt_class = 2'(next_hex());
+      int unsigned low = 32'(next_hex());
+      int unsigned high = 32'(next_hex());
+      if (tally[queue][alt_class] < low || tally[queue][alt_class] > high) begin
+        fail($sformatf(
+             "queue %0d has %0d results of class %0d, expected %0d..%0d",
+             queue,
+             tally[queue][alt_class],
+             alt_class,
+             low,
+             high
+             ));
+      end
+    end
+    "irq": begin
+      logic expected = 1'(next_hex());
+      if (irq !== expected) fail($sformatf("o_irq is %0d, expected %0d", irq, expected));
+    end
+    "perf_window": begin
+      runner_addr_t read_lo = next_addr();
+      runner_addr_t read_hi = next_addr();
+      runner_addr_t write_lo = next_addr();
+      u_mem.set_perf_window(read_lo, read_hi, write_lo, next_addr());
+    end
+    "perf":      run_perf();
+    default: begin
+      fail($sformatf("unknown scenario command '%s'", command));
+      finish_test();
+    end
+  endcase
+endtask
+
+initial begin
+  string command;
+  rst_n = 1'b0;
+  if (!$value$plusargs("SCENARIO=%s", scenario_dir)) begin
+    $display("FAIL no +SCENARIO=<dir> given");
+    $fatal(1, "missing scenario");
+  end
+  scenario_fd = $fopen({scenario_dir, "/scenario.txt"}, "r");
+  if (scenario_fd == 0) begin
+    $display("FAIL cannot open %s/scenario.txt", scenario_dir);
+    $fatal(1, "missing scenario file");
+  end
+  if (!$value$plusargs("APB_IDLE=%d", apb_idle_max)) apb_idle_max = 3;
+
+  // Hold reset for the minimum length, then leave it on a falling edge
+  repeat (RESET_CYCLES_MIN + 2) @(negedge clk);
+  rst_n = 1'b1;
+
+  forever begin
+    if ($fscanf(scenario_fd, "%s", command) != 1) begin
+      fail("scenario ended without an end command");
+      break;
+    end
+    if (command.len() > 0 && command[0] == "#") begin
+      void'($fgets(command, scenario_fd));
+      continue;
+    end
+    if (command == "end") break;
+    run_command(command);
+  end
+  $fclose(scenario_fd);
+  finish_test();
+end

@@ -1,0 +1,224 @@
+// Bethel-RS top-level testbench
+
+module tb_top;
+  import bth_pkg::*;
+
+  localparam realtime CLOCK_HALF = 7.8125ns;
+
+  logic                             clk;
+  logic                             rst_n;
+  longint unsigned                  cycle;
+
+  // APB
+  logic                             psel;
+  logic                             penable;
+  logic                             pwrite;
+  logic            [APB_ADDR_W-1:0] paddr;
+  logic            [APB_DATA_W-1:0] pwdata;
+  logic            [           3:0] pstrb;
+  logic            [           2:0] pprot;
+  logic                             pready;
+  logic            [APB_DATA_W-1:0] prdata;
+  logic                             pslverr;
+
+  // AXI
+  logic                             awvalid;
+  logic                             awready;
+  logic            [  AXI_ID_W-1:0] awid;
+  logic            [AXI_ADDR_W-1:0] awaddr;
+  logic            [ AXI_LEN_W-1:0] awlen;
+  logic            [           2:0] awsize;
+  logic            [           1:0] awburst;
+  logic                             awlock;
+  logic            [           3:0] awcache;
+  logic            [           2:0] awprot;
+  logic            [           3:0] awqos;
+  logic                             wvalid;
+  logic                             wready;
+  logic            [AXI_DATA_W-1:0] wdata;
+  logic            [AXI_STRB_W-1:0] wstrb;
+  logic                             wlast;
+  logic                             bvalid;
+  logic                             bready;
+  logic            [  AXI_ID_W-1:0] bid;
+  logic            [           1:0] bresp;
+  logic                             arvalid;
+  logic                             arready;
+  logic            [  AXI_ID_W-1:0] arid;
+  logic            [AXI_ADDR_W-1:0] araddr;
+  logic            [ AXI_LEN_W-1:0] arlen;
+  logic            [           2:0] arsize;
+  logic            [           1:0] arburst;
+  logic                             arlock;
+  logic            [           3:0] arcache;
+  logic            [           2:0] arprot;
+  logic            [           3:0] arqos;
+  logic                             rvalid;
+  logic                             rready;
+  logic            [  AXI_ID_W-1:0] rid;
+  logic            [AXI_DATA_W-1:0] rdata;
+  logic            [           1:0] rresp;
+  logic                             rlast;
+
+  // Interrupt and Q-Channel
+  logic                             irq;
+  logic                             qreqn;
+  logic                             qacceptn;
+  logic                             qdeny;
+  // QACTIVE has no rule that holds at every cycle of these tests
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                             qactive;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Clock and cycle count
+  initial begin
+    clk = 1'b0;
+    forever #(CLOCK_HALF) clk = ~clk;
+  end
+
+  initial cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  assign qreqn = 1'b1;
+
+  bth_top u_dut (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_test_mode(1'b0),
+      .i_psel     (psel),
+      .i_penable  (penable),
+      .i_pwrite   (pwrite),
+      .i_paddr    (paddr),
+      .i_pwdata   (pwdata),
+      .i_pstrb    (pstrb),
+      .i_pprot    (pprot),
+      .o_pready   (pready),
+      .o_prdata   (prdata),
+      .o_pslverr  (pslverr),
+      .o_awvalid  (awvalid),
+      .i_awready  (awready),
+      .o_awid     (awid),
+      .o_awaddr   (awaddr),
+      .o_awlen    (awlen),
+      .o_awsize   (awsize),
+      .o_awburst  (awburst),
+      .o_awlock   (awlock),
+      .o_awcache  (awcache),
+      .o_awprot   (awprot),
+      .o_awqos    (awqos),
+      .o_wvalid   (wvalid),
+      .i_wready   (wready),
+      .o_wdata    (wdata),
+      .o_wstrb    (wstrb),
+      .o_wlast    (wlast),
+      .i_bvalid   (bvalid),
+      .o_bready   (bready),
+      .i_bid      (bid),
+      .i_bresp    (bresp),
+      .o_arvalid  (arvalid),
+      .i_arready  (arready),
+      .o_arid     (arid),
+      .o_araddr   (araddr),
+      .o_arlen    (arlen),
+      .o_arsize   (arsize),
+      .o_arburst  (arburst),
+      .o_arlock   (arlock),
+      .o_arcache  (arcache),
+      .o_arprot   (arprot),
+      .o_arqos    (arqos),
+      .i_rvalid   (rvalid),
+      .o_rready   (rready),
+      .i_rid      (rid),
+      .i_rdata    (rdata),
+      .i_rresp    (rresp),
+      .i_rlast    (rlast),
+      .o_irq      (irq),
+      .i_qreqn    (qreqn),
+      .o_qacceptn (qacceptn),
+      .o_qdeny    (qdeny),
+      .o_qactive  (qactive)
+  );
+
+  bth_axi_mem #(
+      .ADDR_W   (AXI_ADDR_W),
+      .DATA_W   (AXI_DATA_W),
+      .ID_W     (AXI_ID_W),
+      .READS_MAX(AXI_READS_MAX),
+      .BURST_MAX(AXI_BURST_MAX)
+  ) u_mem (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awvalid(awvalid),
+      .awready(awready),
+      .awid   (awid),
+      .awaddr (awaddr),
+      .awlen  (awlen),
+      .awsize (awsize),
+      .awburst(awburst),
+      .awlock (awlock),
+      .awcache(awcache),
+      .awprot (awprot),
+      .awqos  (awqos),
+      .wvalid (wvalid),
+      .wready (wready),
+      .wdata  (wdata),
+      .wstrb  (wstrb),
+      .wlast  (wlast),
+      .bvalid (bvalid),
+      .bready (bready),
+      .bid    (bid),
+      .bresp  (bresp),
+      .arvalid(arvalid),
+      .arready(arready),
+      .arid   (arid),
+      .araddr (araddr),
+      .arlen  (arlen),
+      .arsize (arsize),
+      .arburst(arburst),
+      .arlock (arlock),
+      .arcache(arcache),
+      .arprot (arprot),
+      .arqos  (arqos),
+      .rvalid (rvalid),
+      .rready (rready),
+      .rid    (rid),
+      .rdata  (rdata),
+      .rresp  (rresp),
+      .rlast  (rlast)
+  );
+
+  bth_apb_bfm #(
+      .ADDR_W(APB_ADDR_W),
+      .DATA_W(APB_DATA_W)
+  ) u_apb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .paddr  (paddr),
+      .pwdata (pwdata),
+      .pstrb  (pstrb),
+      .pprot  (pprot),
+      .pready (pready),
+      .prdata (prdata),
+      .pslverr(pslverr)
+  );
+
+  `include "tb_scenario.svh"
+
+`ifndef SYNTHESIS
+  // Q-Channel stays in its run state while no request is made
+  a_qchannel_run :
+  assert property (@(posedge clk) rst_n && $past(rst_n) |-> qacceptn && !qdeny)
+  else fail("Q-Channel left its run state without a request");
+
+  // Outputs are quiet while reset is held
+  a_reset_outputs :
+  assert property (@(posedge clk) !rst_n && $past(
+      !rst_n
+  ) |-> !irq && qacceptn && !qdeny && !rready && !bready)
+  else fail("an output is active during reset");
+`endif
+
+endmodule
