@@ -1,0 +1,1317 @@
+// DMA unit testbench
+
+module tb_dma;
+  import bth_pkg::*;
+
+  localparam int unsigned SEED_DEFAULT = 11;
+  localparam int unsigned READ_LATENCY = 40;
+  localparam int unsigned THROUGHPUT_JOBS = 200;
+  localparam real THROUGHPUT_MIN = 0.95;
+  localparam int unsigned PHASE_CYCLES_MAX = 400000;
+  localparam int unsigned IDLE_CYCLES_MAX = 64;
+
+  localparam int PROD_ENC = 0;
+  localparam int PROD_HDD = 1;
+  localparam int PROD_SEL = 2;
+  localparam int STREAM_ENC = 0;
+  localparam int STREAM_DEC = 1;
+  localparam int STREAM_RES = 2;
+
+  localparam int MODE_MIXED = 0;
+  localparam int MODE_THROUGHPUT = 1;
+
+  localparam addr_t IN_BASE = 32'h1000_0000;
+  localparam addr_t DESC_BASE = 32'h2000_0000;
+  localparam addr_t DST_BASE = 32'h4000_0000;
+  localparam addr_t STAT_BASE = 32'h6000_0000;
+
+  class job_c;
+    int unsigned  index;
+    tag_t         tag;
+    queue_t       queue_id;
+    op_e          op;
+    profile_t     profile;
+    logic         park;
+    ctx_t         ctx;
+    chk_mask_t    mask;
+    addr_t        src;
+    addr_t        rel;
+    addr_t        dst;
+    int unsigned  in_len;
+    bit           has_rel;
+    int           stream;
+    int unsigned  first_bad;
+    int           producer;
+    byte unsigned out_data     [$];
+    outcome_t     outcome;
+    bit           abort;
+    int unsigned  abort_at;
+    bit           write_err;
+    bit           outcome_sent;
+    int unsigned  in_seen;
+  endclass
+
+  typedef struct {
+    queue_t      queue_id;
+    logic [63:0] data;
+    logic        err;
+    logic        last;
+  } desc_beat_s;
+
+  typedef struct {
+    addr_t        addr;
+    logic [127:0] record;
+    logic         err;
+  } stat_s;
+
+  // DUT ports
+  logic                          clk;
+  logic                          rst_n;
+  logic                          awvalid;
+  logic                          awready;
+  logic         [  AXI_ID_W-1:0] awid;
+  logic         [AXI_ADDR_W-1:0] awaddr;
+  logic         [ AXI_LEN_W-1:0] awlen;
+  logic         [           2:0] awsize;
+  logic         [           1:0] awburst;
+  logic                          awlock;
+  logic         [           3:0] awcache;
+  logic         [           2:0] awprot;
+  logic         [           3:0] awqos;
+  logic                          wvalid;
+  logic                          wready;
+  logic         [AXI_DATA_W-1:0] wdata;
+  logic         [AXI_STRB_W-1:0] wstrb;
+  logic                          wlast;
+  logic                          bvalid;
+  logic                          bready;
+  logic         [  AXI_ID_W-1:0] bid;
+  logic         [           1:0] bresp;
+  logic                          arvalid;
+  logic                          arready;
+  logic         [  AXI_ID_W-1:0] arid;
+  logic         [AXI_ADDR_W-1:0] araddr;
+  logic         [ AXI_LEN_W-1:0] arlen;
+  logic         [           2:0] arsize;
+  logic         [           1:0] arburst;
+  logic                          arlock;
+  logic         [           3:0] arcache;
+  logic         [           2:0] arprot;
+  logic         [           3:0] arqos;
+  logic                          rvalid;
+  logic                          rready;
+  logic         [  AXI_ID_W-1:0] rid;
+  logic         [AXI_DATA_W-1:0] rdata;
+  logic         [           1:0] rresp;
+  logic                          rlast;
+  logic                          desc_rd_valid;
+  logic                          desc_rd_ready;
+  desc_rd_req_t                  desc_rd;
+  logic                          desc_rsp_valid;
+  logic                          desc_rsp_ready;
+  desc_rd_rsp_t                  desc_rsp;
+  logic                          job_valid;
+  logic                          job_ready;
+  job_t                          job;
+  logic         [           2:0] in_valid;
+  logic         [           2:0] in_ready;
+  in_beat_t                      in_beat            [       3];
+  in_beat_t                      enc_beat;
+  in_beat_t                      dec_beat;
+  in_beat_t                      res_beat;
+  logic         [           2:0] out_valid;
+  logic         [           2:0] out_ready;
+  out_beat_t                     out_beat           [       3];
+  logic                          stat_wr_valid;
+  logic                          stat_wr_ready;
+  status_wr_t                    stat_wr;
+  logic                          stat_rsp_valid;
+  logic                          stat_rsp_err;
+  logic                          cpl_valid;
+  logic                          cpl_ready;
+  completion_t                   cpl;
+  logic         [  NUM_TAGS-1:0] abort_tags;
+  logic                          busy;
+
+  // Test state
+  int unsigned                   seed;
+  int unsigned                   rng;
+  longint                        cycle;
+  longint                        release_cycle;
+  longint                        first_take_cycle;
+  longint                        first_desc_cycle;
+  longint                        first_stat_cycle;
+  int                            errors;
+  bit                            allow_in_reset;
+  int                            resets_done;
+  int unsigned                   reset_cycles;
+
+  // Traffic knobs of the running phase
+  int                            job_mode;
+  int unsigned                   jobs_left;
+  int unsigned                   desc_left;
+  int unsigned                   stat_left;
+  int unsigned                   job_gap_pct;
+  int unsigned                   stream_stall_pct;
+  int unsigned                   out_gap_pct;
+  int unsigned                   cpl_stall_pct;
+  int unsigned                   desc_gap_pct;
+  int unsigned                   desc_rsp_stall_pct;
+  int unsigned                   stat_gap_pct;
+  int unsigned                   out_data_pct;
+  int unsigned                   abort_pct;
+  int unsigned                   read_err_pct;
+  int unsigned                   write_err_pct;
+  int unsigned                   desc_err_pct;
+  int unsigned                   stat_err_pct;
+  int unsigned                   cross_pct;
+  int unsigned                   long_pct;
+
+  // Scoreboard
+  job_c                          job_cur;
+  job_c                          stream_q           [       3]     [$];
+  job_c                          prod_q             [       3]     [$];
+  job_c                          open_jobs          [NUM_TAGS];
+  bit           [  NUM_TAGS-1:0] tag_used;
+  bit           [  NUM_TAGS-1:0] tag_accepted;
+  int unsigned                   prod_index         [       3];
+  desc_beat_s                    desc_exp           [       $];
+  stat_s                         stat_cur;
+  stat_s                         stat_exp           [       $];
+  byte unsigned                  expect_mem         [int unsigned];
+  bit                            wild               [int unsigned];
+  addr_t                         in_arena;
+  addr_t                         dst_arena;
+  addr_t                         stat_arena;
+  addr_t                         desc_arena;
+
+  // Counters
+  int unsigned                   jobs_made;
+  int unsigned                   jobs_completed;
+  int unsigned                   symbols_checked;
+  int unsigned                   err_symbols;
+  int unsigned                   bytes_written;
+  int unsigned                   write_err_jobs;
+  int unsigned                   abort_jobs;
+  int unsigned                   early_abort_jobs;
+  int unsigned                   page_crossings;
+  int unsigned                   long_jobs;
+  int unsigned                   full_jobs;
+  int unsigned                   desc_beats_checked;
+  int unsigned                   desc_err_beats;
+  int unsigned                   stats_checked;
+  int unsigned                   stat_err_count;
+  int unsigned                   multi_open_cycles;
+  longint                        dec_first_cycle;
+  longint                        dec_last_cycle;
+  int unsigned                   dec_data_beats;
+
+  // Memory with AXI checks
+  tb_dma_axi_mem #(
+      .READ_LATENCY(READ_LATENCY)
+  ) u_mem (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .i_awvalid(awvalid),
+      .o_awready(awready),
+      .i_awid   (awid),
+      .i_awaddr (awaddr),
+      .i_awlen  (awlen),
+      .i_awsize (awsize),
+      .i_awburst(awburst),
+      .i_awlock (awlock),
+      .i_awcache(awcache),
+      .i_awprot (awprot),
+      .i_awqos  (awqos),
+      .i_wvalid (wvalid),
+      .o_wready (wready),
+      .i_wdata  (wdata),
+      .i_wstrb  (wstrb),
+      .i_wlast  (wlast),
+      .o_bvalid (bvalid),
+      .i_bready (bready),
+      .o_bid    (bid),
+      .o_bresp  (bresp),
+      .i_arvalid(arvalid),
+      .o_arready(arready),
+      .i_arid   (arid),
+      .i_araddr (araddr),
+      .i_arlen  (arlen),
+      .i_arsize (arsize),
+      .i_arburst(arburst),
+      .i_arlock (arlock),
+      .i_arcache(arcache),
+      .i_arprot (arprot),
+      .i_arqos  (arqos),
+      .o_rvalid (rvalid),
+      .i_rready (rready),
+      .o_rid    (rid),
+      .o_rdata  (rdata),
+      .o_rresp  (rresp),
+      .o_rlast  (rlast)
+  );
+
+  bth_dma u_dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .o_awvalid       (awvalid),
+      .i_awready       (awready),
+      .o_awid          (awid),
+      .o_awaddr        (awaddr),
+      .o_awlen         (awlen),
+      .o_awsize        (awsize),
+      .o_awburst       (awburst),
+      .o_awlock        (awlock),
+      .o_awcache       (awcache),
+      .o_awprot        (awprot),
+      .o_awqos         (awqos),
+      .o_wvalid        (wvalid),
+      .i_wready        (wready),
+      .o_wdata         (wdata),
+      .o_wstrb         (wstrb),
+      .o_wlast         (wlast),
+      .i_bvalid        (bvalid),
+      .o_bready        (bready),
+      .i_bid           (bid),
+      .i_bresp         (bresp),
+      .o_arvalid       (arvalid),
+      .i_arready       (arready),
+      .o_arid          (arid),
+      .o_araddr        (araddr),
+      .o_arlen         (arlen),
+      .o_arsize        (arsize),
+      .o_arburst       (arburst),
+      .o_arlock        (arlock),
+      .o_arcache       (arcache),
+      .o_arprot        (arprot),
+      .o_arqos         (arqos),
+      .i_rvalid        (rvalid),
+      .o_rready        (rready),
+      .i_rid           (rid),
+      .i_rdata         (rdata),
+      .i_rresp         (rresp),
+      .i_rlast         (rlast),
+      .i_desc_rd_valid (desc_rd_valid),
+      .o_desc_rd_ready (desc_rd_ready),
+      .i_desc_rd       (desc_rd),
+      .o_desc_rsp_valid(desc_rsp_valid),
+      .i_desc_rsp_ready(desc_rsp_ready),
+      .o_desc_rsp      (desc_rsp),
+      .i_job_valid     (job_valid),
+      .o_job_ready     (job_ready),
+      .i_job           (job),
+      .o_enc_valid     (in_valid[STREAM_ENC]),
+      .i_enc_ready     (in_ready[STREAM_ENC]),
+      .o_enc           (enc_beat),
+      .o_dec_valid     (in_valid[STREAM_DEC]),
+      .i_dec_ready     (in_ready[STREAM_DEC]),
+      .o_dec           (dec_beat),
+      .o_res_valid     (in_valid[STREAM_RES]),
+      .i_res_ready     (in_ready[STREAM_RES]),
+      .o_res           (res_beat),
+      .i_enc_out_valid (out_valid[PROD_ENC]),
+      .o_enc_out_ready (out_ready[PROD_ENC]),
+      .i_enc_out       (out_beat[PROD_ENC]),
+      .i_hdd_out_valid (out_valid[PROD_HDD]),
+      .o_hdd_out_ready (out_ready[PROD_HDD]),
+      .i_hdd_out       (out_beat[PROD_HDD]),
+      .i_sel_out_valid (out_valid[PROD_SEL]),
+      .o_sel_out_ready (out_ready[PROD_SEL]),
+      .i_sel_out       (out_beat[PROD_SEL]),
+      .i_stat_wr_valid (stat_wr_valid),
+      .o_stat_wr_ready (stat_wr_ready),
+      .i_stat_wr       (stat_wr),
+      .o_stat_rsp_valid(stat_rsp_valid),
+      .o_stat_rsp_err  (stat_rsp_err),
+      .o_cpl_valid     (cpl_valid),
+      .i_cpl_ready     (cpl_ready),
+      .o_cpl           (cpl),
+      .i_abort_tags    (abort_tags),
+      .o_busy          (busy)
+  );
+
+  assign in_beat[STREAM_ENC] = enc_beat;
+  assign in_beat[STREAM_DEC] = dec_beat;
+  assign in_beat[STREAM_RES] = res_beat;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Helpers
+  function automatic int unsigned rand32();
+    rng ^= rng << 13;
+    rng ^= rng >> 17;
+    rng ^= rng << 5;
+    return rng;
+  endfunction
+
+  function automatic int unsigned rand_range(int unsigned lo, int unsigned hi);
+    return lo + rand32() % (hi - lo + 1);
+  endfunction
+
+  function automatic bit chance(int unsigned pct);
+    return (rand32() % 100) < pct;
+  endfunction
+
+  function automatic void fail(string message);
+    $display("FAIL: %s (cycle %0d)", message, cycle);
+    errors++;
+    if (errors >= 20) begin
+      $fatal(1, "FAIL: too many mismatches");
+    end
+  endfunction
+
+  function automatic logic [63:0] mem_word(addr_t addr);
+    logic [63:0] word;
+    for (int i = 0; i < 8; i++) begin
+      word[i*8+:8] = u_mem.peek(addr + addr_t'(i));
+    end
+    return word;
+  endfunction
+
+  function automatic job_hdr_t hdr_of(job_c j);
+    return
+    '{
+        tag: j.tag,
+        queue_id: j.queue_id,
+        op: j.op,
+        profile: j.profile,
+        park: j.park,
+        ctx: j.ctx,
+        mask: j.mask
+    }
+    ;
+  endfunction
+
+  function automatic job_t job_record(job_c j);
+    return
+    '{
+        tag: j.tag,
+        queue_id: j.queue_id,
+        op: j.op,
+        profile: j.profile,
+        park: j.park,
+        ctx: j.ctx,
+        mask: j.mask,
+        src: j.src,
+        rel: j.rel,
+        dst: j.dst
+    }
+    ;
+  endfunction
+
+  // Place a buffer after the last one, sometimes across a 4 KB boundary
+  function automatic addr_t alloc(addr_t arena, int unsigned len);
+    addr_t base;
+    addr_t start;
+    addr_t lo;
+    addr_t page_end;
+    base = arena + addr_t'(rand_range(16, 64));
+    if (len >= 2 && chance(cross_pct)) begin
+      page_end = ((base >> 12) + 1) << 12;
+      lo = page_end - addr_t'(len - 1);
+      if (lo < base) lo = base;
+      start = lo + addr_t'(rand32() % (page_end - lo));
+    end else begin
+      start = base + addr_t'(rand32() % 8);
+    end
+    if (len >= 2 && (start >> 12) != ((start + len - 1) >> 12)) begin
+      page_crossings++;
+    end
+    return start;
+  endfunction
+
+  function automatic void add_read_err_in(addr_t base, int unsigned len);
+    addr_t lo;
+    addr_t hi;
+    addr_t end_beat;
+    lo = (base + addr_t'(rand32() % len)) & ~addr_t'(7);
+    hi = lo + addr_t'(8 * rand_range(1, 3));
+    end_beat = (base + addr_t'(len) + 7) & ~addr_t'(7);
+    if (hi > end_beat) hi = end_beat;
+    u_mem.add_read_err(lo, hi);
+  endfunction
+
+  function automatic void add_write_err_in(addr_t base, int unsigned len);
+    addr_t lo;
+    addr_t hi;
+    addr_t end_beat;
+    lo = (base + addr_t'(rand32() % len)) & ~addr_t'(7);
+    hi = lo + addr_t'(8 * rand_range(1, 3));
+    end_beat = (base + addr_t'(len) + 7) & ~addr_t'(7);
+    if (hi > end_beat) hi = end_beat;
+    u_mem.add_write_err(lo, hi);
+  endfunction
+
+  function automatic profile_t random_profile(bit long_code);
+    profile_t profile;
+    int unsigned check;
+    logic [63:0] check_bits;
+    profile = '0;
+    if (chance(15)) begin
+      profile.n   = len_t'(256);
+      profile.ext = 1'b1;
+    end else begin
+      profile.n   = len_t'(long_code ? rand_range(200, 255) : rand_range(16, 255));
+      profile.ext = 1'b0;
+    end
+    check = rand_range(2, 32);
+    if (check >= int'(profile.n)) check = int'(profile.n) - 1;
+    profile.check = chk_t'(check);
+    profile.first_root = sym_t'(rand32());
+    check_bits = (64'd1 << check) - 64'd1;
+    profile.punct = chance(50) ? '0 : chk_mask_t'(64'(rand32()) & check_bits);
+    profile.policy = policy_e'(rand32() % 3);
+    profile.erase_thresh = rel_t'(rand32());
+    profile.accept = gd_t'(rand32());
+    return profile;
+  endfunction
+
+  function automatic chk_mask_t nonzero_mask(int unsigned check);
+    logic [63:0] bits;
+    bits = 64'(rand32()) & ((64'd1 << check) - 64'd1);
+    if (bits == '0) bits[rand32()%check] = 1'b1;
+    return chk_mask_t'(bits);
+  endfunction
+
+  // Build one job with its buffers, faults and expected results
+  function automatic job_c make_job(tag_t tag);
+    job_c j;
+    int unsigned k;
+    int unsigned out_len;
+    j = new();
+    j.index = jobs_made;
+    jobs_made++;
+    j.tag = tag;
+    j.queue_id = queue_t'(rand32());
+    j.park = 1'b0;
+    j.ctx = '0;
+    j.mask = '0;
+    if (job_mode == MODE_THROUGHPUT) begin
+      j.op = OP_DECODE;
+      j.profile = PROFILE_RESET;
+    end else begin
+      case (rand32() % 4)
+        0: j.op = OP_ENCODE;
+        1: j.op = OP_RELEASE;
+        2: j.op = OP_DECODE;
+        default: j.op = OP_RESUME;
+      endcase
+      j.profile = random_profile(chance(long_pct));
+    end
+    k = int'(j.profile.n) - int'(j.profile.check);
+
+    // Size the input
+    case (j.op)
+      OP_ENCODE: begin
+        j.in_len   = k;
+        j.has_rel  = 1'b0;
+        j.stream   = STREAM_ENC;
+        j.producer = PROD_ENC;
+      end
+      OP_RELEASE: begin
+        j.mask = nonzero_mask(int'(j.profile.check));
+        j.in_len = k;
+        j.has_rel = 1'b0;
+        j.stream = STREAM_ENC;
+        j.producer = PROD_ENC;
+      end
+      OP_DECODE: begin
+        j.park = logic'(rand32() % 2);
+        j.ctx = j.park ? ctx_t'(rand32()) : '0;
+        j.in_len = int'(j.profile.n) - $countones(j.profile.punct);
+        j.has_rel = 1'b1;
+        j.stream = STREAM_DEC;
+        j.producer = chance(50) ? PROD_HDD : PROD_SEL;
+      end
+      default: begin
+        j.mask = nonzero_mask(int'(j.profile.check));
+        j.ctx = ctx_t'(rand32());
+        j.in_len = $countones(j.mask);
+        j.has_rel = 1'b1;
+        j.stream = STREAM_RES;
+        j.producer = PROD_SEL;
+      end
+    endcase
+    if (j.in_len > 200) long_jobs++;
+    if (j.in_len == N_MAX) full_jobs++;
+
+    // Place the input and its read faults
+    j.src = alloc(in_arena, j.in_len);
+    in_arena = j.src + j.in_len;
+    j.rel = '0;
+    if (j.has_rel) begin
+      j.rel = alloc(in_arena, j.in_len);
+      in_arena = j.rel + j.in_len;
+    end
+    if (chance(read_err_pct)) begin
+      if (j.has_rel && chance(50)) add_read_err_in(j.rel, j.in_len);
+      else add_read_err_in(j.src, j.in_len);
+    end
+    j.first_bad = j.in_len;
+    for (int unsigned i = 0; i < j.in_len; i++) begin
+      if (u_mem.read_err_at(j.src + i) || (j.has_rel && u_mem.read_err_at(j.rel + i))) begin
+        j.first_bad = i;
+        break;
+      end
+    end
+
+    // Choose the output and its outcome
+    j.outcome = '0;
+    j.outcome.errors = 8'(rand32());
+    j.outcome.erasures = 8'(rand32());
+    j.outcome.soft_path = logic'(rand32() % 2);
+    j.outcome.parked = logic'(rand32() % 2);
+    j.outcome.gd = gd_t'(rand32());
+    out_len = 0;
+    if (chance(out_data_pct)) begin
+      case (j.op)
+        OP_ENCODE: out_len = int'(j.profile.n) - $countones(j.profile.punct);
+        OP_RELEASE: out_len = $countones(j.mask);
+        default: out_len = k;
+      endcase
+      case (rand32() % 3)
+        0: j.outcome.result = RES_OK;
+        1: j.outcome.result = RES_CORRECTED;
+        default: j.outcome.result = RES_CORRECTED_SOFT;
+      endcase
+    end else begin
+      case (rand32() % 4)
+        0: j.outcome.result = RES_FAILED;
+        1: j.outcome.result = RES_FAILED_PARKED;
+        2: j.outcome.result = RES_DATA_READ_ERR;
+        default: j.outcome.result = RES_CTX_EXPIRED;
+      endcase
+    end
+    j.outcome.detail = 8'(rand32());
+    for (int unsigned i = 0; i < out_len; i++) begin
+      j.out_data.push_back(8'(rand32()));
+    end
+    j.abort = chance(abort_pct);
+    if (j.abort) begin
+      j.outcome.result = RES_ABORTED;
+      j.abort_at = chance(50) ? 0 : rand32() % (out_len + 1);
+      if (j.abort_at == 0 && out_len > 0) early_abort_jobs++;
+      abort_jobs++;
+    end
+
+    // Place the output and its write faults
+    j.dst = alloc(dst_arena, out_len);
+    dst_arena = j.dst + out_len;
+    if (out_len > 0 && chance(write_err_pct)) begin
+      add_write_err_in(j.dst, out_len);
+    end
+    j.write_err = 1'b0;
+    for (int unsigned i = 0; i < out_len; i++) begin
+      if (u_mem.write_err_at(j.dst + i)) j.write_err = 1'b1;
+    end
+    if (j.write_err) write_err_jobs++;
+    u_mem.allow(j.dst, out_len);
+    for (int unsigned i = 0; i < out_len; i++) begin
+      if (j.abort || j.write_err) begin
+        wild[j.dst+i] = 1'b1;
+      end else begin
+        expect_mem[j.dst+i] = j.out_data[i];
+      end
+    end
+    j.outcome_sent = 1'b0;
+    j.in_seen = 0;
+    return j;
+  endfunction
+
+  function automatic bit agent_reset();
+    return !rst_n && !allow_in_reset;
+  endfunction
+
+  // Issue jobs
+  always @(posedge clk) begin
+    if (agent_reset()) begin
+      job_valid <= 1'b0;
+      job_cur = null;
+    end else begin
+      if (job_valid && job_ready) begin
+        if (first_take_cycle < 0) first_take_cycle = cycle;
+        tag_accepted[job_cur.tag] = 1'b1;
+        stream_q[job_cur.stream].push_back(job_cur);
+        prod_q[job_cur.producer].push_back(job_cur);
+        job_cur = null;
+      end
+      if (job_cur == null) begin
+        job_valid <= 1'b0;
+        if (jobs_left > 0 && tag_used != '1 && (allow_in_reset || !chance(job_gap_pct))) begin
+          tag_t tag;
+          tag = tag_t'(rand32());
+          while (tag_used[tag]) tag = tag + tag_t'(1);
+          job_cur = make_job(tag);
+          tag_used[tag] = 1'b1;
+          open_jobs[tag] = job_cur;
+          jobs_left--;
+          job_valid <= 1'b1;
+          job <= job_record(job_cur);
+        end
+      end
+    end
+  end
+
+  // Check the input streams
+  function automatic void check_in_beat(int s, in_beat_t beat);
+    job_c j;
+    in_sym_t data;
+    int unsigned i;
+    if (stream_q[s].size() == 0) begin
+      fail($sformatf("beat on input stream %0d with no job", s));
+      return;
+    end
+    j = stream_q[s][0];
+    if (j.in_seen == 0) begin
+      if (!beat.is_hdr || beat.last || beat_hdr(beat.payload) != hdr_of(j)) begin
+        fail($sformatf("job %0d header mismatch: got %h", j.index, beat.payload));
+      end
+    end else begin
+      i = j.in_seen - 1;
+      data = beat_sym(beat.payload);
+      if (beat.is_hdr) fail($sformatf("job %0d header where data %0d expected", j.index, i));
+      if (beat.payload[JOB_HDR_W-1:$bits(in_sym_t)] != '0) begin
+        fail($sformatf("job %0d data beat %0d has upper payload bits set", j.index, i));
+      end
+      if (data.sym != u_mem.peek(j.src + i)) begin
+        fail($sformatf(
+             "job %0d symbol %0d: got %02h, expected %02h",
+             j.index,
+             i,
+             data.sym,
+             u_mem.peek(
+                 j.src + i
+             )
+             ));
+      end
+      if (data.rel != (j.has_rel ? rel_t'(u_mem.peek(j.rel + i)) : '0)) begin
+        fail($sformatf("job %0d reliability %0d: got %0d", j.index, i, data.rel));
+      end
+      if (data.err != (i >= j.first_bad)) begin
+        fail($sformatf(
+             "job %0d symbol %0d: err %0d, first bad %0d", j.index, i, data.err, j.first_bad));
+      end
+      if (beat.last != (i == j.in_len - 1)) begin
+        fail($sformatf("job %0d symbol %0d of %0d: last %0d", j.index, i, j.in_len, beat.last));
+      end
+      symbols_checked++;
+      if (data.err) err_symbols++;
+    end
+    j.in_seen++;
+    if (j.in_seen == j.in_len + 1) begin
+      void'(stream_q[s].pop_front());
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (agent_reset()) begin
+      in_ready <= '0;
+    end else begin
+      for (int s = 0; s < 3; s++) begin
+        if (in_valid[s] && in_ready[s]) begin
+          check_in_beat(s, in_beat[s]);
+          if (s == STREAM_DEC && !in_beat[s].is_hdr) begin
+            if (dec_data_beats == 0) dec_first_cycle = cycle;
+            dec_last_cycle = cycle;
+            dec_data_beats++;
+          end
+        end
+      end
+      for (int s = 0; s < 3; s++) begin
+        in_ready[s] <= !chance(stream_stall_pct);
+      end
+    end
+  end
+
+  // Produce data symbols, then the outcome
+  always @(posedge clk) begin
+    if (agent_reset()) begin
+      out_valid <= '0;
+      for (int p = 0; p < 3; p++) begin
+        prod_index[p] = 0;
+      end
+    end else begin
+      for (int p = 0; p < 3; p++) begin
+        if (out_valid[p] && out_ready[p]) begin
+          if (out_beat[p].is_outcome) begin
+            prod_q[p][0].outcome_sent = 1'b1;
+            void'(prod_q[p].pop_front());
+            prod_index[p] = 0;
+          end else begin
+            prod_index[p]++;
+          end
+        end
+        if (!out_valid[p] || out_ready[p]) begin
+          if (prod_q[p].size() > 0 && !chance(out_gap_pct)) begin
+            job_c j;
+            j = prod_q[p][0];
+            if (j.abort && prod_index[p] >= j.abort_at) begin
+              abort_tags[j.tag] <= 1'b1;
+            end
+            out_valid[p] <= 1'b1;
+            if (prod_index[p] < j.out_data.size()) begin
+              out_beat[p] <= out_data_beat(j.tag, j.out_data[prod_index[p]]);
+            end else begin
+              out_beat[p] <= out_outcome_beat(j.tag, j.outcome);
+            end
+          end else begin
+            out_valid[p] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Check completions
+  function automatic void check_cpl(completion_t c);
+    job_c j;
+    outcome_t expected;
+    int unsigned pending;
+    if (!tag_used[c.tag] || open_jobs[c.tag] == null) begin
+      fail($sformatf("completion for tag %0d with no open job", c.tag));
+      return;
+    end
+    j = open_jobs[c.tag];
+    if (!j.outcome_sent) fail($sformatf("job %0d completed before its outcome beat", j.index));
+    expected = j.outcome;
+    if (j.write_err && expected.result < RES_MALFORMED) begin
+      expected.result = RES_DATA_WRITE_ERR;
+      expected.detail = '0;
+    end
+    if (c.outcome != expected) begin
+      fail($sformatf("job %0d outcome %h, expected %h", j.index, c.outcome, expected));
+    end
+    pending = u_mem.pending_in(j.dst, j.out_data.size());
+    if (pending != 0) begin
+      fail($sformatf("job %0d completed with %0d bytes unanswered", j.index, pending));
+    end
+    if (j.abort && j.abort_at == 0 && u_mem.touched_in(j.dst, j.out_data.size()) != 0) begin
+      fail($sformatf("job %0d aborted before its data, yet data was written", j.index));
+    end
+    if (!j.abort && !j.write_err) begin
+      foreach (j.out_data[i]) begin
+        if (u_mem.peek(j.dst + i) != j.out_data[i]) begin
+          fail($sformatf(
+               "job %0d byte %0d at %08h: %02h, expected %02h",
+               j.index,
+               i,
+               j.dst + i,
+               u_mem.peek(
+                   j.dst + i
+               ),
+               j.out_data[i]
+               ));
+          break;
+        end
+      end
+      bytes_written += j.out_data.size();
+    end
+    abort_tags[c.tag] <= 1'b0;
+    tag_used[c.tag] = 1'b0;
+    tag_accepted[c.tag] = 1'b0;
+    open_jobs[c.tag] = null;
+    jobs_completed++;
+    if (jobs_completed % 200 == 0) begin
+      $display("  %0d jobs completed, %0d symbols checked (cycle %0d)", jobs_completed,
+               symbols_checked, cycle);
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (agent_reset()) begin
+      cpl_ready <= 1'b0;
+    end else begin
+      if (cpl_valid && cpl_ready) check_cpl(cpl);
+      cpl_ready <= !chance(cpl_stall_pct);
+    end
+  end
+
+  // Read descriptors
+  always @(posedge clk) begin
+    if (agent_reset()) begin
+      desc_rd_valid  <= 1'b0;
+      desc_rsp_ready <= 1'b0;
+    end else begin
+      if (desc_rd_valid && desc_rd_ready) begin
+        if (first_desc_cycle < 0) first_desc_cycle = cycle;
+        for (int b = 0; b < 4; b++) begin
+          desc_exp.push_back(
+              '{queue_id: desc_rd.queue_id, data: mem_word(desc_rd.addr + addr_t'(8 * b)),
+              err: u_mem.read_err_at(desc_rd.addr + addr_t'(8 * b)), last: b == 3});
+        end
+      end
+      if (!desc_rd_valid || desc_rd_ready) begin
+        if (desc_left > 0 && (allow_in_reset || !chance(desc_gap_pct))) begin
+          addr_t addr;
+          desc_arena += addr_t'(32 * rand_range(1, 4));
+          addr = desc_arena;
+          if (chance(desc_err_pct)) begin
+            if (chance(50)) u_mem.add_read_err(addr, addr + 32);
+            else u_mem.add_read_err(addr + addr_t'(8 * (rand32() % 4)), addr + 32);
+          end
+          desc_left--;
+          desc_rd_valid <= 1'b1;
+          desc_rd <= '{queue_id: queue_t'(rand32()), addr: addr};
+        end else begin
+          desc_rd_valid <= 1'b0;
+        end
+      end
+      if (desc_rsp_valid && desc_rsp_ready) begin
+        if (desc_exp.size() == 0) begin
+          fail("descriptor beat with no read outstanding");
+        end else begin
+          desc_beat_s e;
+          e = desc_exp.pop_front();
+          if (desc_rsp.queue_id != e.queue_id || desc_rsp.data != e.data ||
+              desc_rsp.err != e.err || desc_rsp.last != e.last) begin
+            fail($sformatf(
+                 "descriptor beat q%0d %h err %0d last %0d, expected q%0d %h %0d %0d",
+                 desc_rsp.queue_id,
+                 desc_rsp.data,
+                 desc_rsp.err,
+                 desc_rsp.last,
+                 e.queue_id,
+                 e.data,
+                 e.err,
+                 e.last
+                 ));
+          end
+          desc_beats_checked++;
+          if (e.err) desc_err_beats++;
+        end
+      end
+      desc_rsp_ready <= !chance(desc_rsp_stall_pct);
+    end
+  end
+
+  // Write status records
+  always @(posedge clk) begin
+    if (agent_reset()) begin
+      stat_wr_valid <= 1'b0;
+    end else begin
+      if (stat_wr_valid && stat_wr_ready) begin
+        if (first_stat_cycle < 0) first_stat_cycle = cycle;
+        stat_exp.push_back(stat_cur);
+      end
+      if (!stat_wr_valid || stat_wr_ready) begin
+        if (stat_left > 0 && (allow_in_reset || !chance(stat_gap_pct))) begin
+          stat_arena += addr_t'(16 * rand_range(1, 3));
+          stat_cur.addr   = stat_arena;
+          stat_cur.record = {rand32(), rand32(), rand32(), rand32()};
+          if (chance(stat_err_pct)) begin
+            u_mem.add_write_err(stat_cur.addr + addr_t'(8 * (rand32() % 2)), stat_cur.addr + 16);
+          end
+          stat_cur.err = u_mem.write_err_at(stat_cur.addr) || u_mem.write_err_at(stat_cur.addr + 8);
+          u_mem.allow(stat_cur.addr, 16);
+          for (int i = 0; i < 16; i++) begin
+            if (stat_cur.err) wild[stat_cur.addr+i] = 1'b1;
+            else expect_mem[stat_cur.addr+i] = stat_cur.record[i*8+:8];
+          end
+          stat_left--;
+          stat_wr_valid <= 1'b1;
+          stat_wr <= '{
+              queue_id: queue_t'(rand32()),
+              addr: stat_cur.addr,
+              record: stat_cur.record
+          };
+        end else begin
+          stat_wr_valid <= 1'b0;
+        end
+      end
+      if (stat_rsp_valid) begin
+        if (stat_exp.size() == 0) begin
+          fail("status response with no write outstanding");
+        end else begin
+          stat_s e;
+          e = stat_exp.pop_front();
+          if (stat_rsp_err != e.err) begin
+            fail($sformatf(
+                 "status write at %08h: err %0d, expected %0d", e.addr, stat_rsp_err, e.err));
+          end
+          if (!e.err && {mem_word(e.addr + 8), mem_word(e.addr)} != e.record) begin
+            fail($sformatf("status record at %08h not in memory at its response", e.addr));
+          end
+          stats_checked++;
+          if (e.err) stat_err_count++;
+        end
+      end
+    end
+  end
+
+  // Watch for jobs open on two or more producers at once
+  always @(posedge clk) begin
+    int producers;
+    producers = 0;
+    for (int p = 0; p < 3; p++) begin
+      if (prod_q[p].size() > 0) producers++;
+    end
+    if (producers >= 2) multi_open_cycles++;
+  end
+
+  // Check busy while a job is open or a transaction outstanding
+  always @(negedge clk) begin
+    if (rst_n && !busy && (tag_accepted != '0 || u_mem.reads_open != 0 ||
+                           u_mem.aw_q.size() != 0 || u_mem.b_q.size() != 0)) begin
+      fail("busy low with a job open or a transaction outstanding");
+    end
+  end
+
+  // Check that nothing is accepted or offered after the first reset edge
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_cycles++;
+    end else begin
+      reset_cycles = 0;
+    end
+    if (reset_cycles > 1) begin
+      if (awvalid || wvalid || arvalid || rready || bready) fail("AXI active in reset");
+      if (desc_rd_ready || job_ready || stat_wr_ready || out_ready != '0) begin
+        fail("a ready is high in reset");
+      end
+      if (in_valid != '0 || desc_rsp_valid || cpl_valid || stat_rsp_valid) begin
+        fail("a valid is high in reset");
+      end
+    end
+  end
+
+  // Phase control
+  function automatic bit traffic_done();
+    if (jobs_left != 0 || job_cur != null || tag_used != '0) return 1'b0;
+    for (int s = 0; s < 3; s++) begin
+      if (stream_q[s].size() != 0 || prod_q[s].size() != 0) return 1'b0;
+    end
+    if (desc_left != 0 || desc_rd_valid || desc_exp.size() != 0) return 1'b0;
+    if (stat_left != 0 || stat_wr_valid || stat_exp.size() != 0) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  task automatic set_quiet();
+    job_mode = MODE_MIXED;
+    job_gap_pct = 0;
+    stream_stall_pct = 0;
+    out_gap_pct = 0;
+    cpl_stall_pct = 0;
+    desc_gap_pct = 0;
+    desc_rsp_stall_pct = 0;
+    stat_gap_pct = 0;
+    out_data_pct = 0;
+    abort_pct = 0;
+    read_err_pct = 0;
+    write_err_pct = 0;
+    desc_err_pct = 0;
+    stat_err_pct = 0;
+    cross_pct = 0;
+    long_pct = 0;
+    u_mem.ar_stall_pct = 0;
+    u_mem.aw_stall_pct = 0;
+    u_mem.w_stall_pct = 0;
+    u_mem.r_gap_pct = 0;
+    u_mem.b_gap_pct = 0;
+  endtask
+
+  task automatic set_backpressure(int unsigned pct);
+    job_gap_pct = pct;
+    stream_stall_pct = pct;
+    out_gap_pct = pct;
+    cpl_stall_pct = pct;
+    desc_gap_pct = pct;
+    desc_rsp_stall_pct = pct;
+    stat_gap_pct = pct;
+    u_mem.ar_stall_pct = pct;
+    u_mem.aw_stall_pct = pct;
+    u_mem.w_stall_pct = pct;
+    u_mem.r_gap_pct = pct;
+    u_mem.b_gap_pct = pct;
+  endtask
+
+  task automatic wait_done(string name);
+    int unsigned waited;
+    int unsigned idle;
+    waited = 0;
+    while (!traffic_done()) begin
+      @(negedge clk);
+      waited++;
+      if (waited > PHASE_CYCLES_MAX) begin
+        $display(
+            "FAIL: %s hung: jobs left %0d, open tags %h, streams %0d/%0d/%0d, producers %0d/%0d/%0d, desc %0d, status %0d",
+            name, jobs_left, tag_used, stream_q[0].size(), stream_q[1].size(), stream_q[2].size(),
+            prod_q[0].size(), prod_q[1].size(), prod_q[2].size(), desc_exp.size(), stat_exp.size());
+        $fatal(1, "FAIL: %s did not finish", name);
+      end
+    end
+    idle = 0;
+    while (busy) begin
+      @(negedge clk);
+      idle++;
+      if (idle > IDLE_CYCLES_MAX) begin
+        fail($sformatf("%s: busy still high %0d cycles after the last transfer", name, idle));
+        break;
+      end
+    end
+  endtask
+
+  task automatic run_phase(string name);
+    int unsigned jobs_before;
+    int unsigned symbols_before;
+    int unsigned errors_before;
+    longint start;
+    jobs_before = jobs_completed;
+    symbols_before = symbols_checked;
+    errors_before = errors + u_mem.errors;
+    start = cycle;
+    $display("Phase %s: %0d jobs, %0d descriptor reads, %0d status writes", name, jobs_left,
+             desc_left, stat_left);
+    wait_done(name);
+    $display("  done in %0d cycles: %0d jobs, %0d symbols, %0d new failures", cycle - start,
+             jobs_completed - jobs_before, symbols_checked - symbols_before,
+             errors + u_mem.errors - errors_before);
+  endtask
+
+  // Check every written byte against the expected image
+  task automatic check_memory();
+    int unsigned checked;
+    checked = 0;
+    foreach (u_mem.mem[addr]) begin
+      if (expect_mem.exists(addr)) begin
+        if (u_mem.mem[addr] != expect_mem[addr]) begin
+          fail($sformatf(
+               "memory at %08h: %02h, expected %02h", addr, u_mem.mem[addr], expect_mem[addr]));
+        end
+        checked++;
+      end else if (!wild.exists(addr)) begin
+        fail($sformatf("memory at %08h written outside every buffer", addr));
+      end
+    end
+    foreach (expect_mem[addr]) begin
+      if (!u_mem.mem.exists(addr)) begin
+        fail($sformatf("memory at %08h never written", addr));
+      end
+    end
+    $display("Memory image: %0d bytes checked", checked);
+  endtask
+
+  // Drop everything in flight at a reset
+  task automatic clear_scoreboard();
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      if (open_jobs[t] != null) begin
+        foreach (open_jobs[t].out_data[i]) begin
+          expect_mem.delete(open_jobs[t].dst + i);
+          wild[open_jobs[t].dst+i] = 1'b1;
+        end
+      end
+      open_jobs[t] = null;
+    end
+    foreach (stat_exp[i]) begin
+      for (int b = 0; b < 16; b++) begin
+        expect_mem.delete(stat_exp[i].addr + b);
+        wild[stat_exp[i].addr+b] = 1'b1;
+      end
+    end
+    if (stat_wr_valid) begin
+      for (int b = 0; b < 16; b++) begin
+        expect_mem.delete(stat_cur.addr + b);
+        wild[stat_cur.addr+b] = 1'b1;
+      end
+    end
+    tag_used = '0;
+    tag_accepted = '0;
+    abort_tags = '0;
+    job_cur = null;
+    for (int s = 0; s < 3; s++) begin
+      stream_q[s].delete();
+      prod_q[s].delete();
+    end
+    desc_exp.delete();
+    stat_exp.delete();
+  endtask
+
+  initial begin
+    real rate;
+    if (!$value$plusargs("SEED=%d", seed)) seed = SEED_DEFAULT;
+    $display("tb_dma: seed %0d, read latency %0d cycles", seed, READ_LATENCY);
+    rng = seed * 32'h2545_F491 + 32'h9E37_79B9;
+    u_mem.set_seed(seed);
+    first_take_cycle = 0;
+    first_desc_cycle = 0;
+    first_stat_cycle = 0;
+    errors = 0;
+    resets_done = 0;
+    reset_cycles = 0;
+    allow_in_reset = 1'b0;
+    jobs_left = 0;
+    desc_left = 0;
+    stat_left = 0;
+    jobs_made = 0;
+    jobs_completed = 0;
+    symbols_checked = 0;
+    err_symbols = 0;
+    bytes_written = 0;
+    write_err_jobs = 0;
+    abort_jobs = 0;
+    early_abort_jobs = 0;
+    page_crossings = 0;
+    long_jobs = 0;
+    full_jobs = 0;
+    desc_beats_checked = 0;
+    desc_err_beats = 0;
+    stats_checked = 0;
+    stat_err_count = 0;
+    multi_open_cycles = 0;
+    dec_data_beats = 0;
+    dec_first_cycle = 0;
+    dec_last_cycle = 0;
+    tag_used = '0;
+    tag_accepted = '0;
+    abort_tags = '0;
+    in_arena = IN_BASE;
+    dst_arena = DST_BASE;
+    stat_arena = STAT_BASE;
+    desc_arena = DESC_BASE;
+    cycle = 0;
+    job_cur = null;
+    for (int t = 0; t < NUM_TAGS; t++) open_jobs[t] = null;
+    set_quiet();
+
+    // Reset from a random state
+    rst_n = 1'b0;
+    repeat (RESET_CYCLES_MIN + 2) @(negedge clk);
+    resets_done++;
+    rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+
+    // Descriptor reads with and without errors
+    set_backpressure(30);
+    desc_err_pct = 25;
+    desc_left = 80;
+    run_phase("descriptor reads");
+
+    // Input streams of every operation, aligned anywhere, crossing pages
+    set_quiet();
+    set_backpressure(20);
+    cross_pct = 40;
+    long_pct  = 30;
+    jobs_left = 300;
+    run_phase("input streams");
+
+    // Input read errors
+    set_quiet();
+    set_backpressure(20);
+    cross_pct = 30;
+    read_err_pct = 60;
+    jobs_left = 150;
+    run_phase("read errors");
+
+    // Output writes on three producers, write errors, aborts, status records
+    set_quiet();
+    set_backpressure(25);
+    cross_pct = 40;
+    long_pct = 40;
+    out_data_pct = 80;
+    write_err_pct = 15;
+    abort_pct = 10;
+    stat_err_pct = 15;
+    jobs_left = 300;
+    stat_left = 120;
+    run_phase("writes");
+    if (multi_open_cycles == 0) fail("never more than one producer had a job open");
+
+    // Everything at once under heavy backpressure
+    set_quiet();
+    set_backpressure(50);
+    cross_pct = 30;
+    long_pct = 30;
+    out_data_pct = 60;
+    write_err_pct = 10;
+    abort_pct = 10;
+    read_err_pct = 15;
+    desc_err_pct = 10;
+    stat_err_pct = 10;
+    jobs_left = 200;
+    desc_left = 60;
+    stat_left = 60;
+    run_phase("mixed traffic");
+    check_memory();
+
+    // Throughput of back-to-back RS(255,223) decodes at the memory latency
+    set_quiet();
+    job_mode = MODE_THROUGHPUT;
+    dec_data_beats = 0;
+    jobs_left = THROUGHPUT_JOBS;
+    run_phase("throughput");
+    rate = real'(dec_data_beats) / real'(dec_last_cycle - dec_first_cycle + 1);
+    $display("Throughput: %0d symbols in %0d cycles, %.3f symbols per cycle (minimum %.2f)",
+             dec_data_beats, dec_last_cycle - dec_first_cycle + 1, rate, THROUGHPUT_MIN);
+    if (dec_data_beats != THROUGHPUT_JOBS * 255) fail("throughput run lost symbols");
+    if (rate < THROUGHPUT_MIN) fail("input stream below the required rate");
+
+    // Reset in mid-traffic, then traffic again from the first cycle
+    set_quiet();
+    set_backpressure(20);
+    cross_pct = 30;
+    out_data_pct = 70;
+    jobs_left = 400;
+    desc_left = 100;
+    stat_left = 100;
+    $display("Phase reset: traffic, then reset in its middle");
+    repeat (3000) @(negedge clk);
+    if (!busy || tag_used == '0) fail("no traffic in flight when reset was applied");
+    jobs_left = 0;
+    desc_left = 0;
+    stat_left = 0;
+    rst_n = 1'b0;
+    @(negedge clk);
+    clear_scoreboard();
+    repeat (RESET_CYCLES_MIN) @(negedge clk);
+    resets_done++;
+    jobs_left = 150;
+    desc_left = 40;
+    stat_left = 40;
+    allow_in_reset = 1'b1;
+    @(negedge clk);
+    rst_n = 1'b1;
+    allow_in_reset = 1'b0;
+    release_cycle = cycle;
+    first_take_cycle = -1;
+    first_desc_cycle = -1;
+    first_stat_cycle = -1;
+    run_phase("after reset");
+    if (first_take_cycle != release_cycle || first_desc_cycle != release_cycle ||
+        first_stat_cycle != release_cycle) begin
+      fail($sformatf(
+           "first transfers after reset late: job %0d, descriptor %0d, status %0d",
+           first_take_cycle - release_cycle,
+           first_desc_cycle - release_cycle,
+           first_stat_cycle - release_cycle
+           ));
+    end
+    check_memory();
+
+    // Report
+    $display(
+        "Summary: %0d jobs, %0d symbols (%0d flagged), %0d bytes written, %0d page crossings, %0d long jobs (%0d of 256 symbols), %0d resets",
+        jobs_completed, symbols_checked, err_symbols, bytes_written, page_crossings, long_jobs,
+        full_jobs, resets_done);
+    $display(
+        "Summary: %0d write-error jobs, %0d aborted jobs (%0d before their data), %0d descriptor beats (%0d errors), %0d status records (%0d errors)",
+        write_err_jobs, abort_jobs, early_abort_jobs, desc_beats_checked, desc_err_beats,
+        stats_checked, stat_err_count);
+    $display(
+        "Summary: %0d AXI reads, %0d AXI writes, at most %0d reads outstanding, %0d cycles with two or more producers busy",
+        u_mem.reads_done, u_mem.writes_done, u_mem.reads_open_max, multi_open_cycles);
+    if (u_mem.read_errors_sent == 0 || u_mem.write_errors_sent == 0 || err_symbols == 0 ||
+        desc_err_beats == 0 || stat_err_count == 0 || write_err_jobs == 0 || early_abort_jobs == 0 ||
+        page_crossings == 0 || full_jobs == 0) begin
+      fail("a fault case was never exercised");
+    end
+    errors += u_mem.errors;
+    if (errors != 0) begin
+      $fatal(1, "FAIL: %0d mismatches", errors);
+    end
+    $display("PASS: tb_dma");
+    $finish;
+  end
+
+endmodule
