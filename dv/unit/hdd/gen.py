@@ -1,0 +1,451 @@
+#!/usr/bin/env python3
+"""Hard-path unit test vectors for bth_syn and bth_hdd."""
+
+import argparse
+import pathlib
+import random
+import sys
+
+import galois
+import numpy as np
+import reedsolo
+
+PRIM = 0x11D
+GF = galois.GF(2**8, irreducible_poly=PRIM, primitive_element=2)
+ALPHA = GF(2)
+reedsolo.init_tables(prim=PRIM, generator=2, c_exp=8)
+
+RES_OK = 0x00
+RES_CORRECTED = 0x01
+RES_FAILED = 0x03
+RES_DATA_READ_ERR = 0x12
+RES_ABORTED = 0x14
+
+ABORT_NONE = 0
+ABORT_AT_HEADER = 1
+ABORT_AT_DATA = 2
+
+SEED = 20261220
+
+
+class Code:
+    """One code profile as the hard path sees it."""
+
+    def __init__(self, n, check, first_root, punct=0, thresh=0):
+        self.n = n
+        self.ext = 1 if n == 256 else 0
+        self.check = check
+        self.first_root = first_root
+        self.punct = punct
+        self.thresh = thresh
+        self.k = n - check
+        self.cyclic = 255 if self.ext else n
+        self.held = {self.k + i for i in range(check) if (punct >> i) & 1}
+
+
+def encode(code, data):
+    """Systematic codeword in position order, extended for n = 256."""
+    if not code.ext:
+        word = list(reedsolo.rs_encode_msg(bytearray(data), code.check, fcr=code.first_root))
+    else:
+        cyclic = list(reedsolo.rs_encode_msg(bytearray(data), code.check - 1, fcr=code.first_root))
+        word = cyclic + [evaluate(cyclic, code.first_root + code.check - 1)]
+    if any(syndromes(code, word)):
+        sys.exit("FAIL: encoder gave a word with a nonzero syndrome")
+    return word
+
+
+def evaluate(symbols, power):
+    """Value of the word polynomial (first symbol highest) at alpha^power."""
+    return reedsolo.gf_poly_eval(bytearray(symbols), reedsolo.gf_pow(2, power % 255))
+
+
+def syndromes(code, word):
+    values = [evaluate(word[: code.cyclic], code.first_root + j) for j in range(code.check)]
+    if code.ext:
+        values[code.check - 1] ^= word[255]
+    return values
+
+
+def distance(codeword, word, erased):
+    return sum(1 for t in range(len(word)) if codeword[t] != word[t] and t not in erased)
+
+
+def cyclic_decode(word, check, first_root, erased):
+    """reedsolo errors-and-erasures decoder, None on failure."""
+    try:
+        data, parity, _ = reedsolo.rs_correct_msg(
+            bytearray(word), check, fcr=first_root, erase_pos=sorted(erased)
+        )
+    except reedsolo.ReedSolomonError:
+        return None
+    return list(data) + list(parity)
+
+
+def last_root_word(code):
+    """Word of the d-2 root code whose value at the last root is one."""
+    poly = galois.Poly([1], field=GF)
+    for j in range(code.check - 1):
+        poly *= galois.Poly([1, ALPHA ** ((code.first_root + j) % 255)], field=GF)
+    poly = galois.Poly(poly.coeffs / poly(ALPHA ** ((code.first_root + code.check - 1) % 255)), field=GF)
+    word = [0] * 255
+    coeffs = [int(c) for c in poly.coeffs]
+    word[255 - len(coeffs) :] = coeffs
+    return word
+
+
+LAST_ROOT_CACHE = {}
+
+
+def extended_decode(code, word, erased):
+    """Bounded-distance decoder for n = 256 built on two cyclic decodes.
+
+    A codeword within the bound either has its extension erased or wrong, and then its
+    cyclic part is within d-2 of the cyclic code of d-2 roots, or it agrees with the
+    received extension, and then its cyclic part plus r_ext times a fixed word is
+    within d-1 of the cyclic code of d-1 roots.
+    """
+    candidates = []
+    cyclic_erased = {t for t in erased if t < 255}
+    if len(cyclic_erased) <= code.check - 1:
+        part = cyclic_decode(word[:255], code.check - 1, code.first_root, cyclic_erased)
+        if part is not None:
+            candidates.append(part + [evaluate(part, code.first_root + code.check - 1)])
+    if 255 not in erased:
+        key = (code.check, code.first_root)
+        if key not in LAST_ROOT_CACHE:
+            LAST_ROOT_CACHE[key] = last_root_word(code)
+        shift = [reedsolo.gf_mul(word[255], w) for w in LAST_ROOT_CACHE[key]]
+        moved = [word[t] ^ shift[t] for t in range(255)]
+        part = cyclic_decode(moved, code.check, code.first_root, cyclic_erased)
+        if part is not None:
+            candidates.append([part[t] ^ shift[t] for t in range(255)] + [word[255]])
+    return candidates
+
+
+def bounded_decode(code, word, erased):
+    """The codeword with 2e+s <= d-1, or None when there is none."""
+    if code.ext:
+        candidates = extended_decode(code, word, erased)
+    else:
+        part = cyclic_decode(word, code.check, code.first_root, erased)
+        candidates = [] if part is None else [part]
+    found = []
+    for candidate in candidates:
+        if any(syndromes(code, candidate)):
+            sys.exit("FAIL: reference decoder returned a non-codeword")
+        if 2 * distance(candidate, word, erased) + len(erased) <= code.check and candidate not in found:
+            found.append(candidate)
+    if len(found) > 1:
+        sys.exit("FAIL: two codewords within the bound")
+    return found[0] if found else None
+
+
+def check_columns(code, positions):
+    """Parity-check columns of the given positions, one row per syndrome."""
+    rows = []
+    for t in positions:
+        if t < code.cyclic:
+            x = (code.cyclic - 1 - t) % 255
+            rows.append([int(ALPHA ** ((x * (code.first_root + j)) % 255)) for j in range(code.check)])
+        else:
+            rows.append([1 if j == code.check - 1 else 0 for j in range(code.check)])
+    return GF(np.array(rows, dtype=int)).T
+
+
+def confirm_no_codeword(code, word, erased):
+    """Brute force over one error besides the erasures: no codeword may be that close."""
+    budget = (code.check - len(erased)) // 2
+    if budget > 1:
+        return False
+    synd = GF(np.array(syndromes(code, word), dtype=int))
+    erased_list = sorted(erased)
+    if erased_list:
+        left = check_columns(code, erased_list).T.null_space()
+    else:
+        left = GF.Identity(code.check)
+    if left.shape[0] == 0:
+        sys.exit("FAIL: erasure columns are dependent")
+    target = left @ synd
+    if not np.any(target):
+        sys.exit("FAIL: erasures alone reach a codeword the reference missed")
+    if budget == 1:
+        others = [t for t in range(code.n) if t not in erased]
+        columns = left @ check_columns(code, others)
+        pivot = int(np.nonzero(target)[0][0])
+        scale = columns[pivot, :] / target[pivot]
+        match = np.all(columns == target[:, np.newaxis] * scale[np.newaxis, :], axis=0) & (scale != 0)
+        if np.any(match):
+            sys.exit("FAIL: one error away from a codeword the reference missed")
+    return True
+
+
+class Word:
+    """One DECODE job: what is sent and what must come back."""
+
+    def __init__(self, name, code, received, rel, erased, err_at=-1, abort=ABORT_NONE):
+        self.name = name
+        self.code = code
+        self.received = received
+        self.rel = rel
+        self.erased = erased
+        self.err_at = err_at
+        self.abort = abort
+        self.result, self.errors, self.erasures, self.data = expect(code, received, erased, err_at >= 0)
+
+
+CONFIRMED = {"checked": 0}
+
+
+def expect(code, received, erased, in_err):
+    """Result, errors, erasures and data as the decode rules give them."""
+    erasures = min(len(erased), 255)
+    if in_err:
+        return RES_DATA_READ_ERR, 0, 0, []
+    if len(code.held) == code.check:
+        return RES_FAILED, 0, erasures, []
+    if not any(syndromes(code, received)):
+        return RES_OK, 0, erasures, received[: code.k]
+    if len(erased) >= code.check:
+        return RES_FAILED, 0, erasures, []
+    found = bounded_decode(code, received, erased)
+    if found is None:
+        if confirm_no_codeword(code, received, erased):
+            CONFIRMED["checked"] += 1
+        return RES_FAILED, 0, erasures, []
+    return RES_CORRECTED, distance(found, received, erased), erasures, found[: code.k]
+
+
+def make_word(rng, name, code, errors, erasures, data=None, keep_erased=None, error_at=None,
+              erase_at=None, in_err=False, abort=ABORT_NONE):
+    """Corrupt a random codeword with errors at reliable positions and threshold erasures."""
+    if data is None:
+        data = [rng.randrange(256) for _ in range(code.k)]
+    word = encode(code, data)
+    received = list(word)
+    free = [t for t in range(code.n) if t not in code.held]
+    rng.shuffle(free)
+    erase_set = set(erase_at) if erase_at is not None else set(free[:erasures])
+    if erase_set and code.thresh == 0:
+        sys.exit(f"FAIL: {name} erases with a zero threshold")
+    rest = [t for t in free if t not in erase_set]
+    error_set = list(error_at) if error_at is not None else rest[:errors]
+    for t in error_set:
+        received[t] ^= rng.randrange(1, 256)
+    for t in erase_set:
+        if not (keep_erased if keep_erased is not None else rng.random() < 0.5):
+            received[t] = rng.randrange(256)
+    for t in code.held:
+        received[t] = 0
+    rel = [rng.randint(code.thresh, 15) for _ in range(code.n)]
+    for t in erase_set:
+        rel[t] = rng.randrange(code.thresh)
+    for t in code.held:
+        rel[t] = 0
+    sent = [t for t in range(code.n) if t not in code.held]
+    err_at = rng.randrange(len(sent)) if in_err else -1
+    return Word(name, code, received, rel, erase_set | code.held, err_at, abort)
+
+
+def random_code(rng, ext_share=0.25):
+    if rng.random() < ext_share:
+        n = 256
+        check = rng.randint(2, 32)
+    else:
+        n = rng.randint(16, 255)
+        check = rng.randint(2, min(32, n - 1))
+    punct = 0
+    if rng.random() < 0.35:
+        punct = sum(1 << i for i in range(check) if rng.random() < 0.3)
+        if punct == (1 << check) - 1 and rng.random() < 0.8:
+            punct &= ~1
+    thresh = rng.choice([0, 0, 1, 4, 8, 12, 15])
+    return Code(n, check, rng.randrange(256), punct, thresh)
+
+
+def random_word(rng, index):
+    code = random_code(rng)
+    room = max(0, code.check - len(code.held))
+    style = rng.random()
+    erasures = rng.randint(0, room) if code.thresh else 0
+    if style < 0.55:
+        errors = rng.randint(0, (room - erasures) // 2) if room >= erasures else 0
+    elif style < 0.65:
+        errors, erasures = 0, 0
+    else:
+        errors = rng.randint((room - erasures) // 2 + 1, max((room - erasures) // 2 + 1, code.check))
+    in_err = rng.random() < 0.03
+    word = make_word(rng, f"random_{index}", code, errors, erasures, in_err=in_err)
+    pick = rng.random()
+    if pick < 0.03:
+        word = Word(word.name, code, word.received, word.rel, word.erased, word.err_at, ABORT_AT_HEADER)
+    elif pick < 0.06 and word.data:
+        word = Word(word.name, code, word.received, word.rel, word.erased, word.err_at, ABORT_AT_DATA)
+    return word
+
+
+def single_syndrome_word(rng, code):
+    """Codeword plus a pattern whose syndromes are (x, 0, ..., 0)."""
+    poly = galois.Poly([1], field=GF)
+    for j in range(1, code.check):
+        poly *= galois.Poly([1, ALPHA ** ((code.first_root + j) % 255)], field=GF)
+    poly = poly * GF(rng.randrange(1, 256))
+    coeffs = [int(c) for c in poly.coeffs]
+    pattern = [0] * (code.cyclic - len(coeffs)) + coeffs
+    word = encode(code, [rng.randrange(256) for _ in range(code.k)])
+    received = [word[t] ^ pattern[t] for t in range(code.cyclic)] + word[code.cyclic :]
+    synd = syndromes(code, received)
+    if synd[0] == 0 or any(synd[1:]):
+        sys.exit("FAIL: single-syndrome pattern is wrong")
+    rel = [15] * code.n
+    return Word("single_syndrome", code, received, rel, set())
+
+
+def directed_words(rng):
+    words = []
+    rs = Code(255, 32, 0)
+
+    # Error-free words take the early exit
+    for code in (rs, Code(16, 2, 255), Code(256, 32, 120), Code(256, 2, 0), Code(100, 7, 9, 0b1010, 6)):
+        words.append(make_word(rng, "clean", code, 0, 0))
+
+    # 32 threshold erasures, all right, and one reliable symbol wrong
+    words.append(make_word(rng, "erasures_plus_error", Code(255, 32, 0, 0, 8), 1, 32, keep_erased=True))
+
+    # Syndromes (x, 0, ..., 0) and no erasures
+    for code in (rs, Code(60, 9, 77), Code(256, 16, 3)):
+        words.append(single_syndrome_word(rng, code))
+
+    # One symbol under the threshold in an error-free word
+    words.append(make_word(rng, "one_below_threshold", Code(255, 32, 0, 0, 5), 0, 1, keep_erased=True))
+
+    # d-1 erasures: right values decode, wrong ones fail by rule
+    for keep in (True, False):
+        words.append(make_word(rng, "full_erasures", Code(255, 32, 0, 0, 9), 0, 32, keep_erased=keep))
+        words.append(make_word(rng, "full_erasures", Code(40, 5, 200, 0b00011, 4), 0, 3, keep_erased=keep))
+    words.append(make_word(rng, "full_erasures_ext", Code(256, 6, 1, 0b100000, 3), 0, 5, keep_erased=True))
+
+    # Maximum corrections and too many errors
+    for errors in (16, 17, 18, 24, 32):
+        words.append(make_word(rng, "errors", rs, errors, 0))
+    for errors in (1, 2):
+        words.append(make_word(rng, "errors_short", Code(16, 2, 255), errors, 0))
+    words.append(make_word(rng, "errors_short", Code(16, 3, 1), 2, 0))
+
+    # Errors at the edges of the word
+    words.append(make_word(rng, "edges", rs, 3, 0, error_at=[0, 222, 254]))
+    words.append(make_word(rng, "edges", Code(37, 6, 30, 0, 7), 0, 2, erase_at=[0, 36]))
+    words.append(make_word(rng, "edges", Code(256, 8, 50), 3, 0, error_at=[0, 247, 254]))
+
+    # Extension symbol in error, alone and with others
+    ext = Code(256, 32, 0)
+    words.append(make_word(rng, "ext_error", ext, 0, 0, error_at=[255]))
+    words.append(make_word(rng, "ext_error", ext, 0, 0, error_at=[255] + list(range(3, 17, 1))))
+    words.append(make_word(rng, "ext_error", Code(256, 11, 100, 0, 10), 0, 4, error_at=[255, 7, 100]))
+    words.append(make_word(rng, "ext_error_over", ext, 0, 0, error_at=[255] + list(range(3, 19))))
+    words.append(make_word(rng, "ext_error_over", Code(256, 3, 0), 0, 0, error_at=[255, 40]))
+
+    # Extension right while the cyclic part uses every syndrome
+    words.append(make_word(rng, "ext_full", ext, 16, 0, error_at=list(range(20, 36))))
+    words.append(make_word(rng, "ext_full", Code(256, 9, 250, 0, 6), 3, 3))
+    words.append(make_word(rng, "ext_full", Code(256, 9, 250, 0, 6), 4, 1))
+
+    # Extension erased by the threshold and held back
+    words.append(make_word(rng, "ext_erased", Code(256, 12, 7, 0, 9), 0, 0, erase_at=[255], error_at=[5, 9, 140, 200, 250]))
+    words.append(make_word(rng, "ext_erased", Code(256, 12, 7, 0, 9), 0, 0, erase_at=[255, 3], error_at=[5, 9, 140, 200]))
+    words.append(make_word(rng, "ext_held", Code(256, 12, 7, 1 << 11, 0), 5, 0))
+    words.append(make_word(rng, "ext_held", Code(256, 12, 7, (1 << 11) | 1, 4), 4, 1))
+    words.append(make_word(rng, "ext_held_over", Code(256, 12, 7, 1 << 11, 0), 6, 0))
+
+    # Every check symbol held back, also with a zero syndrome
+    words.append(make_word(rng, "all_held", Code(64, 4, 9, 0b1111), 0, 0))
+    words.append(make_word(rng, "all_held", Code(64, 4, 9, 0b1111), 0, 0, data=[0] * 60))
+    words.append(make_word(rng, "all_held", Code(256, 3, 9, 0b111), 0, 0))
+
+    # Erased symbols that were right, next to real errors
+    words.append(make_word(rng, "right_erasures", Code(200, 20, 33, 0, 12), 5, 8, keep_erased=True))
+    words.append(make_word(rng, "right_erasures", Code(256, 20, 33, 0b11, 12), 4, 6, keep_erased=True))
+
+    # Everything erased and a zero syndrome
+    for n in (255, 256):
+        code = Code(n, 4, 0, 0, 15)
+        words.append(make_word(rng, "all_erased", code, 0, 0, erase_at=range(n), keep_erased=True))
+
+    # Read error, and aborts at the header and in the data
+    words.append(make_word(rng, "read_error", rs, 3, 0, in_err=True))
+    words.append(make_word(rng, "read_error", Code(30, 4, 5), 0, 0, in_err=True))
+    words.append(make_word(rng, "abort", rs, 2, 0, abort=ABORT_AT_HEADER))
+    words.append(make_word(rng, "abort", rs, 20, 0, abort=ABORT_AT_HEADER))
+    words.append(make_word(rng, "abort", rs, 2, 0, abort=ABORT_AT_DATA))
+    words.append(make_word(rng, "abort", Code(256, 6, 8), 1, 0, abort=ABORT_AT_DATA))
+    words.append(make_word(rng, "abort", rs, 0, 0, in_err=True, abort=ABORT_AT_HEADER))
+    return words
+
+
+def stream_words(rng, count):
+    code = Code(255, 32, 0)
+    return [make_word(rng, "stream", code, rng.randint(0, 16), 0) for _ in range(count)]
+
+
+def sweep_words(rng, count):
+    words = []
+    groups = [(n, 32) for n in range(62, 69)] + [(n, 2) for n in (16, 17, 24)] + [(40, 8), (255, 32)]
+    for n, check in groups:
+        code = Code(n, check, 0)
+        for _ in range(count):
+            words.append(make_word(rng, f"sweep_{check}_{n}", code, rng.randint(1, check // 2), 0))
+    return words
+
+
+def write_words(path, words, tag_base=0):
+    lines = []
+    for index, word in enumerate(words):
+        code = word.code
+        sent = [t for t in range(code.n) if t not in code.held]
+        tag = (tag_base + index) % 16
+        lines.append(
+            f"word {word.name} {tag} {code.n} {code.ext} {code.check} {code.first_root} "
+            f"{code.punct:08x} {code.thresh} {word.abort} {len(sent)}"
+        )
+        for position, t in enumerate(sent):
+            err = 1 if position == word.err_at else 0
+            lines.append(f"{word.received[t]:02x} {word.rel[t]:x} {err}")
+        lines.append(f"expect {word.result:02x} {word.errors} {word.erasures} {len(word.data)}")
+        for start in range(0, len(word.data), 32):
+            lines.append(" ".join(f"{value:02x}" for value in word.data[start : start + 32]))
+    path.write_text("\n".join(lines) + "\n")
+
+
+def summary(name, words):
+    results = {}
+    for word in words:
+        result = RES_ABORTED if word.abort != ABORT_NONE else word.result
+        results[result] = results.get(result, 0) + 1
+    text = ", ".join(f"{key:02x}:{value}" for key, value in sorted(results.items()))
+    print(f"gen: {name}: {len(words)} words (results {text})")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--out", required=True, type=pathlib.Path)
+    parser.add_argument("--seed", type=int, default=SEED)
+    parser.add_argument("--random", type=int, default=800)
+    parser.add_argument("--stream", type=int, default=200)
+    args = parser.parse_args()
+    args.out.mkdir(parents=True, exist_ok=True)
+    rng = random.Random(args.seed)
+
+    sets = [
+        ("directed", directed_words(rng)),
+        ("random", [random_word(rng, i) for i in range(args.random)]),
+        ("stream", stream_words(rng, args.stream)),
+        ("sweep", sweep_words(rng, 48)),
+    ]
+    for name, words in sets:
+        write_words(args.out / f"{name}.vec", words)
+        summary(name, words)
+    print(f"gen: {CONFIRMED['checked']} failures confirmed by brute force")
+
+
+if __name__ == "__main__":
+    main()

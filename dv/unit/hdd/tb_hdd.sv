@@ -1,0 +1,718 @@
+// Hard-path unit testbench
+
+module tb_hdd;
+  import bth_pkg::*;
+
+  localparam int RESET_CYCLES = int'(RESET_CYCLES_MIN) + 2;
+  localparam int WATCHDOG_CYCLES = 40000;
+  localparam int SLOT_COUNT = int'(STREAM_SLOTS);
+  localparam int MAX_MISMATCHES = 10;
+  localparam int SWEEP_FIRST = 28;
+  localparam int SWEEP_LAST = 47;
+  localparam real STREAM_RATE_MIN = 0.95;
+
+  typedef struct {
+    string name;
+    int tag;
+    int n;
+    int ext;
+    int check;
+    int first_root;
+    logic [31:0] punct;
+    int thresh;
+    int abort;
+    byte unsigned sent_sym[$];
+    byte unsigned sent_rel[$];
+    bit sent_err[$];
+    byte unsigned full_sym[$];
+    byte unsigned full_rel[$];
+    int result;
+    int errors;
+    int erasures;
+    byte unsigned data[$];
+    int hdr_cycle;
+  } word_s;
+
+  typedef struct {
+    int due;
+    int slot;
+    int row;
+  } read_s;
+
+  // Ports of the pair
+  logic clk;
+  logic rst_n;
+  logic in_valid;
+  logic in_ready;
+  in_beat_t in_beat;
+  logic alloc_valid;
+  logic alloc_ready;
+  ws_slot_t alloc_slot;
+  logic wr_valid;
+  logic wr_ready;
+  ws_wr_t wr;
+  logic rec_valid;
+  logic rec_ready;
+  synd_rec_t rec;
+  logic rd_valid;
+  logic rd_ready;
+  ws_rd_req_t rd;
+  logic rsp_valid;
+  ws_row_data_t rsp_data;
+  logic free_valid;
+  ws_slot_t free_slot;
+  logic out_valid;
+  logic out_ready;
+  out_beat_t out_beat;
+  logic [NUM_TAGS-1:0] abort_tags;
+  logic syn_busy;
+  logic hdd_busy;
+
+  // Set being run and its progress
+  word_s words[$];
+  string set_name;
+  string vec_dir;
+  int running;
+  int send_index;
+  int beat_index;
+  int expect_index;
+  int data_seen;
+  int cycle;
+  int mismatches;
+  int checked_words;
+  int checked_symbols;
+  int first_hdr_cycle;
+  int last_beat_cycle;
+  int stall_cycles;
+
+  // Traffic knobs, percentages of cycles
+  int gap_pct;
+  int alloc_pct;
+  int wr_pct;
+  int rd_pct;
+  int out_pct;
+  int latency_min;
+  int latency_max;
+
+  // Word store model
+  bit slot_used[SLOT_COUNT];
+  bit slot_done[SLOT_COUNT];
+  int slot_word[SLOT_COUNT];
+  int slot_written[SLOT_COUNT];
+  byte unsigned slot_sym[SLOT_COUNT][N_MAX];
+  byte unsigned slot_rel[SLOT_COUNT][N_MAX];
+  read_s reads[$];
+  int last_due;
+
+  bth_syn u_syn (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_in_valid   (in_valid),
+      .o_in_ready   (in_ready),
+      .i_in         (in_beat),
+      .o_alloc_valid(alloc_valid),
+      .i_alloc_ready(alloc_ready),
+      .i_alloc_slot (alloc_slot),
+      .o_wr_valid   (wr_valid),
+      .i_wr_ready   (wr_ready),
+      .o_wr         (wr),
+      .o_rec_valid  (rec_valid),
+      .i_rec_ready  (rec_ready),
+      .o_rec        (rec),
+      .i_abort_tags (abort_tags),
+      .o_busy       (syn_busy)
+  );
+
+  bth_hdd u_hdd (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_rec_valid   (rec_valid),
+      .o_rec_ready   (rec_ready),
+      .i_rec         (rec),
+      .o_rd_valid    (rd_valid),
+      .i_rd_ready    (rd_ready),
+      .o_rd          (rd),
+      .i_rd_rsp_valid(rsp_valid),
+      .i_rd_rsp_data (rsp_data),
+      .o_free_valid  (free_valid),
+      .o_free_slot   (free_slot),
+      .o_out_valid   (out_valid),
+      .i_out_ready   (out_ready),
+      .o_out         (out_beat),
+      .i_abort_tags  (abort_tags),
+      .o_busy        (hdd_busy)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  function automatic void fail(string message);
+    $display("FAIL: [%s] %s (cycle %0d)", set_name, message, cycle);
+    mismatches++;
+    if (mismatches >= MAX_MISMATCHES) begin
+      $fatal(1, "FAIL: too many mismatches");
+    end
+  endfunction
+
+  function automatic bit chance(int percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  // Read one vector file
+  task automatic load_set(string name);
+    int fd;
+    int count;
+    logic [7:0] value;
+    logic [7:0] rel_value;
+    int err_value;
+    string token;
+    word_s word;
+    words.delete();
+    set_name = name;
+    fd = $fopen({vec_dir, "/", name, ".vec"}, "r");
+    if (fd == 0) begin
+      $fatal(1, "FAIL: cannot open %s/%s.vec", vec_dir, name);
+    end
+    while ($fscanf(
+        fd, "%s", token
+    ) == 1) begin
+      if (token != "word") begin
+        $fatal(1, "FAIL: bad vector line starting with %s", token);
+      end
+      word.sent_sym.delete();
+      word.sent_rel.delete();
+      word.sent_err.delete();
+      word.full_sym.delete();
+      word.full_rel.delete();
+      word.data.delete();
+      word.hdr_cycle = -1;
+      if ($fscanf(
+              fd,
+              "%s %d %d %d %d %d %h %d %d %d",
+              word.name,
+              word.tag,
+              word.n,
+              word.ext,
+              word.check,
+              word.first_root,
+              word.punct,
+              word.thresh,
+              word.abort,
+              count
+          ) != 10) begin
+        $fatal(1, "FAIL: bad word line %0d in %s", words.size(), name);
+      end
+      for (int i = 0; i < count; i++) begin
+        if ($fscanf(fd, "%h %h %d", value, rel_value, err_value) != 3) begin
+          $fatal(1, "FAIL: short symbol list in word %0d of %s", words.size(), name);
+        end
+        word.sent_sym.push_back(value);
+        word.sent_rel.push_back(rel_value);
+        word.sent_err.push_back(err_value != 0);
+      end
+      if ($fscanf(
+              fd, "%s %h %d %d %d", token, word.result, word.errors, word.erasures, count
+          ) != 5 || token != "expect") begin
+        $fatal(1, "FAIL: bad expect line in word %0d of %s", words.size(), name);
+      end
+      for (int i = 0; i < count; i++) begin
+        void'($fscanf(fd, "%h", value));
+        word.data.push_back(value);
+      end
+
+      // Expand to every position, held-back ones as zero
+      begin
+        int sent;
+        sent = 0;
+        for (int t = 0; t < word.n; t++) begin
+          if (t >= word.n - word.check && word.punct[t-(word.n-word.check)]) begin
+            word.full_sym.push_back(8'h00);
+            word.full_rel.push_back(8'h00);
+          end else begin
+            word.full_sym.push_back(word.sent_sym[sent]);
+            word.full_rel.push_back(word.sent_rel[sent]);
+            sent++;
+          end
+        end
+        if (sent != word.sent_sym.size()) begin
+          $fatal(1, "FAIL: word %0d of %s sends %0d symbols, expected %0d", words.size(), name,
+                 word.sent_sym.size(), sent);
+        end
+      end
+      words.push_back(word);
+    end
+    $fclose(fd);
+    $display("tb_hdd: loaded %0d words of set %s", words.size(), name);
+  endtask
+
+  function automatic job_hdr_t make_hdr(int index);
+    job_hdr_t hdr;
+    hdr = '0;
+    hdr.tag = tag_t'(words[index].tag);
+    hdr.op = OP_DECODE;
+    hdr.profile.n = len_t'(words[index].n);
+    hdr.profile.ext = words[index].ext[0];
+    hdr.profile.check = chk_t'(words[index].check);
+    hdr.profile.first_root = sym_t'(words[index].first_root);
+    hdr.profile.punct = words[index].punct;
+    hdr.profile.policy = POLICY_HARD_ONLY;
+    hdr.profile.erase_thresh = rel_t'(words[index].thresh);
+    return hdr;
+  endfunction
+
+  function automatic in_beat_t make_beat(int index, int beat);
+    in_sym_t data;
+    data.sym = words[index].sent_sym[beat];
+    data.rel = rel_t'(words[index].sent_rel[beat]);
+    data.err = words[index].sent_err[beat];
+    return in_data_beat(data, beat == words[index].sent_sym.size() - 1);
+  endfunction
+
+  // Input driver
+  task automatic drive_input();
+    if (in_valid && in_ready) begin
+      if (beat_index < 0) begin
+        words[send_index].hdr_cycle = cycle;
+        if (first_hdr_cycle < 0) begin
+          first_hdr_cycle = cycle;
+        end
+        if (words[send_index].abort == 1) begin
+          abort_tags[words[send_index].tag] <= 1'b1;
+        end
+        beat_index = 0;
+      end else begin
+        beat_index++;
+        last_beat_cycle = cycle;
+        if (beat_index == words[send_index].sent_sym.size()) begin
+          send_index++;
+          beat_index = -1;
+        end
+      end
+    end
+    if (in_valid && !in_ready) begin
+      stall_cycles++;
+    end
+    if (in_valid && !in_ready) begin
+      return;
+    end
+    if (running == 0 || send_index >= words.size() || chance(gap_pct)) begin
+      in_valid <= 1'b0;
+      in_beat  <= '0;
+    end else begin
+      in_valid <= 1'b1;
+      in_beat <= (beat_index < 0) ? in_hdr_beat(
+          make_hdr(send_index)
+      ) : make_beat(
+          send_index, beat_index
+      );
+    end
+  endtask
+
+  // Word store: slots, symbol writes, row reads and frees
+  task automatic model_store();
+    int free_count;
+    int pick;
+
+    if (alloc_valid && alloc_ready) begin
+      int slot;
+      slot = int'(alloc_slot);
+      if (slot_used[slot]) begin
+        fail($sformatf("slot %0d allocated twice", slot));
+      end
+      slot_used[slot] = 1'b1;
+      slot_done[slot] = 1'b0;
+      slot_word[slot] = send_index;
+      slot_written[slot] = 0;
+      for (int t = 0; t < int'(N_MAX); t++) begin
+        slot_sym[slot][t] = 8'($urandom);
+        slot_rel[slot][t] = 8'($urandom % 16);
+      end
+    end
+
+    if (wr_valid && wr_ready) begin
+      int slot;
+      int pos;
+      slot = int'(wr.slot);
+      pos  = int'(wr.pos);
+      if (!slot_used[slot] || slot_done[slot]) begin
+        fail($sformatf("write to slot %0d that is not being filled", slot));
+      end else begin
+        int index;
+        index = slot_word[slot];
+        if (pos != slot_written[slot]) begin
+          fail($sformatf("write to position %0d, expected %0d", pos, slot_written[slot]));
+        end else if (wr.sym != words[index].full_sym[pos] ||
+                     8'(wr.rel) != words[index].full_rel[pos]) begin
+          fail($sformatf(
+               "write of %s position %0d is %02x/%0d, expected %02x/%0d",
+               words[index].name,
+               pos,
+               wr.sym,
+               wr.rel,
+               words[index].full_sym[pos],
+               words[index].full_rel[pos]
+               ));
+        end
+        if (wr.last != (pos == words[index].n - 1)) begin
+          fail($sformatf("last flag wrong at position %0d", pos));
+        end
+        slot_sym[slot][pos] = wr.sym;
+        slot_rel[slot][pos] = 8'(wr.rel);
+        slot_written[slot]++;
+        if (wr.last) begin
+          slot_done[slot] = 1'b1;
+        end
+      end
+    end
+
+    if (rd_valid && rd_ready) begin
+      read_s request;
+      request.slot = int'(rd.slot);
+      request.row  = int'(rd.row);
+      request.due  = cycle + latency_min + int'($urandom % (latency_max - latency_min + 1));
+      if (request.due <= last_due) begin
+        request.due = last_due + 1;
+      end
+      last_due = request.due;
+      if (!slot_used[request.slot] || !slot_done[request.slot]) begin
+        fail($sformatf("read of slot %0d before its word is stored", request.slot));
+      end
+      reads.push_back(request);
+    end
+
+    if (reads.size() != 0 && reads[0].due <= cycle) begin
+      ws_row_data_t row;
+      for (int i = 0; i < int'(WS_ROW_SYMS); i++) begin
+        row.sym[i] = slot_sym[reads[0].slot][reads[0].row*WS_ROW_SYMS+i];
+        row.rel[i] = rel_t'(slot_rel[reads[0].slot][reads[0].row*WS_ROW_SYMS+i]);
+      end
+      rsp_valid <= 1'b1;
+      rsp_data  <= row;
+      void'(reads.pop_front());
+    end else begin
+      rsp_valid <= 1'b0;
+      rsp_data  <= '0;
+    end
+
+    if (free_valid) begin
+      int slot;
+      slot = int'(free_slot);
+      if (!slot_used[slot]) begin
+        fail($sformatf("free of slot %0d that is not held", slot));
+      end
+      foreach (reads[i]) begin
+        if (reads[i].slot == slot) begin
+          fail($sformatf("slot %0d freed with a read outstanding", slot));
+        end
+      end
+      slot_used[slot] = 1'b0;
+    end
+
+    // Offer a random free slot
+    free_count = 0;
+    for (int s = 0; s < SLOT_COUNT; s++) begin
+      free_count += slot_used[s] ? 0 : 1;
+    end
+    if (free_count != 0 && chance(alloc_pct)) begin
+      pick = int'($urandom % free_count);
+      for (int s = 0; s < SLOT_COUNT; s++) begin
+        if (!slot_used[s]) begin
+          if (pick == 0) begin
+            alloc_slot <= ws_slot_t'(s);
+          end
+          pick--;
+        end
+      end
+      alloc_ready <= 1'b1;
+    end else begin
+      alloc_ready <= 1'b0;
+    end
+    wr_ready <= chance(wr_pct);
+    rd_ready <= chance(rd_pct);
+  endtask
+
+  // Output checker
+  task automatic check_output();
+    if (out_valid && out_ready) begin
+      if (expect_index >= words.size()) begin
+        fail("output beat with no word expected");
+      end else begin
+        if (int'(out_beat.tag) != words[expect_index].tag) begin
+          fail($sformatf("tag %0d, expected %0d", out_beat.tag, words[expect_index].tag));
+        end
+        if (!out_beat.is_outcome) begin
+          if (words[expect_index].abort == 1 || data_seen >= words[expect_index].data.size()) begin
+            fail($sformatf(
+                 "%s (word %0d): data beat %0d beyond %0d",
+                 words[expect_index].name,
+                 expect_index,
+                 data_seen,
+                 (words[expect_index].abort == 1) ? 0 : words[expect_index].data.size()
+                 ));
+          end else if (8'(out_beat.payload) != words[expect_index].data[data_seen]) begin
+            fail($sformatf(
+                 "%s (word %0d): data %0d is %02x, expected %02x",
+                 words[expect_index].name,
+                 expect_index,
+                 data_seen,
+                 8'(out_beat.payload),
+                 words[expect_index].data[data_seen]
+                 ));
+          end
+          if (words[expect_index].abort == 2 && data_seen == 0) begin
+            abort_tags[words[expect_index].tag] <= 1'b1;
+          end
+          data_seen++;
+          checked_symbols++;
+        end else begin
+          outcome_t outcome;
+          int result;
+          int errors;
+          int erasures;
+          outcome  = outcome_t'(out_beat.payload);
+          result   = words[expect_index].result;
+          errors   = words[expect_index].errors;
+          erasures = words[expect_index].erasures;
+
+          // An abort wins unless it came after every data beat had left
+          if (words[expect_index].abort == 1 || (words[expect_index].abort == 2 && (data_seen < words[expect_index].data.size() ||
+                                                      outcome.result == RES_ABORTED))) begin
+            result   = int'(RES_ABORTED);
+            errors   = 0;
+            erasures = 0;
+          end
+          if (int'(outcome.result) != result || int'(outcome.errors) != errors ||
+              int'(outcome.erasures) != erasures) begin
+            fail($sformatf(
+                 "%s (word %0d, n %0d, d-1 %0d): outcome %02x errors %0d erasures %0d, expected %02x %0d %0d",
+                 words[expect_index].name,
+                 expect_index,
+                 words[expect_index].n,
+                 words[expect_index].check,
+                 outcome.result,
+                 outcome.errors,
+                 outcome.erasures,
+                 result,
+                 errors,
+                 erasures
+                 ));
+          end
+          if (outcome.detail != '0 || outcome.soft_path || outcome.parked || outcome.gd != '0) begin
+            fail("outcome has soft-path fields set");
+          end
+          if (words[expect_index].abort == 0 && data_seen != words[expect_index].data.size()) begin
+            fail($sformatf(
+                 "%s (word %0d): %0d data beats, expected %0d",
+                 words[expect_index].name,
+                 expect_index,
+                 data_seen,
+                 words[expect_index].data.size()
+                 ));
+          end
+          abort_tags[words[expect_index].tag] <= 1'b0;
+          data_seen = 0;
+          expect_index++;
+          checked_words++;
+        end
+      end
+    end
+    out_ready <= chance(out_pct);
+  endtask
+
+  // Clear the models while reset is held, and check that nothing moves
+  task automatic hold_reset();
+    if (in_ready || alloc_valid || wr_valid || rec_valid || rec_ready || rd_valid || free_valid ||
+        out_valid) begin
+      fail("a port is active during reset");
+    end
+    in_valid <= 1'b0;
+    in_beat <= '0;
+    alloc_ready <= 1'b0;
+    wr_ready <= 1'b0;
+    rd_ready <= 1'b0;
+    rsp_valid <= 1'b0;
+    rsp_data <= '0;
+    out_ready <= 1'b0;
+    abort_tags <= '0;
+    reads.delete();
+    last_due = 0;
+    for (int s = 0; s < SLOT_COUNT; s++) begin
+      slot_used[s] = 1'b0;
+      slot_done[s] = 1'b0;
+    end
+  endtask
+
+  initial begin
+    in_valid = 1'b0;
+    in_beat = '0;
+    alloc_ready = 1'b0;
+    alloc_slot = '0;
+    wr_ready = 1'b0;
+    rd_ready = 1'b0;
+    rsp_valid = 1'b0;
+    rsp_data = '0;
+    out_ready = 1'b0;
+    abort_tags = '0;
+    running = 0;
+    cycle = 0;
+    forever begin
+      @(posedge clk);
+      cycle++;
+      if (!rst_n) begin
+        hold_reset();
+      end else begin
+        model_store();
+        drive_input();
+        check_output();
+      end
+    end
+  end
+
+  task automatic set_knobs(int gaps, int ready, int latency_low, int latency_high);
+    gap_pct = gaps;
+    alloc_pct = ready;
+    wr_pct = ready;
+    rd_pct = ready;
+    out_pct = ready;
+    latency_min = latency_low;
+    latency_max = latency_high;
+  endtask
+
+  task automatic apply_reset();
+    running = 0;
+    rst_n   = 1'b0;
+    repeat (RESET_CYCLES) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // Send a whole set and wait for every outcome
+  task automatic run_set(string name, int stop_after);
+    int start;
+    int progress;
+    load_set(name);
+    send_index = 0;
+    beat_index = -1;
+    expect_index = 0;
+    data_seen = 0;
+    first_hdr_cycle = -1;
+    last_beat_cycle = -1;
+    stall_cycles = 0;
+    start = cycle;
+    progress = cycle;
+    running = 1;
+    while (expect_index < words.size()) begin
+      int seen_before;
+      seen_before = expect_index;
+      @(negedge clk);
+      if (expect_index != seen_before) begin
+        progress = cycle;
+      end
+      if (cycle - progress > WATCHDOG_CYCLES) begin
+        $fatal(1, "FAIL: [%s] no outcome for %0d cycles (word %0d of %0d)", name, WATCHDOG_CYCLES,
+               expect_index, words.size());
+      end
+      if (stop_after > 0 && cycle - start >= stop_after) begin
+        $display("tb_hdd: [%s] reset after %0d cycles with %0d of %0d words out", name, stop_after,
+                 expect_index, words.size());
+        apply_reset();
+        return;
+      end
+    end
+    running = 0;
+    repeat (40) @(negedge clk);
+    if (syn_busy || hdd_busy) begin
+      fail("busy after the last outcome");
+    end
+    for (int s = 0; s < SLOT_COUNT; s++) begin
+      if (slot_used[s]) begin
+        fail($sformatf("slot %0d still held after the set", s));
+      end
+    end
+    $display("tb_hdd: [%s] %0d words out in %0d cycles", name, words.size(), cycle - start);
+  endtask
+
+  // Received symbols per cycle over the whole stream
+  task automatic report_stream();
+    int  symbols;
+    real rate;
+    symbols = 0;
+    foreach (words[i]) begin
+      symbols += words[i].sent_sym.size();
+    end
+    rate = real'(symbols) / real'(last_beat_cycle - first_hdr_cycle + 1);
+    $display(
+        "tb_hdd: [stream] %0d words, %0d symbols in %0d cycles: %0.4f symbols per cycle, %0d input stalls",
+        words.size(), symbols, last_beat_cycle - first_hdr_cycle + 1, rate, stall_cycles);
+    if (rate < STREAM_RATE_MIN) begin
+      fail($sformatf("stream rate %0.4f is below %0.2f", rate, STREAM_RATE_MIN));
+    end
+  endtask
+
+  // Word period in each sweep group against n + 1 cycles of input
+  task automatic report_sweep();
+    int index;
+    index = 0;
+    while (index < words.size()) begin
+      int first;
+      int period_x100;
+      int n;
+      int check;
+      first = index;
+      while (index < words.size() && words[index].name == words[first].name) begin
+        index++;
+      end
+      n = words[first].n;
+      check = words[first].check;
+      period_x100 = 100 * (words[first+SWEEP_LAST].hdr_cycle - words[first+SWEEP_FIRST].hdr_cycle) /
+          (SWEEP_LAST - SWEEP_FIRST);
+      $display("tb_hdd: [sweep] n %3d d-1 %2d: %0d.%02d cycles per word, input needs %0d", n,
+               check, period_x100 / 100, period_x100 % 100, n + 1);
+      if (n >= 2 * check + 1 && period_x100 != 100 * (n + 1)) begin
+        fail($sformatf("n %0d d-1 %0d does not keep one position per cycle", n, check));
+      end
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("VEC_DIR=%s", vec_dir)) begin
+      $fatal(1, "FAIL: +VEC_DIR=<folder> not given");
+    end
+    mismatches = 0;
+    checked_words = 0;
+    checked_symbols = 0;
+    last_due = 0;
+    apply_reset();
+
+    $display("tb_hdd: directed cases, random stalls");
+    set_knobs(20, 70, 1, 12);
+    run_set("directed", 0);
+
+    $display("tb_hdd: random words, random stalls");
+    set_knobs(10, 80, 1, 20);
+    run_set("random", 0);
+
+    $display("tb_hdd: reset in mid traffic, then the directed cases again");
+    set_knobs(0, 90, 1, 6);
+    run_set("random", 3000);
+    set_knobs(30, 50, 2, 30);
+    run_set("directed", 0);
+
+    $display("tb_hdd: back-to-back RS(255,223) words");
+    set_knobs(0, 100, 2, 8);
+    run_set("stream", 0);
+    report_stream();
+
+    $display("tb_hdd: one position per cycle against n");
+    set_knobs(0, 100, 2, 8);
+    run_set("sweep", 0);
+    report_sweep();
+
+    if (mismatches != 0) begin
+      $fatal(1, "FAIL: %0d mismatches", mismatches);
+    end
+    $display("tb_hdd: %0d outcomes and %0d data symbols checked", checked_words, checked_symbols);
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

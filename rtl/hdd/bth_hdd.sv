@@ -1,0 +1,130 @@
+// Hard-decision decoder
+
+module bth_hdd
+  import bth_pkg::*;
+  import bth_hdd_pkg::*;
+(
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_rec_valid,
+    output logic                        o_rec_ready,
+    input  synd_rec_t                   i_rec,
+    output logic                        o_rd_valid,
+    input  logic                        i_rd_ready,
+    output ws_rd_req_t                  o_rd,
+    input  logic                        i_rd_rsp_valid,
+    input  ws_row_data_t                i_rd_rsp_data,
+    output logic                        o_free_valid,
+    output ws_slot_t                    o_free_slot,
+    output logic                        o_out_valid,
+    input  logic                        i_out_ready,
+    output out_beat_t                   o_out,
+    input  logic         [NUM_TAGS-1:0] i_abort_tags,
+    output logic                        o_busy
+);
+
+  logic      loc_valid;
+  logic      loc_ready;
+  loc_job_t  loc_job;
+  logic      read_valid;
+  logic      read_ready;
+  read_job_t read_job;
+  logic      fix_valid;
+  logic      fix_ready;
+  fix_job_t  fix_job;
+  logic      bm_busy;
+  logic      chien_busy;
+  logic      out_busy;
+
+  // Stage 1: locator and evaluator
+  bth_hdd_bm u_bm (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_rec_valid(i_rec_valid),
+      .o_rec_ready(o_rec_ready),
+      .i_rec      (i_rec),
+      .o_job_valid(loc_valid),
+      .i_job_ready(loc_ready),
+      .o_job      (loc_job),
+      .o_busy     (bm_busy)
+  );
+
+  // Stage 2: Chien search, Forney values and the decision
+  bth_hdd_chien u_chien (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_job_valid (loc_valid),
+      .o_job_ready (loc_ready),
+      .i_job       (loc_job),
+      .o_read_valid(read_valid),
+      .i_read_ready(read_ready),
+      .o_read      (read_job),
+      .o_fix_valid (fix_valid),
+      .i_fix_ready (fix_ready),
+      .o_fix       (fix_job),
+      .o_busy      (chien_busy)
+  );
+
+  // Stage 3: read back, correct and output
+  bth_hdd_out u_out (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_read_valid  (read_valid),
+      .o_read_ready  (read_ready),
+      .i_read        (read_job),
+      .i_fix_valid   (fix_valid),
+      .o_fix_ready   (fix_ready),
+      .i_fix         (fix_job),
+      .o_rd_valid    (o_rd_valid),
+      .i_rd_ready    (i_rd_ready),
+      .o_rd          (o_rd),
+      .i_rd_rsp_valid(i_rd_rsp_valid),
+      .i_rd_rsp_data (i_rd_rsp_data),
+      .o_free_valid  (o_free_valid),
+      .o_free_slot   (o_free_slot),
+      .o_out_valid   (o_out_valid),
+      .i_out_ready   (i_out_ready),
+      .o_out         (o_out),
+      .i_abort_tags  (i_abort_tags),
+      .o_busy        (out_busy)
+  );
+
+  assign o_busy = bm_busy || chien_busy || out_busy;
+
+`ifndef SYNTHESIS
+  logic [WS_SLOTS-1:0] held_r;
+
+  // Slots taken with a record and not yet freed
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r <= '0;
+    end else begin
+      if (i_rec_valid && o_rec_ready) begin
+        held_r[i_rec.slot] <= 1'b1;
+      end
+      if (o_free_valid) begin
+        held_r[o_free_slot] <= 1'b0;
+      end
+    end
+  end
+
+  property p_slot_taken_once;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_rec_valid && o_rec_ready) |-> !held_r[i_rec.slot];
+  endproperty
+  a_slot_taken_once :
+  assert property (p_slot_taken_once);
+
+  property p_slot_freed_once;
+    @(posedge i_clk) disable iff (!i_rst_n) o_free_valid |-> held_r[o_free_slot];
+  endproperty
+  a_slot_freed_once :
+  assert property (p_slot_freed_once);
+
+  property p_rec_held;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_rec_valid && !o_rec_ready) |=> i_rec_valid;
+  endproperty
+  a_rec_held :
+  assert property (p_rec_held);
+`endif
+
+endmodule

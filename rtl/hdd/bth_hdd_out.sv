@@ -1,0 +1,400 @@
+// Hard-path correction and output stage
+
+module bth_hdd_out
+  import bth_pkg::*;
+  import bth_hdd_pkg::*;
+(
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_read_valid,
+    output logic                        o_read_ready,
+    input  read_job_t                   i_read,
+    input  logic                        i_fix_valid,
+    output logic                        o_fix_ready,
+    input  fix_job_t                    i_fix,
+    output logic                        o_rd_valid,
+    input  logic                        i_rd_ready,
+    output ws_rd_req_t                  o_rd,
+    input  logic                        i_rd_rsp_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Reliabilities are not needed to correct the word
+    input  ws_row_data_t                i_rd_rsp_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                        o_free_valid,
+    output ws_slot_t                    o_free_slot,
+    output logic                        o_out_valid,
+    input  logic                        i_out_ready,
+    output out_beat_t                   o_out,
+    input  logic         [NUM_TAGS-1:0] i_abort_tags,
+    output logic                        o_busy
+);
+
+  typedef enum logic [1:0] {
+    WR_IDLE,
+    WR_DATA,
+    WR_DRAIN,
+    WR_OUTCOME
+  } write_state_e;
+
+  localparam int unsigned ROW_DEPTH = 4;
+  localparam int unsigned CREDIT_W = $clog2(ROW_DEPTH + 1);
+  localparam int unsigned ROW_COUNT_W = WS_ROW_W + 1;
+  localparam int unsigned ROW_DATA_W = WS_ROW_SYMS * SYM_W;
+  localparam int unsigned TRACK_W = WS_SLOT_W + 1;
+  localparam int unsigned OUT_DEPTH = 2;
+  localparam int unsigned JOB_DEPTH = 2;
+  localparam int unsigned JOB_COUNT_W = $clog2(JOB_DEPTH + 1);
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+
+  typedef sym_t [WS_ROW_SYMS-1:0] row_syms_t;
+  typedef logic [ROW_COUNT_W-1:0] row_count_t;
+
+  // Last row index of a word with k data symbols
+  function automatic ws_row_t last_row(len_t k);
+    return ws_row_t'((k - len_t'(1)) >> ROW_SYM_W);
+  endfunction
+
+  // Row reader
+  logic                           read_busy_r;
+  ws_slot_t                       read_slot_r;
+  ws_row_t                        read_row_r;
+  ws_row_t                        read_last_r;
+  logic                           rd_valid_r;
+  ws_rd_req_t                     rd_req_r;
+  logic         [   CREDIT_W-1:0] credits_r;
+  logic                           take;
+  logic                           job_valid;
+  read_job_t                      job;
+  logic                           issue;
+  logic                           track_push_ready;
+  logic                           track_valid;
+  logic         [    TRACK_W-1:0] track_data;
+  logic                           read_free;
+  logic         [   CREDIT_W-1:0] track_count;
+  logic         [JOB_COUNT_W-1:0] job_count;
+  logic         [   CREDIT_W-1:0] row_count;
+  logic                           row_push_ready;
+  logic                           row_valid;
+  row_syms_t                      row_syms;
+  logic                           row_pop;
+
+  // Writer
+  write_state_e                   state_r;
+  fix_job_t                       cur_r;
+  len_t                           pos_r;
+  fix_cnt_t                       left_r;
+  row_count_t                     rows_left_r;
+  logic                           aborted_r;
+  logic                           accept;
+  logic                           abort_now;
+  logic                           out_push_ready;
+  logic                           data_push;
+  logic                           outcome_push;
+  logic                           write_free;
+  logic                           last_data;
+  logic                           row_end;
+  logic                           fix_hit;
+  fix_cnt_t                       fix_index;
+  sym_t                           data_sym;
+  out_beat_t                      out_beat;
+  outcome_t                       outcome;
+  logic                           free_valid_r;
+  ws_slot_t                       free_slot_r;
+  logic         [OUT_COUNT_W-1:0] out_count;
+  logic                           out_pop_valid;
+
+  // Queue the read jobs, which arrive as stage 2 starts each word
+  bth_fifo #(
+      .WIDTH($bits(read_job_t)),
+      .DEPTH(JOB_DEPTH)
+  ) u_job_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (1'b0),
+      .i_push_valid(i_read_valid),
+      .o_push_ready(o_read_ready),
+      .i_push_data (i_read),
+      .o_pop_valid (job_valid),
+      .i_pop_ready (take),
+      .o_pop_data  (job),
+      .o_count     (job_count)
+  );
+
+  assign take = !read_busy_r && job_valid;
+  assign issue = read_busy_r && (!rd_valid_r || i_rd_ready) &&
+      (credits_r < CREDIT_W'(ROW_DEPTH)) && track_push_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_busy_r <= 1'b0;
+      rd_valid_r  <= 1'b0;
+    end else begin
+      if (take) begin
+        read_busy_r <= 1'b1;
+      end else if (issue && read_row_r == read_last_r) begin
+        read_busy_r <= 1'b0;
+      end
+      if (issue) begin
+        rd_valid_r <= 1'b1;
+      end else if (i_rd_ready) begin
+        rd_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      read_slot_r <= job.slot;
+      read_row_r  <= '0;
+      read_last_r <= last_row(job.k);
+    end else if (issue) begin
+      read_row_r <= read_row_r + ws_row_t'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      rd_req_r <= '{slot: read_slot_r, row: read_row_r};
+    end
+  end
+
+  assign o_rd_valid = i_rst_n && rd_valid_r;
+  assign o_rd = rd_req_r;
+
+  // Reserve row buffer space for every request
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      credits_r <= '0;
+    end else if (issue && !row_pop) begin
+      credits_r <= credits_r + CREDIT_W'(1);
+    end else if (row_pop && !issue) begin
+      credits_r <= credits_r - CREDIT_W'(1);
+    end
+  end
+
+  // Remember which request ends a word, to free its slot on the response
+  bth_fifo #(
+      .WIDTH(TRACK_W),
+      .DEPTH(ROW_DEPTH)
+  ) u_track_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (1'b0),
+      .i_push_valid(issue),
+      .o_push_ready(track_push_ready),
+      .i_push_data ({read_row_r == read_last_r, read_slot_r}),
+      .o_pop_valid (track_valid),
+      .i_pop_ready (i_rd_rsp_valid),
+      .o_pop_data  (track_data),
+      .o_count     (track_count)
+  );
+
+  assign read_free = i_rd_rsp_valid && track_data[WS_SLOT_W];
+
+  bth_fifo #(
+      .WIDTH(ROW_DATA_W),
+      .DEPTH(ROW_DEPTH)
+  ) u_row_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (1'b0),
+      .i_push_valid(i_rd_rsp_valid),
+      .o_push_ready(row_push_ready),
+      .i_push_data (i_rd_rsp_data.sym),
+      .o_pop_valid (row_valid),
+      .i_pop_ready (row_pop),
+      .o_pop_data  (row_syms),
+      .o_count     (row_count)
+  );
+
+  // Accept the next word as the previous outcome leaves
+  assign o_fix_ready = i_rst_n && ((state_r == WR_IDLE) || outcome_push);
+  assign accept = i_fix_valid && o_fix_ready;
+  assign abort_now = i_abort_tags[cur_r.tag];
+
+  // Correct the current symbol from the list, smallest position last in the list
+  assign fix_index = left_r - fix_cnt_t'(1);
+  assign fix_hit = (left_r != '0) && (cur_r.fix_pos[fix_index] == pos_t'(pos_r));
+  assign data_sym = row_syms[pos_r[ROW_SYM_W-1:0]] ^ (fix_hit ? cur_r.fix_val[fix_index] : '0);
+  assign last_data = pos_r == cur_r.k - len_t'(1);
+  assign row_end = (pos_r[ROW_SYM_W-1:0] == '1) || last_data;
+
+  // Emit data and outcome beats
+  assign data_push = (state_r == WR_DATA) && !abort_now && row_valid && out_push_ready;
+  assign write_free = !cur_r.fetched;
+  assign outcome_push = (state_r == WR_OUTCOME) && out_push_ready && !(write_free && read_free);
+
+  // Pop each row as its last symbol leaves, and drop the rows of a failed or aborted word
+  assign row_pop = (data_push && row_end) || ((state_r == WR_DRAIN) && row_valid);
+
+  always_comb begin
+    outcome = outcome_of(RES_ABORTED, '0);
+    if (!aborted_r && !abort_now) begin
+      outcome.result   = cur_r.result;
+      outcome.errors   = cur_r.errors;
+      outcome.erasures = cur_r.erasures;
+    end
+  end
+
+  assign out_beat = outcome_push ? out_outcome_beat(
+      cur_r.tag, outcome
+  ) : out_data_beat(
+      cur_r.tag, data_sym
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r   <= WR_IDLE;
+      aborted_r <= 1'b0;
+    end else begin
+      unique case (state_r)
+        WR_IDLE: ;
+        WR_DATA: begin
+          if (abort_now) begin
+            state_r   <= WR_DRAIN;
+            aborted_r <= 1'b1;
+          end else if (data_push && last_data) begin
+            state_r <= WR_OUTCOME;
+          end
+        end
+        WR_DRAIN: begin
+          if (rows_left_r == '0 || (row_pop && rows_left_r == row_count_t'(1))) begin
+            state_r <= WR_OUTCOME;
+          end
+        end
+        WR_OUTCOME: begin
+          if (outcome_push) begin
+            state_r <= WR_IDLE;
+          end
+        end
+        default: state_r <= WR_IDLE;
+      endcase
+      if (accept) begin
+        state_r   <= i_fix.has_data ? WR_DATA : (i_fix.fetched ? WR_DRAIN : WR_OUTCOME);
+        aborted_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      cur_r <= i_fix;
+      pos_r <= '0;
+      left_r <= i_fix.fix_count;
+      rows_left_r <= i_fix.fetched ? row_count_t'(last_row(i_fix.k)) + row_count_t'(1) : '0;
+    end else begin
+      if (data_push) begin
+        pos_r <= pos_r + len_t'(1);
+        if (fix_hit) begin
+          left_r <= fix_index;
+        end
+      end
+      if (row_pop) begin
+        rows_left_r <= rows_left_r - row_count_t'(1);
+      end
+    end
+  end
+
+  // Output beats through a two-entry buffer
+  bth_fifo #(
+      .WIDTH($bits(out_beat_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (1'b0),
+      .i_push_valid(data_push || outcome_push),
+      .o_push_ready(out_push_ready),
+      .i_push_data (out_beat),
+      .o_pop_valid (out_pop_valid),
+      .i_pop_ready (i_out_ready),
+      .o_pop_data  (o_out),
+      .o_count     (out_count)
+  );
+
+  assign o_out_valid = i_rst_n && out_pop_valid;
+
+  // Free each slot once, after its last row or with a word that reads nothing
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_valid_r <= 1'b0;
+    end else begin
+      free_valid_r <= read_free || (outcome_push && write_free);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (read_free) begin
+      free_slot_r <= track_data[WS_SLOT_W-1:0];
+    end else if (outcome_push && write_free) begin
+      free_slot_r <= cur_r.slot;
+    end
+  end
+
+  assign o_free_valid = i_rst_n && free_valid_r;
+  assign o_free_slot = free_slot_r;
+
+  assign o_busy = (state_r != WR_IDLE) || read_busy_r || (job_count != '0) || rd_valid_r ||
+      (credits_r != '0) || (out_count != '0) || free_valid_r;
+
+`ifndef SYNTHESIS
+  property p_rd_stable;
+    @(posedge i_clk) disable iff (!i_rst_n) (o_rd_valid && !i_rd_ready) |=> (o_rd_valid && $stable(
+        o_rd
+    ));
+  endproperty
+  a_rd_stable :
+  assert property (p_rd_stable);
+
+  property p_out_stable;
+    @(posedge i_clk) disable iff (!i_rst_n) (o_out_valid && !i_out_ready) |=> (o_out_valid && $stable(
+        o_out
+    ));
+  endproperty
+  a_out_stable :
+  assert property (p_out_stable);
+
+  property p_response_expected;
+    @(posedge i_clk) disable iff (!i_rst_n) i_rd_rsp_valid |-> (track_valid && row_push_ready);
+  endproperty
+  a_response_expected :
+  assert property (p_response_expected);
+
+  property p_credits_bounded;
+    @(posedge i_clk) disable iff (!i_rst_n) credits_r <= CREDIT_W'(ROW_DEPTH);
+  endproperty
+  a_credits_bounded :
+  assert property (p_credits_bounded);
+
+  property p_credits_cover_rows;
+    @(posedge i_clk) disable iff (!i_rst_n) (32'(track_count) + 32'(row_count)) <= 32'(credits_r);
+  endproperty
+  a_credits_cover_rows :
+  assert property (p_credits_cover_rows);
+
+  property p_fix_left_bounded;
+    @(posedge i_clk) disable iff (!i_rst_n) (state_r != WR_IDLE) |-> (left_r <= cur_r.fix_count);
+  endproperty
+  a_fix_left_bounded :
+  assert property (p_fix_left_bounded);
+
+  property p_no_data_after_failure;
+    @(posedge i_clk) disable iff (!i_rst_n) data_push |-> (cur_r.has_data && !aborted_r);
+  endproperty
+  a_no_data_after_failure :
+  assert property (p_no_data_after_failure);
+
+  property p_rows_match_word;
+    @(posedge i_clk) disable iff (!i_rst_n) data_push |-> (rows_left_r != '0);
+  endproperty
+  a_rows_match_word :
+  assert property (p_rows_match_word);
+
+  property p_outcome_after_rows;
+    @(posedge i_clk) disable iff (!i_rst_n) outcome_push |-> (rows_left_r == '0);
+  endproperty
+  a_outcome_after_rows :
+  assert property (p_outcome_after_rows);
+`endif
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/syn/bth_syn.sv
