@@ -319,7 +319,7 @@ package bth_pkg;
     logic                  in_err;
     logic                  zero;
     logic                  too_many;
-    chk_t                  erasures;
+    len_t                  erasures;
     sym_t [CHK_MAX-1:0]    synd;
     sym_t [CHK_MAX:0]      eras_loc;
     logic                  ext_erased;
