@@ -354,6 +354,18 @@ package bth_pkg;
     sym_t [CHK_MAX-1:0] synd;
   } soft_req_t;
 
+  // Tail of the Newton order with the starting values of the soft pass
+  typedef struct packed {
+    job_hdr_t           hdr;
+    ws_slot_t           slot;
+    chk_t               held;
+    pos_t [CHK_MAX-1:0] tail;
+    sym_t [CHK_MAX-1:0] tau;
+    sym_t [CHK_MAX-1:0] sigma;
+    sym_t [CHK_MAX-1:0] tail_deriv;
+    sym_t [CHK_MAX:0]   tail_poly;
+  } tail_rec_t;
+
   // Header and data views of an input beat
   function automatic in_beat_t in_hdr_beat(job_hdr_t hdr);
     in_beat_t beat;
