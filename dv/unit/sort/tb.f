@@ -1,0 +1,2 @@
+dv/unit/sort/tb_sort.vlt
+dv/unit/sort/tb_sort.sv

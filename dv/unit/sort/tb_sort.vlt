@@ -1,0 +1,4 @@
+`verilator_config
+
+// The testbench keeps its own bookkeeping in blocking variables at the clock edge and drives the sort with nonblocking assignments
+lint_off -rule BLKSEQ -file "*dv/unit/sort/tb_sort.sv"

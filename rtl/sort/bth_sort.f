@@ -1,0 +1,1 @@
+rtl/sort/bth_sort.sv
