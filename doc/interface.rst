@@ -237,13 +237,14 @@ Registers
 ---------
 
 The register block is an APB4 completer with a 12-bit byte address and 32-bit
-data. Address bits [1:0] are ignored. ``i_pprot`` is ignored.
+data. ``i_pprot`` is ignored.
 
 Access rules
 ~~~~~~~~~~~~
 
-* An access completes with zero, one or two wait states. Your testbench must
-  accept any of these.
+* An access completes with exactly one wait state: ``o_pready`` is low in
+  the first ``i_penable`` cycle and high in the second. Your testbench should
+  still accept any number of wait states.
 * Byte lanes whose ``i_pstrb`` bit is low keep their old value. A write-1-to-
   clear or write-only field acts only on strobed lanes.
 * Reserved bits read 0 and ignore writes.
@@ -254,7 +255,8 @@ Access rules
 
 ``o_pslverr`` is asserted in the last cycle of the access in these cases:
 
-* the address is not in the register map,
+* the address is not in the register map, or address bits [1:0] are not
+  zero,
 * a write to a read-only register, whatever ``i_pstrb`` says,
 * a write to ``DESC_BASE``, ``STAT_BASE`` or ``CONS`` of a queue whose
   ``QSTATUS.STATE`` is not DISABLED,

@@ -351,13 +351,13 @@ module bth_hdd_chien
       o_fix.has_data = !fail;
       o_fix.result = fail ? RES_FAILED : RES_CORRECTED;
       o_fix.errors = fail ? '0 : 8'(errors);
-      o_fix.erasures = erasures_byte;
+      o_fix.erasures = fail ? '0 : erasures_byte;
       o_fix.fix_count = fail ? '0 : fix_count_r;
     end else begin
       o_fix.has_data = result_r == RES_OK;
       o_fix.result = result_r;
       o_fix.errors = '0;
-      o_fix.erasures = (result_r == RES_DATA_READ_ERR) ? '0 : erasures_byte;
+      o_fix.erasures = (result_r == RES_OK) ? erasures_byte : '0;
       o_fix.fix_count = '0;
     end
   end

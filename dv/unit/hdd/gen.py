@@ -203,16 +203,16 @@ def expect(code, received, erased, in_err):
     if in_err:
         return RES_DATA_READ_ERR, 0, 0, []
     if len(code.held) == code.check:
-        return RES_FAILED, 0, erasures, []
+        return RES_FAILED, 0, 0, []
     if not any(syndromes(code, received)):
         return RES_OK, 0, erasures, received[: code.k]
     if len(erased) >= code.check:
-        return RES_FAILED, 0, erasures, []
+        return RES_FAILED, 0, 0, []
     found = bounded_decode(code, received, erased)
     if found is None:
         if confirm_no_codeword(code, received, erased):
             CONFIRMED["checked"] += 1
-        return RES_FAILED, 0, erasures, []
+        return RES_FAILED, 0, 0, []
     return RES_CORRECTED, distance(found, received, erased), erasures, found[: code.k]
 
 
