@@ -1,0 +1,2 @@
+dv/unit/newt/tb_newt.vlt
+dv/unit/newt/tb_newt.sv

@@ -1,0 +1,1 @@
+rtl/newt/bth_newt.sv

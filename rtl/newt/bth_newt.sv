@@ -1,0 +1,356 @@
+// Erasure decoder of the soft pass
+
+module bth_newt
+  import bth_pkg::*;
+(
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  logic                    i_req_valid,
+    output logic                    o_req_ready,
+    input  soft_req_t               i_req,
+    input  pos_t      [CHK_MAX-1:0] i_tail,
+    input  chk_t                    i_tail_count,
+    output logic                    o_rec_valid,
+    input  logic                    i_rec_ready,
+    output tail_rec_t               o_rec,
+    output logic                    o_busy
+);
+
+  import bth_gf_pkg::gf_mul;
+  import bth_gf_pkg::gf_alpha_pow;
+
+  localparam int unsigned COEFS = CHK_MAX + 1;
+  localparam pos_t EXT_POSITION = pos_t'(N_MAX - 1);
+
+  typedef logic [CHK_IDX_W-1:0] lane_t;
+  typedef logic [CHK_MAX-1:0] lane_mask_t;
+
+  typedef enum logic [1:0] {
+    ST_IDLE,
+    ST_BUILD,
+    ST_DIVIDE,
+    ST_DONE
+  } state_e;
+
+  state_e state_r;
+  state_e state_nxt;
+  logic accept;
+  logic building;
+  logic build_last;
+  logic dividing;
+  logic divide_last;
+
+  // Job fields
+  job_hdr_t hdr_r;
+  ws_slot_t slot_r;
+  chk_t held_r;
+  chk_t count_r;
+  lane_mask_t active;
+  lane_mask_t active_r;
+  pos_t [CHK_MAX-1:0] tail_r;
+  sym_t [CHK_MAX-1:0] synd_r;
+  sym_t offset_r;
+
+  // Step counter and the coefficient read by the division
+  chk_t step_r;
+  lane_t coef_r;
+
+  // Operand shared by every lane, a location while T is built and a syndrome while dividing
+  sym_t shared_r;
+  sym_t shared_nxt;
+  logic shared_load;
+  pos_t position_r;
+  sym_t tau_new;
+
+  // Tail polynomial, coefficient i of T in entry i
+  sym_t [COEFS-1:0] poly_r;
+  sym_t coef_value;
+  logic absorb;
+
+  // Lanes
+  sym_t [CHK_MAX-1:0] tau_r;
+  sym_t [CHK_MAX-1:0] quot_r;
+  sym_t [CHK_MAX-1:0] sigma_r;
+  sym_t [CHK_MAX-1:0] deriv_r;
+  sym_t [CHK_MAX-1:0] shared_operand;
+  sym_t [CHK_MAX-1:0] shared_product;
+  sym_t [CHK_MAX-1:0] quot_product;
+  sym_t [CHK_MAX-1:0] deriv_product;
+
+  // Handshakes, held off while reset is asserted
+  assign accept = o_req_ready && i_req_valid;
+  assign o_req_ready = i_rst_n && ((state_r == ST_IDLE) || (state_r == ST_DONE && i_rec_ready));
+  assign o_rec_valid = i_rst_n && (state_r == ST_DONE);
+  assign o_busy = i_rst_n && (state_r != ST_IDLE);
+
+  assign building = (state_r == ST_BUILD);
+  assign build_last = building && (step_r == count_r);
+  assign dividing = (state_r == ST_DIVIDE);
+  assign divide_last = dividing && (step_r == count_r);
+
+  // Mark the lanes of the tail
+  always_comb begin
+    for (int lane = 0; lane < CHK_MAX; lane++) begin
+      active[lane] = (chk_t'(lane) < i_tail_count);
+    end
+  end
+
+  // Control
+  always_comb begin
+    state_nxt = state_r;
+    case (state_r)
+      ST_IDLE: begin
+        if (accept) begin
+          state_nxt = ST_BUILD;
+        end
+      end
+      ST_BUILD: begin
+        if (build_last) begin
+          state_nxt = ST_DIVIDE;
+        end
+      end
+      ST_DIVIDE: begin
+        if (divide_last) begin
+          state_nxt = ST_DONE;
+        end
+      end
+      ST_DONE: begin
+        if (accept) begin
+          state_nxt = ST_BUILD;
+        end else if (i_rec_ready) begin
+          state_nxt = ST_IDLE;
+        end
+      end
+      default: state_nxt = ST_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= ST_IDLE;
+    end else begin
+      state_r <= state_nxt;
+    end
+  end
+
+  // Job fields, loaded at acceptance
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      hdr_r <= i_req.hdr;
+      slot_r <= i_req.slot;
+      synd_r <= i_req.synd;
+      held_r <= mask_count(i_req.hdr.profile.punct);
+      count_r <= i_tail_count;
+      active_r <= active;
+      offset_r <= sym_t'(len_t'(N_MAX) - cyclic_len(i_req.hdr.profile.n, i_req.hdr.profile.ext));
+      for (int lane = 0; lane < CHK_MAX; lane++) begin
+        tail_r[lane] <= active[lane] ? i_tail[lane] : '0;
+      end
+    end
+  end
+
+  // Count the build steps 0..d-1, then the division steps 1..d-1
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      step_r <= '0;
+    end else if (build_last) begin
+      step_r <= chk_t'(1);
+    end else if (building || dividing) begin
+      step_r <= step_r + chk_t'(1);
+    end
+  end
+
+  // Read T from the top coefficient down while dividing
+  always_ff @(posedge i_clk) begin
+    if (build_last) begin
+      coef_r <= lane_t'(count_r - chk_t'(1));
+    end else if (dividing) begin
+      coef_r <= coef_r - lane_t'(1);
+    end
+  end
+
+  assign coef_value = poly_r[coef_r];
+
+  // Fetch the position of the next build step a cycle ahead
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      position_r <= i_tail[0];
+    end else if (building && !build_last) begin
+      position_r <= tail_r[lane_t'(step_r)+lane_t'(1)];
+    end
+  end
+
+  // Locate the tail lane of this build step, the extension symbol at 0
+  // The exponent t + 256 - n' of alpha^-(n'-1-t) lies in 1..255, so it needs no reduction.
+  always_comb begin
+    if (hdr_r.profile.ext && position_r == EXT_POSITION) begin
+      tau_new = '0;
+    end else begin
+      tau_new = gf_alpha_pow(position_r + offset_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < CHK_MAX; lane++) begin
+      if (accept) begin
+        tau_r[lane] <= '0;
+      end else if (building && !build_last && lane_t'(step_r) == lane_t'(lane)) begin
+        tau_r[lane] <= tau_new;
+      end
+    end
+  end
+
+  // Pass each location to the build, then the syndromes S_0 up to the division
+  assign shared_load = building || (dividing && !divide_last);
+
+  always_comb begin
+    if (building && !build_last) begin
+      shared_nxt = tau_new;
+    end else if (building) begin
+      shared_nxt = synd_r[0];
+    end else begin
+      shared_nxt = synd_r[lane_t'(step_r)];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (shared_load) begin
+      shared_r <= shared_nxt;
+    end
+  end
+
+  // Multiply every lane by the shared operand, T's coefficients while building
+  always_comb begin
+    for (int lane = 0; lane < CHK_MAX; lane++) begin
+      shared_operand[lane] = building ? poly_r[lane] : quot_r[lane];
+      shared_product[lane] = gf_mul(shared_operand[lane], shared_r);
+      quot_product[lane]   = gf_mul(quot_r[lane], tau_r[lane]);
+      deriv_product[lane]  = gf_mul(deriv_r[lane], tau_r[lane]);
+    end
+  end
+
+  // Multiply T by (x - tau) for the location of the previous step
+  // The top entry takes the shift only, because T reaches degree 32 with its last factor.
+  assign absorb = building && (step_r != '0);
+
+  always_ff @(posedge i_clk) begin
+    for (int coef = 0; coef < COEFS; coef++) begin
+      if (accept) begin
+        poly_r[coef] <= (coef == 0) ? sym_t'(1) : '0;
+      end else if (absorb && chk_t'(coef) <= step_r) begin
+        if (coef == 0) begin
+          poly_r[coef] <= shared_product[coef];
+        end else if (coef == COEFS - 1) begin
+          poly_r[coef] <= poly_r[coef-1];
+        end else begin
+          poly_r[coef] <= poly_r[coef-1] ^ shared_product[coef];
+        end
+      end
+    end
+  end
+
+  // Divide T by (x - tau_j) on every tail lane
+  // The quotient starts at T_(d-1) = 1, and sigma and T' trail it by one coefficient to keep one
+  // multiply per path. Lanes past the tail start at 0, so their multipliers stay still.
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < CHK_MAX; lane++) begin
+      if (accept) begin
+        quot_r[lane]  <= sym_t'(active[lane]);
+        sigma_r[lane] <= '0;
+        deriv_r[lane] <= '0;
+      end else if (dividing && active_r[lane]) begin
+        quot_r[lane]  <= quot_product[lane] ^ coef_value;
+        sigma_r[lane] <= sigma_r[lane] ^ shared_product[lane];
+        deriv_r[lane] <= deriv_product[lane] ^ quot_r[lane];
+      end
+    end
+  end
+
+  // Record
+  assign o_rec.hdr = hdr_r;
+  assign o_rec.slot = slot_r;
+  assign o_rec.held = held_r;
+  assign o_rec.tail = tail_r;
+  assign o_rec.tau = tau_r;
+  assign o_rec.sigma = sigma_r;
+  assign o_rec.tail_deriv = deriv_r;
+  assign o_rec.tail_poly = poly_r;
+
+`ifndef SYNTHESIS
+  logic rec_held;
+  logic req_held;
+  logic roots_found;
+  logic deriv_nonzero;
+  logic tail_in_code;
+  logic [$bits(i_req)+$bits(i_tail)+$bits(i_tail_count)-1:0] req_payload;
+
+  // Check every lane of the finished record and of the request
+  always_comb begin
+    roots_found   = 1'b1;
+    deriv_nonzero = 1'b1;
+    tail_in_code  = 1'b1;
+    for (int lane = 0; lane < CHK_MAX; lane++) begin
+      if (active_r[lane] && quot_r[lane] != '0) begin
+        roots_found = 1'b0;
+      end
+      if (active_r[lane] && deriv_r[lane] == '0) begin
+        deriv_nonzero = 1'b0;
+      end
+      if (active[lane] && len_t'(i_tail[lane]) >= i_req.hdr.profile.n) begin
+        tail_in_code = 1'b0;
+      end
+    end
+  end
+
+  assign rec_held = o_rec_valid && !i_rec_ready;
+  assign req_held = i_req_valid && !o_req_ready;
+  assign req_payload = {i_req, i_tail, i_tail_count};
+
+  property p_rec_stable;
+    @(posedge i_clk) disable iff (!i_rst_n) rec_held |=> o_rec_valid && $stable(
+        o_rec
+    );
+  endproperty
+  a_rec_stable :
+  assert property (p_rec_stable);
+
+  property p_req_stable;
+    @(posedge i_clk) disable iff (!i_rst_n) req_held |=> i_req_valid && $stable(
+        req_payload
+    );
+  endproperty
+  a_req_stable :
+  assert property (p_req_stable);
+
+  property p_count_in_range;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    accept |-> (i_tail_count >= chk_t'(CHK_MIN) && i_tail_count <= chk_t'(CHK_MAX) &&
+                i_tail_count == i_req.hdr.profile.check);
+  endproperty
+  a_count_in_range :
+  assert property (p_count_in_range);
+
+  property p_tail_in_code;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    accept |-> tail_in_code && (i_req.hdr.profile.punct >> i_tail_count) == '0;
+  endproperty
+  a_tail_in_code :
+  assert property (p_tail_in_code);
+
+  property p_steps_in_range;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (building || dividing) |-> step_r <= count_r && count_r <= chk_t'(CHK_MAX);
+  endproperty
+  a_steps_in_range :
+  assert property (p_steps_in_range);
+
+  // Every location is a root of T, and distinct positions give a nonzero T'
+  property p_record_sound;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    o_rec_valid |-> roots_found && deriv_nonzero && poly_r[count_r] == sym_t'(1);
+  endproperty
+  a_record_sound :
+  assert property (p_record_sound);
+`endif
+
+endmodule
