@@ -1,0 +1,3 @@
+dv/unit/cmdq/tb_cmdq_ref_pkg.sv
+formal/cmdq_order_props.sv
+dv/unit/cmdq/tb_cmdq.sv

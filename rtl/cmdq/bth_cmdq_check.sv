@@ -1,0 +1,344 @@
+// Job pick, descriptor check, context claim and issue
+
+module bth_cmdq_check
+  import bth_pkg::*;
+  import bth_cmdq_pkg::*;
+#(
+    parameter  int unsigned QUEUE_COUNT = NUM_QUEUES,
+    parameter  int unsigned TAG_COUNT   = NUM_TAGS,
+    parameter  int unsigned TAG_LIMIT   = TAGS_PER_QUEUE_MAX,
+    localparam int unsigned TAG_COUNT_W = $clog2(TAG_LIMIT + 1)
+) (
+    input  logic                                               i_clk,
+    input  logic                                               i_rst_n,
+    input  logic           [ QUEUE_COUNT-1:0]                  i_head_valid,
+    input  pf_desc_t       [ QUEUE_COUNT-1:0]                  i_head,
+    output logic           [ QUEUE_COUNT-1:0]                  o_pop,
+    input  logic           [   TAG_COUNT-1:0]                  i_tag_free,
+    input  logic           [ QUEUE_COUNT-1:0][TAG_COUNT_W-1:0] i_queue_tags,
+    input  logic           [ QUEUE_COUNT-1:0]                  i_stop,
+    input  profile_t       [NUM_PROFILES-1:0]                  i_profile,
+    input  logic           [NUM_PROFILES-1:0]                  i_profile_valid,
+    output logic                                               o_alloc_valid,
+    output tag_t                                               o_alloc_tag,
+    output queue_t                                             o_alloc_queue,
+    output logic           [            15:0]                  o_alloc_user_tag,
+    output ctx_t                                               o_alloc_ctx,
+    output logic                                               o_done_valid,
+    output tag_t                                               o_done_tag,
+    output outcome_t                                           o_done_outcome,
+    output logic                                               o_job_valid,
+    input  logic                                               i_job_ready,
+    output job_t                                               o_job,
+    output logic                                               o_ctx_claim_valid,
+    input  logic                                               i_ctx_claim_ready,
+    output ctx_claim_t                                         o_ctx_claim,
+    input  logic                                               i_ctx_claim_rsp_valid,
+    // The held-back set of a resumed context is for the datapath only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ctx_claim_rsp_t                                     i_ctx_claim_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                               o_idle
+);
+
+  typedef enum logic [2:0] {
+    STAGE_IDLE,
+    STAGE_CHECK,
+    STAGE_CLAIM,
+    STAGE_WAIT,
+    STAGE_ISSUE
+  } stage_e;
+
+  stage_e state_r;
+  stage_e state_nxt;
+  queue_t queue_r;
+  tag_t tag_r;
+  // USER_TAG is taken from the head at the pick and is not used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  pf_desc_t desc_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  job_t job_r;
+  job_t job_nxt;
+
+  logic [QUEUE_COUNT-1:0] eligible;
+  logic tag_available;
+  tag_t free_tag;
+  queue_t pick_queue;
+  logic pick;
+  pf_desc_t pick_desc;
+
+  profile_t profile;
+  logic profile_ok;
+  logic is_encode;
+  logic is_release;
+  logic is_decode;
+  logic is_resume;
+  logic uses_ctx;
+  logic reserved_set;
+  chk_mask_t below_check;
+  malformed_e fault;
+  logic needs_claim;
+
+  // Pick the highest-priority queue with a descriptor and a tag
+  always_comb begin
+    tag_available = 1'b0;
+    free_tag = '0;
+    for (int t = TAG_COUNT - 1; t >= 0; t--) begin
+      if (i_tag_free[t]) begin
+        tag_available = 1'b1;
+        free_tag = tag_t'(t);
+      end
+    end
+
+    for (int q = 0; q < QUEUE_COUNT; q++) begin
+      eligible[q] = i_head_valid[q] && (i_queue_tags[q] < TAG_COUNT_W'(TAG_LIMIT));
+    end
+
+    pick_queue = '0;
+    for (int q = QUEUE_COUNT - 1; q >= 0; q--) begin
+      if (eligible[q]) begin
+        pick_queue = queue_t'(q);
+      end
+    end
+  end
+
+  assign pick = (state_r == STAGE_IDLE) && tag_available && (eligible != '0);
+  assign pick_desc = i_head[pick_queue];
+
+  always_comb begin
+    o_pop = '0;
+    o_pop[pick_queue] = pick;
+  end
+
+  // Record the tag owner at the pick
+  assign o_alloc_valid = pick;
+  assign o_alloc_tag = free_tag;
+  assign o_alloc_queue = pick_queue;
+  assign o_alloc_user_tag = pick_desc.read_err ? '0 : pick_desc.word0.user_tag;
+  assign o_alloc_ctx = pick_desc.read_err ? '0 : pick_desc.word0.ctx;
+
+  // Check the staged descriptor, the first failing check wins
+  assign profile = i_profile[desc_r.word0.profile];
+  assign profile_ok = i_profile_valid[desc_r.word0.profile];
+  assign is_encode = (desc_r.word0.op == OP_ENCODE);
+  assign is_release = (desc_r.word0.op == OP_RELEASE);
+  assign is_decode = (desc_r.word0.op == OP_DECODE);
+  assign is_resume = (desc_r.word0.op == OP_RESUME);
+  assign uses_ctx = (is_decode && desc_r.word0.park) || is_resume;
+  assign needs_claim = uses_ctx;
+
+  always_comb begin
+    for (int i = 0; i < CHK_MAX; i++) begin
+      below_check[i] = (chk_t'(i) < profile.check);
+    end
+  end
+
+  assign reserved_set = (desc_r.word0.reserved != '0)
+      || (desc_r.word0.park && !is_decode)
+      || (!uses_ctx && (desc_r.word0.ctx != '0))
+      || ((is_encode || is_decode) && (desc_r.word0.mask != '0))
+      || ((is_encode || is_release) && ((desc_r.rel != '0) || desc_r.rel_high));
+
+  always_comb begin
+    if (!(is_encode || is_release || is_decode || is_resume)) begin
+      fault = MAL_OPCODE;
+    end else if (reserved_set) begin
+      fault = MAL_RESERVED;
+    end else if (!profile_ok) begin
+      fault = MAL_PROFILE;
+    end else if (desc_r.src_high || desc_r.rel_high || desc_r.dst_high) begin
+      fault = MAL_ADDRESS;
+    end else if ((is_release || is_resume) && (desc_r.word0.mask == '0)) begin
+      fault = MAL_MASK_EMPTY;
+    end else if (is_release
+        && (((desc_r.word0.mask & ~profile.punct) != '0)
+        || ((desc_r.word0.mask & ~below_check) != '0))) begin
+      fault = MAL_MASK_NOT_HELD;
+    end else begin
+      fault = MAL_NONE;
+    end
+  end
+
+  // Step the stage and complete what is never issued
+  always_comb begin
+    state_nxt = state_r;
+    job_nxt = job_r;
+    o_done_valid = 1'b0;
+    o_done_outcome = outcome_of(RES_ABORTED, MAL_NONE);
+
+    case (state_r)
+      STAGE_IDLE: begin
+        if (pick) begin
+          state_nxt = STAGE_CHECK;
+        end
+      end
+
+      STAGE_CHECK: begin
+        if (desc_r.read_err) begin
+          o_done_valid = 1'b1;
+          o_done_outcome = outcome_of(RES_DESC_READ_ERR, MAL_NONE);
+          state_nxt = STAGE_IDLE;
+        end else if (fault != MAL_NONE) begin
+          o_done_valid = 1'b1;
+          o_done_outcome = outcome_of(RES_MALFORMED, fault);
+          state_nxt = STAGE_IDLE;
+        end else if (i_stop[queue_r]) begin
+          o_done_valid = 1'b1;
+          state_nxt = STAGE_IDLE;
+        end else begin
+          job_nxt.tag = tag_r;
+          job_nxt.queue_id = queue_r;
+          job_nxt.op = op_e'(desc_r.word0.op);
+          job_nxt.profile = profile;
+          job_nxt.park = desc_r.word0.park;
+          job_nxt.ctx = desc_r.word0.ctx;
+          job_nxt.mask = desc_r.word0.mask;
+          job_nxt.src = desc_r.src;
+          job_nxt.rel = desc_r.rel;
+          job_nxt.dst = desc_r.dst;
+          state_nxt = needs_claim ? STAGE_CLAIM : STAGE_ISSUE;
+        end
+      end
+
+      STAGE_CLAIM: begin
+        if (i_ctx_claim_ready) begin
+          state_nxt = STAGE_WAIT;
+        end
+      end
+
+      STAGE_WAIT: begin
+        if (i_ctx_claim_rsp_valid) begin
+          if (!i_ctx_claim_rsp.ok) begin
+            o_done_valid = 1'b1;
+            o_done_outcome.result = i_ctx_claim_rsp.result;
+            if ((job_r.op == OP_RESUME) && (i_ctx_claim_rsp.result == RES_MALFORMED)) begin
+              o_done_outcome.detail = MAL_RESUME_MASK;
+            end
+            state_nxt = STAGE_IDLE;
+          end else if (i_stop[queue_r]) begin
+            // A claimed context is released by the tag free after the status write
+            o_done_valid = 1'b1;
+            state_nxt = STAGE_IDLE;
+          end else begin
+            if (job_r.op == OP_RESUME) begin
+              job_nxt.profile = i_ctx_claim_rsp.profile;
+            end
+            state_nxt = STAGE_ISSUE;
+          end
+        end
+      end
+
+      STAGE_ISSUE: begin
+        if (i_job_ready) begin
+          state_nxt = STAGE_IDLE;
+        end
+      end
+
+      default: begin
+        state_nxt = STAGE_IDLE;
+      end
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= STAGE_IDLE;
+      queue_r <= '0;
+      tag_r   <= '0;
+    end else begin
+      state_r <= state_nxt;
+      if (pick) begin
+        queue_r <= pick_queue;
+        tag_r   <= free_tag;
+      end
+    end
+  end
+
+  // Stage payload
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      job_r <= '0;
+    end else begin
+      job_r <= job_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pick) begin
+      desc_r <= pick_desc;
+    end
+  end
+
+  assign o_done_tag = tag_r;
+  assign o_job_valid = (state_r == STAGE_ISSUE);
+  assign o_job = job_r;
+
+  // Claim a context for DECODE with PARK and for RESUME
+  assign o_ctx_claim_valid = (state_r == STAGE_CLAIM);
+  assign o_ctx_claim.kind = (job_r.op == OP_RESUME) ? CLAIM_RESUME : CLAIM_FREE;
+  assign o_ctx_claim.ctx = job_r.ctx;
+  assign o_ctx_claim.queue_id = job_r.queue_id;
+  assign o_ctx_claim.tag = job_r.tag;
+  assign o_ctx_claim.profile = job_r.profile;
+  assign o_ctx_claim.mask = job_r.mask;
+
+  assign o_idle = (state_r == STAGE_IDLE);
+
+`ifndef SYNTHESIS
+  property p_job_held;
+    @(posedge i_clk) disable iff (!i_rst_n) o_job_valid && !i_job_ready |=> o_job_valid;
+  endproperty
+  a_job_held :
+  assert property (p_job_held);
+
+  property p_job_stable;
+    @(posedge i_clk) disable iff (!i_rst_n) (o_job_valid && !i_job_ready) |=> $stable(
+        o_job
+    );
+  endproperty
+  a_job_stable :
+  assert property (p_job_stable);
+
+  property p_claim_held;
+    @(posedge i_clk) disable iff (!i_rst_n) o_ctx_claim_valid && !i_ctx_claim_ready |=> o_ctx_claim_valid;
+  endproperty
+  a_claim_held :
+  assert property (p_claim_held);
+
+  property p_claim_stable;
+    @(posedge i_clk) disable iff (!i_rst_n) (o_ctx_claim_valid && !i_ctx_claim_ready) |=> $stable(
+        o_ctx_claim
+    );
+  endproperty
+  a_claim_stable :
+  assert property (p_claim_stable);
+
+  property p_claim_response_expected;
+    @(posedge i_clk) disable iff (!i_rst_n) i_ctx_claim_rsp_valid |-> (state_r == STAGE_WAIT);
+  endproperty
+  a_claim_response_expected :
+  assert property (p_claim_response_expected);
+
+  property p_pick_within_limit;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    pick |-> (i_queue_tags[pick_queue] < TAG_COUNT_W'(TAG_LIMIT)) && i_tag_free[free_tag];
+  endproperty
+  a_pick_within_limit :
+  assert property (p_pick_within_limit);
+
+  property p_pick_priority;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    pick |-> ((eligible & ((QUEUE_COUNT'(1) << pick_queue) - 1'b1)) == '0);
+  endproperty
+  a_pick_priority :
+  assert property (p_pick_priority);
+
+  property p_issue_not_stopped_at_check;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == STAGE_CHECK && state_nxt == STAGE_ISSUE) |-> !i_stop[queue_r] && (fault == MAL_NONE);
+  endproperty
+  a_issue_not_stopped_at_check :
+  assert property (p_issue_not_stopped_at_check);
+`endif
+
+endmodule
