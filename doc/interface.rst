@@ -722,8 +722,8 @@ is at ``DESC_BASE + 32*i``.
    * - 0
      - [6:4]
      - ``PROFILE``
-     - Profile index. Ignored for RESUME, which uses the profile copy in its
-       context.
+     - Profile index. A RESUME must also name a valid profile, but it runs
+       with the profile copy in its context.
    * - 0
      - [7]
      - ``PARK``
@@ -824,8 +824,7 @@ in the order of the table, gives the result MALFORMED with that reason in
        on ENCODE or DECODE, or ``REL`` nonzero on ENCODE or RELEASE
    * - 0x03
      - ``MAL_PROFILE``
-     - The named profile is not valid (``PSTATUS.VALID`` is 0). Not checked
-       for RESUME.
+     - The named profile is not valid (``PSTATUS.VALID`` is 0)
    * - 0x04
      - ``MAL_ADDRESS``
      - Bits [63:32] of ``SRC``, ``REL`` or ``DST`` are not zero
