@@ -134,6 +134,8 @@ module bth_regs
   irq_t irq_clear;
   logic write_error;
   logic write_ok;
+  logic core_write;
+  logic core_request;
 
   // Queue and profile write values
   size_log2_t size_log2_written;
@@ -144,8 +146,11 @@ module bth_regs
   profile_t profile_written;
   logic profile_write;
 
-  // Start the access in its first PENABLE cycle
-  assign access = i_psel && i_penable && !pready_r;
+  // Start the access in its first PENABLE cycle, holding writes for the core while its clock is stopped
+  assign core_write = i_pwrite &&
+      (reg_sel == SEL_QCTRL || reg_sel == SEL_PROD || reg_sel == SEL_CONS ||
+       reg_sel == SEL_CTX_RELEASE);
+  assign access = i_psel && i_penable && !pready_r && !(core_write && !o_core_clk_enable);
 
   // Split the address into blocks
   assign aligned = (i_paddr[1:0] == 2'b00);
@@ -367,7 +372,9 @@ module bth_regs
       ctx_release_valid_r <= 1'b0;
       ctx_release_ctx_r   <= '0;
     end else begin
-      ctx_release_valid_r <= 1'b0;
+      if (o_core_clk_enable) begin
+        ctx_release_valid_r <= 1'b0;
+      end
       if (write_ok && reg_sel == SEL_CTX_TIMEOUT) begin
         ctx_timeout_r <= write_word;
       end
@@ -403,9 +410,11 @@ module bth_regs
       cons_load_r       <= '0;
       cons_load_value_r <= '0;
     end else begin
-      enable_r      <= enable_nxt;
-      queue_abort_r <= '0;
-      cons_load_r   <= '0;
+      enable_r <= enable_nxt;
+      if (o_core_clk_enable) begin
+        queue_abort_r <= '0;
+        cons_load_r   <= '0;
+      end
       for (int q = 0; q < NUM_QUEUES; q++) begin
         if (write_ok && queue_index == queue_t'(q)) begin
           case (reg_sel)
@@ -466,6 +475,9 @@ module bth_regs
     end
   end
 
+  // Count requests that the core has not taken yet as core work
+  assign core_request = (|queue_abort_r) || (|cons_load_r) || ctx_release_valid_r;
+
   // Q-Channel
   bth_regs_qch u_qch (
       .i_clk            (i_clk),
@@ -474,7 +486,7 @@ module bth_regs
       .o_qacceptn       (o_qacceptn),
       .o_qdeny          (o_qdeny),
       .o_qactive        (o_qactive),
-      .i_core_busy      (i_core_busy),
+      .i_core_busy      (i_core_busy || core_request),
       .i_apb_active     (i_psel),
       .o_core_clk_enable(o_core_clk_enable)
   );
@@ -560,7 +572,7 @@ module bth_regs
 
   property p_apb_wait_bounded;
     @(posedge i_clk) disable iff (!i_rst_n)
-    (i_psel && i_penable && !o_pready) |=> o_pready;
+    (i_psel && i_penable && !o_pready && !(core_write && !o_core_clk_enable)) |=> o_pready;
   endproperty
   a_apb_wait_bounded : assert property (p_apb_wait_bounded);
 
@@ -596,7 +608,7 @@ module bth_regs
   // Pulses last one cycle
   property p_pulses_single_cycle;
     @(posedge i_clk) disable iff (!i_rst_n)
-    (o_queue_abort != '0 || o_cons_load != '0 || o_ctx_release_valid) |=>
+    (o_core_clk_enable && (o_queue_abort != '0 || o_cons_load != '0 || o_ctx_release_valid)) |=>
         (o_queue_abort == '0 && o_cons_load == '0 && !o_ctx_release_valid);
   endproperty
   a_pulses_single_cycle : assert property (p_pulses_single_cycle);

@@ -423,9 +423,9 @@ module tb_regs;
       reset_seen_edge = 1'b0;
     end
 
-    // Check the interim Q-Channel rules
-    if (!qacceptn) fail("QACCEPTn low");
-    if (!core_clk_enable) fail("core clock enable low");
+    // Check the Q-Channel output rules
+    if (rst_n && !core_clk_enable && qacceptn) fail("core clock stopped with QACCEPTn high");
+    if (rst_n && !qacceptn && qdeny) fail("QACCEPTn low with QDENY high");
     if (!qreqn) qreqn_seen_low = 1'b1;
   endtask
 
@@ -954,39 +954,99 @@ module tb_regs;
 
   task automatic test_qchannel();
     int waited;
-    $display("[tb_regs] Q-Channel deny handshake and QACTIVE");
+    int enable_cycle;
+    logic [31:0] rdata;
+    logic err;
+    $display("[tb_regs] Q-Channel accept, deny and QACTIVE");
     for (int round = 0; round < 6; round++) begin
+      core_busy = (round % 2 == 1);
       qreqn_seen_low = 1'b0;
       tick($urandom_range(1, 5));
       repeat ($urandom_range(0, 9)) #1;
       qreqn  = 1'b0;
       waited = 0;
-      while (!qdeny) begin
+      while (qacceptn && !qdeny) begin
         tick();
         waited++;
         if (waited > QCH_TIMEOUT) begin
-          fail("QDENY did not rise");
+          fail("no answer to QREQn");
           break;
         end
       end
-      if (!qreqn_seen_low) fail("QDENY rose before QREQn fell");
-      if (waited < 2) fail($sformatf("QDENY rose %0d edge after QREQn, no synchronizer", waited));
-      if (!qacceptn) fail("QACCEPTn fell");
+      if (!qreqn_seen_low) fail("answer before QREQn fell");
+      if (waited < 2) fail($sformatf("answer %0d edge after QREQn, no synchronizer", waited));
+      if (core_busy) begin
+        if (!qdeny) fail("busy core not denied");
+        if (!qacceptn) fail("QACCEPTn fell");
+        if (!core_clk_enable) fail("core clock stopped while denied");
+      end else begin
+        if (qacceptn) fail("idle core not accepted");
+        if (qdeny) fail("QDENY with the accept");
+        if (core_clk_enable) fail("core clock running after the accept");
+      end
       tick($urandom_range(0, 4));
-      if (!qdeny) fail("QDENY fell while QREQn was low");
+      if (core_busy && !qdeny) fail("QDENY fell while QREQn was low");
+      if (!core_busy && (qacceptn || core_clk_enable)) fail("left STOPPED while QREQn was low");
+      if (!core_busy) begin
+        apb_transfer(1'b0, 12'h028, '0, '0, rdata, err);
+        check_equal("QCH_STATUS while stopped", rdata, 32'h0000_0003);
+        last_access_end = cycle;
+      end
       repeat ($urandom_range(0, 9)) #1;
       qreqn  = 1'b1;
       waited = 0;
-      while (qdeny) begin
+      enable_cycle = -1;
+      while (qdeny || !qacceptn) begin
+        if (core_clk_enable && enable_cycle < 0) enable_cycle = waited;
         tick();
         waited++;
         if (waited > QCH_TIMEOUT) begin
-          fail("QDENY did not fall");
+          fail("no answer to QREQn rising");
           break;
         end
       end
-      if (waited < 2) fail($sformatf("QDENY fell %0d edge after QREQn, no synchronizer", waited));
+      if (waited < 2) fail($sformatf("answer %0d edge after QREQn rose, no synchronizer", waited));
+      if (!core_busy && (enable_cycle < 0 || enable_cycle >= waited)) fail("clock not running before QACCEPTn rose");
+      core_busy = 1'b0;
     end
+
+    // Hold a CTX_RELEASE write while stopped until the controller wakes the core
+    tick(2);
+    qreqn = 1'b0;
+    tick(8);
+    if (qacceptn || core_clk_enable) fail("idle core not stopped before the held write");
+    psel = 1'b1;
+    pwrite = 1'b1;
+    paddr = 12'h014;
+    pwdata = 32'h0000_0005;
+    pstrb = 4'hF;
+    tick();
+    penable = 1'b1;
+    repeat (6) begin
+      tick();
+      if (pready) fail("held write completed while stopped");
+      if (ctx_release_valid) fail("release pulse while stopped");
+    end
+    check_equal("QACTIVE with a held write", qactive, 1'b1);
+    qreqn = 1'b1;
+    waited = 0;
+    while (!pready) begin
+      tick();
+      waited++;
+      if (waited > 12) begin
+        fail("held write not served after the wake");
+        break;
+      end
+    end
+    if (!qacceptn || !core_clk_enable) fail("held write served before the exit");
+    tick();
+    psel = 1'b0;
+    penable = 1'b0;
+    last_access_end = cycle;
+    m_release_count++;
+    m_release_ctx = 4'd5;
+    tick(2);
+    check_pulses();
 
     // QACTIVE from core activity and APB accesses
     tick(4);
