@@ -297,7 +297,7 @@ module bth_hdd_chien
   end
 
   always_ff @(posedge i_clk) begin
-    if (accept) begin
+    if (!i_rst_n || accept) begin
       roots_r <= '0;
       clean_roots_r <= '0;
       zero_value_r <= 1'b0;

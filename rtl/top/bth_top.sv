@@ -145,9 +145,13 @@ module bth_top
   logic                              dec_in_valid;
   logic                              dec_in_ready;
   in_beat_t                          dec_in;
+  // The resume stream and the soft output have no consumer or producer until contexts can park
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                              res_in_valid;
-  logic                              res_in_ready;
   in_beat_t                          res_in;
+  logic                              sel_out_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                              res_in_ready;
 
   // Output streams
   logic                              enc_out_valid;
@@ -156,7 +160,6 @@ module bth_top
   logic                              hdd_out_valid;
   logic                              hdd_out_ready;
   out_beat_t                         hdd_out;
-  logic                              sel_out_ready;
   logic                              dma_busy;
   logic                              enc_busy;
 

@@ -1,0 +1,1 @@
+dv/unit/gf/tb_gf.sv

@@ -1,0 +1,96 @@
+#!/usr/bin/env python3
+"""Run the unit and top-level tests and summarize the results."""
+import argparse
+import pathlib
+import subprocess
+import sys
+import time
+
+
+def read_known_failing(path):
+    known = {}
+    if not path.exists():
+        return known
+    for number, line in enumerate(path.read_text().splitlines(), start=1):
+        text = line.split("#", 1)[0].strip()
+        if not text:
+            continue
+        fields = text.split(None, 1)
+        if len(fields) < 2:
+            sys.exit(f"run_tests: {path}:{number}: '{fields[0]}' has no reason")
+        known[fields[0]] = fields[1]
+    return known
+
+
+def make(target, variables, log_prefix):
+    command = ["make", "--no-print-directory", target] + [f"{name}={value}" for name, value in variables.items()]
+    print(f"run_tests: {log_prefix}: make {target}", flush=True)
+    return subprocess.run(command, check=False).returncode == 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--units", nargs="*", default=[])
+    parser.add_argument("--top", nargs="*", default=[])
+    parser.add_argument("--known-failing", type=pathlib.Path, default=pathlib.Path("dv/known_failing.txt"),
+                        help="one test a line (unit/<unit> or top/<test>) followed by its reason")
+    parser.add_argument("--make-var", action="append", default=[], help="NAME=VALUE passed to every make call")
+    args = parser.parse_args()
+
+    variables = dict(item.split("=", 1) for item in args.make_var)
+    known = read_known_failing(args.known_failing)
+    results = []
+
+    # Run every unit test found
+    for unit in args.units:
+        name = f"unit/{unit}"
+        start = time.monotonic()
+        if not pathlib.Path(f"dv/unit/{unit}/tb.f").exists():
+            print(f"run_tests: {name}: dv/unit/{unit} has no tb.f", flush=True)
+            passed = False
+        else:
+            passed = make("unit-test", {**variables, "UNIT": unit}, name)
+        results.append((name, passed, time.monotonic() - start))
+
+    # Build the top-level testbench once, then run each scenario
+    if args.top:
+        start = time.monotonic()
+        built = make("top-build", variables, "top")
+        build_time = time.monotonic() - start
+        for test in args.top:
+            name = f"top/{test}"
+            start = time.monotonic()
+            passed = built and make("top-test", {**variables, "TEST": test}, name)
+            results.append((name, passed, time.monotonic() - start + build_time))
+            build_time = 0.0
+
+    if not results:
+        sys.exit("run_tests: no tests to run")
+
+    # Report
+    passed_count = 0
+    failed_count = 0
+    known_count = 0
+    print("run_tests: results")
+    for name, passed, seconds in results:
+        if passed and name in known:
+            status = "PASS (listed as known failing, remove it from the list)"
+            passed_count += 1
+        elif passed:
+            status = "PASS"
+            passed_count += 1
+        elif name in known:
+            status = f"FAIL (known failing: {known[name]})"
+            known_count += 1
+        else:
+            status = "FAIL"
+            failed_count += 1
+        print(f"  {name:32s} {seconds:7.1f} s  {status}")
+    if known_count:
+        print(f"test: {known_count} known failing tests ran and failed as listed")
+    print(f"test: {passed_count} passed, {failed_count} failed")
+    return 1 if failed_count else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

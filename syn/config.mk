@@ -1,0 +1,37 @@
+# OpenROAD flow setup for Bethel-RS on IHP SG13G2
+
+# Lay out the top by default, or one unit when DESIGN_NAME names it
+export DESIGN_NAME ?= bth_top
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+export PLATFORM = ihp-sg13g2
+
+BETHEL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+SRAM_VIEWS = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+
+# Expand the nested file lists into the source files
+expand_list = $(foreach entry,$(shell sed 's/^-f //' $(BETHEL_ROOT)/$(1)),$(if $(filter %.f,$(entry)),$(call expand_list,$(entry)),$(BETHEL_ROOT)/$(entry)))
+
+export VERILOG_FILES = $(call expand_list,rtl/bth.f)
+export VERILOG_DEFINES = -D BTH_SRAM_MACROS -D BTH_IHP_CELLS
+export SDC_FILE = $(BETHEL_ROOT)/syn/constraints.sdc
+export ABC_CLOCK_PERIOD_IN_PS = 15625
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export CORNERS = slow fast
+
+# SRAM macros behind the RAM wrappers
+export ADDITIONAL_LEFS = $(wildcard $(SRAM_VIEWS)/lef/RM_IHPSG13_*.lef)
+export ADDITIONAL_GDS = $(wildcard $(SRAM_VIEWS)/gds/RM_IHPSG13_*.gds)
+export ADDITIONAL_SLOW_LIBS = $(wildcard $(SRAM_VIEWS)/lib/RM_IHPSG13_*_slow_1p08V_125C.lib)
+export ADDITIONAL_FAST_LIBS = $(wildcard $(SRAM_VIEWS)/lib/RM_IHPSG13_*_fast_1p32V_m55C.lib)
+export ADDITIONAL_TYP_LIBS = $(wildcard $(SRAM_VIEWS)/lib/RM_IHPSG13_*_typ_1p20V_25C.lib)
+
+# Floorplan and power grid, with Metal5 stripes over the macros
+export CORE_UTILIZATION = 35
+export PLACE_DENSITY = 0.60
+export MACRO_PLACE_HALO = 30 30
+export PDN_TCL = $(BETHEL_ROOT)/syn/pdn.tcl
+
+export HOLD_SLACK_MARGIN = 0.2
+export TNS_END_PERCENT = 100

@@ -1,0 +1,29 @@
+# Slow-corner timing of the synthesized netlist
+
+set top $::env(SYNTH_TOP)
+set out_dir $::env(SYNTH_DIR)
+
+read_liberty $::env(STDCELL_LIB)
+foreach lib $::env(SRAM_LIBS) {
+  read_liberty $lib
+}
+read_verilog $out_dir/netlist.v
+link_design $top
+read_sdc [file join [file dirname [info script]] constraints.sdc]
+
+# Resets are not buffered before placement, so only data pins are timed here
+set_false_path -from [get_ports i_rst_n]
+
+report_checks -path_delay max -group_path_count 10 -format full_clock_expanded > $out_dir/setup_paths.txt
+report_checks -path_delay min -group_path_count 10 > $out_dir/hold_paths.txt
+set setup_slack [worst_slack -max]
+set cells [llength [get_cells *]]
+set macros [llength [get_cells -filter "ref_name =~ RM_IHPSG13_*" *]]
+
+set report [open $out_dir/report.txt w]
+puts $report "Design: $top at 64 MHz (15.625 ns), IHP SG13G2 slow corner 1.08 V 125 C"
+puts $report "Worst setup slack: [format %.3f $setup_slack] ns"
+puts $report "Cell count: $cells"
+puts $report "SRAM macros: $macros"
+close $report
+puts "sta: wrote $out_dir/report.txt"
