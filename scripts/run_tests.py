@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Run the unit and top-level tests and summarize the results."""
 import argparse
+import concurrent.futures
 import pathlib
 import subprocess
 import sys
@@ -25,7 +26,40 @@ def read_known_failing(path):
 def make(target, variables, log_prefix):
     command = ["make", "--no-print-directory", target] + [f"{name}={value}" for name, value in variables.items()]
     print(f"run_tests: {log_prefix}: make {target}", flush=True)
-    return subprocess.run(command, check=False).returncode == 0
+    run = subprocess.run(command, check=False, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    # Print each run whole, so parallel runs do not interleave
+    print(f"run_tests: {log_prefix}: output of make {target}\n{run.stdout}", end="", flush=True)
+    return run.returncode == 0
+
+
+def run_unit(unit, variables):
+    name = f"unit/{unit}"
+    start = time.monotonic()
+    if not pathlib.Path(f"dv/unit/{unit}/tb.f").exists():
+        print(f"run_tests: {name}: dv/unit/{unit} has no tb.f", flush=True)
+        passed = False
+    else:
+        passed = make("unit-test", {**variables, "UNIT": unit}, name)
+    return name, passed, time.monotonic() - start
+
+
+def run_top(tests, variables, jobs):
+    start = time.monotonic()
+    built = make("top-build", variables, "top")
+    build_time = time.monotonic() - start
+
+    def one(test):
+        name = f"top/{test}"
+        begin = time.monotonic()
+        passed = built and make("top-test", {**variables, "TEST": test}, name)
+        return name, passed, time.monotonic() - begin
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        results = list(pool.map(one, tests))
+    if results:
+        name, passed, seconds = results[0]
+        results[0] = (name, passed, seconds + build_time)
+    return results
 
 
 def main():
@@ -35,34 +69,20 @@ def main():
     parser.add_argument("--known-failing", type=pathlib.Path, default=pathlib.Path("dv/known_failing.txt"),
                         help="one test a line (unit/<unit> or top/<test>) followed by its reason")
     parser.add_argument("--make-var", action="append", default=[], help="NAME=VALUE passed to every make call")
+    parser.add_argument("--jobs", type=int, default=4, help="tests run at the same time")
     args = parser.parse_args()
 
     variables = dict(item.split("=", 1) for item in args.make_var)
     known = read_known_failing(args.known_failing)
     results = []
 
-    # Run every unit test found
-    for unit in args.units:
-        name = f"unit/{unit}"
-        start = time.monotonic()
-        if not pathlib.Path(f"dv/unit/{unit}/tb.f").exists():
-            print(f"run_tests: {name}: dv/unit/{unit} has no tb.f", flush=True)
-            passed = False
-        else:
-            passed = make("unit-test", {**variables, "UNIT": unit}, name)
-        results.append((name, passed, time.monotonic() - start))
-
-    # Build the top-level testbench once, then run each scenario
-    if args.top:
-        start = time.monotonic()
-        built = make("top-build", variables, "top")
-        build_time = time.monotonic() - start
-        for test in args.top:
-            name = f"top/{test}"
-            start = time.monotonic()
-            passed = built and make("top-test", {**variables, "TEST": test}, name)
-            results.append((name, passed, time.monotonic() - start + build_time))
-            build_time = 0.0
+    # Run the unit tests and the top-level tests side by side
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        unit_runs = [pool.submit(run_unit, unit, variables) for unit in args.units]
+        top_run = pool.submit(run_top, args.top, variables, args.jobs) if args.top else None
+        results = [run.result() for run in unit_runs]
+        if top_run is not None:
+            results += top_run.result()
 
     if not results:
         sys.exit("run_tests: no tests to run")

@@ -1,0 +1,2 @@
+dv/unit/gmd/tb_gmd.vlt
+dv/unit/gmd/tb_gmd.sv
