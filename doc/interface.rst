@@ -333,7 +333,7 @@ registers repeat for p = 0 to 7 at ``0x200 + 0x10*p``. Offsets ``0x118`` and
    * - 0x028
      - ``QCH_STATUS``
      - RO
-     - 0x00000000
+     - 0x00000002
      - Q-Channel state
    * - 0x100+0x20*q
      - ``QCTRL``
@@ -456,7 +456,8 @@ Global registers
    * -
      - [1]
      - ``QACTIVE``
-     - Current value of ``o_qactive``
+     - Current value of ``o_qactive``. A read always returns 1 here, because
+       the read is itself an APB access, which raises ``o_qactive``.
 
 A later status write error overwrites ``ERR_ADDR`` and ``ERR_INFO``.
 
@@ -1252,9 +1253,10 @@ Queue states
 
 An abort leaves the descriptors that were never fetched in the ring, with
 ``CONS`` pointing at the first of them. ``ABORT`` written to a DISABLED queue
-has no effect. ``ABORT`` written in ERROR marks the remaining jobs aborted so
-they drain sooner, and the queue then finishes as an abort does, with
-``ENABLE`` cleared and ``ABORT_DONE[q]`` set.
+changes nothing but sets ``ABORT_DONE[q]`` at once. ``ABORT`` written in ERROR
+marks the remaining jobs aborted so they drain sooner, and ``ABORT_DONE[q]`` is
+set once they have drained. The queue stays in ERROR until you clear
+``ENABLE``.
 
 To restart a queue in ERROR, write ``ENABLE`` = 0 and wait for DISABLED.
 Then write ``CONS`` and the bases as needed and write ``ENABLE`` = 1. The
@@ -1387,7 +1389,7 @@ job or resource in the same cycle, or states that the order is free.
      - Fetching stops. Fetched descriptors and issued jobs complete normally.
    * - ``ABORT`` together with ``ENABLE`` in one write
      - ``ABORT`` acts on the state before the write. A RUNNING queue aborts
-       whatever ``ENABLE`` says, and a DISABLED queue ignores ``ABORT``.
+       whatever ``ENABLE`` says, and a DISABLED queue only sets ``ABORT_DONE[q]``.
    * - Abort in the cycle a job completes
      - Free. The record holds the job's own result or ABORTED.
    * - Status write error during an abort

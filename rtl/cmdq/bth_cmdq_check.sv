@@ -102,6 +102,8 @@ module bth_cmdq_check
     end
   end
 
+  logic pick_uses_ctx;
+
   assign pick = (state_r == STAGE_IDLE) && tag_available && (eligible != '0);
   assign pick_desc = i_head[pick_queue];
 
@@ -115,7 +117,9 @@ module bth_cmdq_check
   assign o_alloc_tag = free_tag;
   assign o_alloc_queue = pick_queue;
   assign o_alloc_user_tag = pick_desc.read_err ? '0 : pick_desc.word0.user_tag;
-  assign o_alloc_ctx = pick_desc.read_err ? '0 : pick_desc.word0.ctx;
+  assign pick_uses_ctx = (pick_desc.word0.op == OP_RESUME)
+      || ((pick_desc.word0.op == OP_DECODE) && pick_desc.word0.park);
+  assign o_alloc_ctx = (pick_desc.read_err || !pick_uses_ctx) ? '0 : pick_desc.word0.ctx;
 
   // Check the staged descriptor, the first failing check wins
   assign profile = i_profile[desc_r.word0.profile];

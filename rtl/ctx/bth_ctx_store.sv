@@ -315,6 +315,12 @@ module bth_ctx_store
   a_one_grant :
   assert property (p_one_grant);
 
+  property p_row_write_follows_row;
+    @(posedge i_clk) disable iff (!i_rst_n) row_write_r |-> $past(row_done);
+  endproperty
+  a_row_write_follows_row :
+  assert property (p_row_write_follows_row);
+
   property p_no_ready_in_reset;
     @(posedge i_clk) !i_rst_n |-> (!o_alloc_ready && !o_wr_ready && (o_rd_ready == '0));
   endproperty

@@ -430,8 +430,7 @@ module bth_dma_wr
   always_comb begin
     cpl_outcome = outcome_r[cpl_grant_tag];
     if (write_err_r[cpl_grant_tag] && (cpl_outcome.result < RES_MALFORMED)) begin
-      cpl_outcome.result = RES_DATA_WRITE_ERR;
-      cpl_outcome.detail = '0;
+      cpl_outcome = outcome_of(RES_DATA_WRITE_ERR, '0);
     end
   end
 

@@ -264,7 +264,8 @@ module bth_hdd_out
         end
         WR_OUTCOME: begin
           if (outcome_push) begin
-            state_r <= WR_IDLE;
+            state_r   <= WR_IDLE;
+            aborted_r <= 1'b0;
           end
         end
         default: state_r <= WR_IDLE;
@@ -389,6 +390,12 @@ module bth_hdd_out
   endproperty
   a_rows_match_word :
   assert property (p_rows_match_word);
+
+  property p_idle_not_aborted;
+    @(posedge i_clk) disable iff (!i_rst_n) (state_r == WR_IDLE) |-> !aborted_r;
+  endproperty
+  a_idle_not_aborted :
+  assert property (p_idle_not_aborted);
 
   property p_outcome_after_rows;
     @(posedge i_clk) disable iff (!i_rst_n) outcome_push |-> (rows_left_r == '0);

@@ -517,7 +517,7 @@ module tb_cmdq;
     logic [ 3:0] ctx;
     logic [ 7:0] detail;
     user_tag = rec.word[0][31:16];
-    ctx = rec.word[0][11:8];
+    ctx = ref_needs_claim(rec.word[0][3:0], rec.word[0][7]) ? rec.word[0][11:8] : 4'd0;
     if (rec.read_err) begin
       return ref_record(REF_DESC_READ_ERR, 8'd0, 16'd0, 8'd0, 8'd0, 4'd0, 1'b0, 1'b0, 16'd0,
                         16'(rec.index));

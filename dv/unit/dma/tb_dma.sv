@@ -778,8 +778,8 @@ module tb_dma;
     if (!j.outcome_sent) fail($sformatf("job %0d completed before its outcome beat", j.index));
     expected = j.outcome;
     if (j.write_err && expected.result < RES_MALFORMED) begin
+      expected = '0;
       expected.result = RES_DATA_WRITE_ERR;
-      expected.detail = '0;
     end
     if (c.outcome != expected) begin
       fail($sformatf("job %0d outcome %h, expected %h", j.index, c.outcome, expected));
