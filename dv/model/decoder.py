@@ -143,16 +143,16 @@ def hard_decode(profile, word, rel):
     count = len(erased)
 
     if len(profile.held_positions()) == check:
-        return Outcome(records.RES_FAILED, erasures=count, reason="every check symbol held back")
+        return Outcome(records.RES_FAILED, reason="every check symbol held back")
 
     synd = syndromes(profile, word)
     if not any(synd):
         return Outcome(records.RES_OK, erasures=count, word=list(word), reason="zero syndrome")
     if count >= check:
-        return Outcome(records.RES_FAILED, erasures=count, reason=f"{count} erasures with a nonzero syndrome")
+        return Outcome(records.RES_FAILED, reason=f"{count} erasures with a nonzero syndrome")
 
     errata = errata_decode(profile, word, erased, synd)
     if not errata.ok:
-        return Outcome(records.RES_FAILED, erasures=count, reason=errata.reason)
+        return Outcome(records.RES_FAILED, reason=f"{errata.reason}, {count} erasures")
     return Outcome(records.RES_CORRECTED, errors=errata.errors, erasures=count, word=errata.word,
                    reason=f"{errata.errors} errors, {count} erasures")

@@ -7,11 +7,29 @@ import pathlib
 import sys
 import zlib
 
+import contexts
 import records as rec
 import rscode
 from scenario import GenerationError, Scenario
 
 CASES_DIR = pathlib.Path(__file__).resolve().parent.parent / "tests" / "cases"
+KNOWN_FAILING = pathlib.Path(__file__).resolve().parent.parent / "known_failing.txt"
+
+
+def load_known_failing(path=KNOWN_FAILING):
+    """Test name to reason, for the tests that fail for a reason outside the testbench."""
+    known = {}
+    if not path.exists():
+        return known
+    for line in path.read_text().splitlines():
+        text = line.split("#", 1)[0].strip()
+        if not text:
+            continue
+        fields = text.split(None, 1)
+        if len(fields) < 2:
+            raise GenerationError(f"{path}: '{fields[0]}' has no reason")
+        known[fields[0].removeprefix("top/")] = fields[1]
+    return known
 
 
 def profile_from(spec):
@@ -46,7 +64,7 @@ def register_checks(scenario):
     for addr in (rec.REG_IRQ_STATUS, rec.REG_IRQ_ENABLE, rec.REG_CTX_TIMEOUT, rec.REG_CTX_RELEASE,
                  rec.REG_CTX_STATE, rec.REG_CTX_OWNER, rec.REG_ERR_ADDR, rec.REG_ERR_INFO):
         sc.apbr(addr, 0)
-    sc.apbr(rec.REG_QCH_STATUS, 0, 0x1)
+    sc.apbr(rec.REG_QCH_STATUS, rec.QCH_QACTIVE)
     for queue in range(rec.NUM_QUEUES):
         sc.apbr(rec.reg_qctrl(queue), rec.QCTRL_RESET)
         sc.apbr(rec.reg_qstatus(queue), rec.QSTATUS_DRAINED)
@@ -69,6 +87,17 @@ def register_checks(scenario):
     for addr in (0x02C, 0x0FC, 0x118, 0x11C, 0x178, 0x17C, 0x180, 0x1FC, 0x280, 0x2FC, 0x300, 0x800, 0xFFC):
         sc.apbw(addr, 0x12345678, error=1)
         sc.apbr(addr, 0, error=1)
+
+    sc.note("registers: address bits [1:0] not zero give PSLVERR and change nothing")
+    misaligned = [(rec.REG_ID + 1, rec.REG_ID, rec.ID_VALUE), (rec.REG_IRQ_ENABLE + 1, rec.REG_IRQ_ENABLE, 0),
+                  (rec.REG_CTX_TIMEOUT + 2, rec.REG_CTX_TIMEOUT, 0), (rec.REG_CTX_TIMEOUT + 3, rec.REG_CTX_TIMEOUT, 0),
+                  (rec.reg_prod(0) + 2, rec.reg_prod(0), 0), (rec.reg_desc_base(2) + 1, rec.reg_desc_base(2), 0),
+                  (rec.reg_pcode(0) + 1, rec.reg_pcode(0), rscode.PROFILE_RESET.pcode()),
+                  (rec.reg_ppolicy(7) + 3, rec.reg_ppolicy(7), rscode.PROFILE_RESET.ppolicy())]
+    for addr, aligned, value in misaligned:
+        sc.apbw(addr, 0xFFFFFFFF, error=1)
+        sc.apbr(addr, 0, error=1)
+        sc.apbr(aligned, value)
     sc.emit("apb_prot", "7")
     sc.apbr(rec.REG_ID, rec.ID_VALUE)
     sc.emit("apb_prot", "0")
@@ -101,6 +130,8 @@ def register_checks(scenario):
         sc.apbr(rec.reg_cons(queue), 0x2)
         sc.apbw(rec.reg_qctrl(queue), 0xFFFFFCFC)
         sc.apbr(rec.reg_qctrl(queue), 0xC << rec.QCTRL_SIZE_SHIFT)
+        sc.apbr(rec.reg_prod(queue), 0x3)
+        sc.apbr(rec.reg_cons(queue), 0x2)
         sc.apbw(rec.reg_prod(queue), 0xABC)
         sc.apbr(rec.reg_prod(queue), 0xABC)
         sc.apbw(rec.reg_qctrl(queue), 0xD << rec.QCTRL_SIZE_SHIFT, error=1)
@@ -145,8 +176,12 @@ def register_checks(scenario):
     sc.apbr(rec.reg_cons(3), 0)
     sc.apbw(rec.reg_qctrl(3), 0, strb=0x1)
     sc.poll(rec.reg_qstatus(3), rec.QSTATE_DISABLED | rec.QSTATUS_DRAINED, 0x7, 1000)
+    sc.apbr(rec.REG_IRQ_STATUS, 0)
     sc.apbw(rec.reg_qctrl(3), rec.QCTRL_ABORT, strb=0x1)
-    sc.apbr(rec.reg_qstatus(3), rec.QSTATE_DISABLED, 0x3)
+    sc.apbr(rec.reg_qstatus(3), rec.QSTATE_DISABLED | rec.QSTATUS_DRAINED, 0x7)
+    sc.apbr(rec.reg_qctrl(3), 0x2 << rec.QCTRL_SIZE_SHIFT)
+    sc.apbr(rec.REG_IRQ_STATUS, 1 << (rec.IRQ_ABORT_DONE + 3))
+    sc.apbw(rec.REG_IRQ_STATUS, 1 << (rec.IRQ_ABORT_DONE + 3))
     sc.apbr(rec.REG_IRQ_STATUS, 0)
     sc.apbw(rec.reg_cons(3), 1)
     sc.apbr(rec.reg_cons(3), 1)
@@ -193,7 +228,7 @@ def run_step(scenario, step, state):
     elif kind == "err_clear":
         sc.emit("err_clear")
     elif kind == "irq_enable":
-        sc.apbw(rec.REG_IRQ_ENABLE, step.get("mask", 0x1FFF))
+        sc.set_irq_enable(step.get("mask", 0x1FFF))
     elif kind == "post":
         queue_index = step["queue"]
         queue = sc.queues[queue_index]
@@ -226,6 +261,22 @@ def run_step(scenario, step, state):
         second = find_job(sc, *step["second"])
         sc.note(f"status of {first.label} must come before {second.label}")
         sc.emit("order", *sc.hexs(first.stat_addr, second.stat_addr))
+    elif kind == "ctx_regs":
+        sc.check_contexts()
+    elif kind == "ctx_release":
+        sc.release_context(step["ctx"], step.get("strb", 0xF))
+    elif kind == "ctx_timeout":
+        sc.set_context_timeout(step["cycles"])
+    elif kind == "ctx_expire":
+        sc.expire_contexts(step.get("wait"))
+    elif kind == "quiesce":
+        sc.quiesce(step.get("accept", True))
+    elif kind == "wake":
+        sc.wake()
+    elif kind == "qactive":
+        sc.check_qactive(step["level"])
+    elif kind == "doorbell_stopped":
+        sc.doorbell_while_stopped(step["queue"])
     elif kind == "regs":
         register_checks(sc)
     elif kind == "reset":
@@ -242,6 +293,10 @@ def run_step(scenario, step, state):
         sc.emit("err_clear")
         state["old_regions"] = list(sc.regions)
         sc.regions = []
+        sc.irq_enable = 0
+        sc.irq_bits = 0
+        sc.irq_unsure = 0
+        sc.contexts = contexts.ContextTable()
         sc.queues = {}
         sc.profiles = {index: rscode.PROFILE_RESET for index in range(rec.NUM_PROFILES)}
         reset_values(sc)
@@ -257,10 +312,11 @@ def run_step(scenario, step, state):
         raise GenerationError(f"unknown step '{kind}'")
 
 
-def build(case, seed):
+def build(case, seed, known=None):
     mixed = zlib.crc32(case["name"].encode()) ^ (case.get("seed", 1) * 7919) ^ (seed * 104729)
     scenario = Scenario(case["name"], mixed)
-    scenario.xfail = case.get("xfail")
+    known = load_known_failing() if known is None else known
+    scenario.xfail = known.get(case["name"])
     if case.get("description"):
         scenario.note(case["description"])
     state = {}
@@ -284,9 +340,10 @@ def write_case(case, out_dir, seed):
     text = scenario.finish()
     out_dir.mkdir(parents=True, exist_ok=True)
     (out_dir / "scenario.txt").write_text(text)
-    flag = f", expected to fail ({scenario.xfail})" if scenario.xfail else ""
+    flag = f", known failing ({scenario.xfail})" if scenario.xfail else ""
     print(f"gen_scenarios: {case['name']} seed {seed}: {scenario.job_count} descriptors, "
-          f"{len(text.splitlines())} lines -> {out_dir / 'scenario.txt'}{flag}")
+          f"{scenario.soft_jobs} decided by the soft path, {len(text.splitlines())} lines -> "
+          f"{out_dir / 'scenario.txt'}{flag}")
 
 
 def main():
@@ -301,8 +358,9 @@ def main():
 
     cases = load_cases(args.cases)
     if args.list:
-        for name, case in cases.items():
-            print(name + (" (xfail)" if case.get("xfail") else ""))
+        known = load_known_failing()
+        for name in cases:
+            print(name + (" (known failing)" if name in known else ""))
         return 0
     if args.out is None:
         parser.error("--out is required")

@@ -60,6 +60,9 @@ REG_ERR_ADDR = 0x020
 REG_ERR_INFO = 0x024
 REG_QCH_STATUS = 0x028
 
+QCH_STOPPED = 1 << 0
+QCH_QACTIVE = 1 << 1
+
 ID_VALUE = 0x42544831
 VERSION_VALUE = 0x00010000
 
@@ -242,7 +245,7 @@ def malformed_detail(desc, profile):
             or (desc.mask and desc.op in (OP_ENCODE, OP_DECODE))
             or (desc.rel and desc.op in (OP_ENCODE, OP_RELEASE))):
         return MAL_RESERVED
-    if desc.op != OP_RESUME and not profile.valid:
+    if not profile.valid:
         return MAL_PROFILE
     if any(address >> 32 for address in (desc.src, desc.rel, desc.dst)):
         return MAL_ADDRESS

@@ -4,6 +4,7 @@ import random
 from dataclasses import dataclass, field as dataclass_field
 
 import channel
+import contexts
 import decoder
 import field as gf
 import records as rec
@@ -142,6 +143,12 @@ class Scenario:
         self.job_count = 0
         self.budget = 100000
         self.regions = []
+        self.irq_enable = 0
+        self.irq_bits = 0
+        self.irq_unsure = 0
+        self.contexts = contexts.ContextTable()
+        self.context_timeout = 0
+        self.last_codeword = None
         self.emit("name", name)
 
     # Raw commands
@@ -187,6 +194,10 @@ class Scenario:
         self.emit("mem_seed", f"{seed:x}")
 
     # Profiles
+    def set_irq_enable(self, mask):
+        self.irq_enable = mask & 0x1FFF
+        self.apbw(rec.REG_IRQ_ENABLE, mask)
+
     def set_profile(self, index, profile, check_status=True):
         self.profiles[index] = profile
         self.apbw(rec.reg_pcode(index), profile.pcode())
@@ -204,6 +215,8 @@ class Scenario:
         self.queues[index] = queue
         self.regions.append((desc_base, size * rec.DESC_BYTES))
         self.regions.append((stat_base, size * rec.STATUS_BYTES))
+        self.emit("ring_add", *self.hexs(0, desc_base, desc_base + size * rec.DESC_BYTES))
+        self.emit("ring_add", *self.hexs(1, stat_base, stat_base + size * rec.STATUS_BYTES))
         self.load(stat_base, fill_bytes(stat_base, size * rec.STATUS_BYTES))
         self.note(f"queue {index}: ring of {size} at {desc_base:#x}, status at {stat_base:#x}")
         self.apbw(rec.reg_qctrl(index), size_log2 << rec.QCTRL_SIZE_SHIFT)
@@ -257,6 +270,8 @@ class Scenario:
         straddle = self.rng.random() < spec.get("straddle", 0.3)
         job = Job(queue_index, seq, ring_index, label, desc, desc_addr, stat_addr, 0, None)
         outcome = None
+        parked = None
+        codeword = None
         src_data = []
         rel_data = []
 
@@ -291,6 +306,15 @@ class Scenario:
             job.dst_len = profile.k
             job.dst_data = outcome.data(profile)
             job.symbols = profile.n
+            if outcome.result == rec.RES_FAILED_PARKED:
+                parked = soft.parked_state(profile, word, rel)
+                codeword = self.last_codeword
+        elif op_name == "resume":
+            desc.op = rec.OP_RESUME
+            desc.ctx = spec["ctx"]
+            src_data, rel_data, parked_profile = self.resume_buffers(desc, spec)
+            job.dst_len = parked_profile.k if parked_profile else 16
+            job.symbols = len(src_data)
         else:
             raise GenerationError(f"unknown op '{op_name}'")
 
@@ -322,8 +346,24 @@ class Scenario:
             job.status = self.status_for(desc, ring_index, rec.RES_DESC_READ_ERR)
         elif detail != rec.MAL_NONE:
             job.status = self.status_for(desc, ring_index, rec.RES_MALFORMED, detail)
+        elif (claim := self.claim_context(desc, queue_index)) is not None:
+            job.status = self.status_for(desc, ring_index, claim[0], claim[1])
+            job.needs_soft = False
+        elif desc.op == rec.OP_RESUME:
+            if fault:
+                raise GenerationError(f"{label}: faults on RESUME are not generated")
+            outcome, parked = soft.resume(self.contexts.contexts[desc.ctx].parked, desc.mask, src_data,
+                                          rel_data)
+            codeword = self.contexts.contexts[desc.ctx].codeword
+            job.status = self.status_for(desc, ring_index, outcome.result, outcome=outcome)
+            job.writes_data = outcome.writes_data
+            job.dst_data = outcome.data(parked_profile)
+            job.needs_soft = True
+            self.contexts.finish(desc.ctx, parked, codeword)
         elif fault in ("src_read", "rel_read"):
             job.status = self.status_for(desc, ring_index, rec.RES_DATA_READ_ERR)
+            if desc.op == rec.OP_DECODE and desc.park:
+                self.contexts.drop(desc.ctx)
         else:
             if outcome is not None:
                 job.status = self.status_for(desc, ring_index, outcome.result, outcome=outcome)
@@ -336,6 +376,9 @@ class Scenario:
                     raise GenerationError(f"{label}: a write fault needs a job that writes data")
                 job.status = self.status_for(desc, ring_index, rec.RES_DATA_WRITE_ERR)
                 job.writes_data = False
+                parked = None
+            if desc.op == rec.OP_DECODE and desc.park:
+                self.contexts.finish(desc.ctx, parked, codeword)
         if job.needs_soft and job.status.result in (rec.RES_OK, rec.RES_CORRECTED, rec.RES_CORRECTED_SOFT,
                                                     rec.RES_FAILED, rec.RES_FAILED_PARKED):
             self.soft_jobs += 1
@@ -369,6 +412,41 @@ class Scenario:
         queue.pending.append(job)
         return job
 
+    def claim_context(self, desc, queue_index):
+        """Context claim at acceptance: None, or the result and detail of a failed claim."""
+        if desc.op == rec.OP_DECODE and desc.park:
+            result = self.contexts.claim_park(desc.ctx, queue_index)
+            return None if result is None else (result, 0)
+        if desc.op == rec.OP_RESUME:
+            return self.contexts.claim_resume(desc.ctx, queue_index, desc.mask)
+        return None
+
+    def resume_buffers(self, desc, spec):
+        """Check symbols carried by a RESUME, from the codeword behind the parked word."""
+        context = self.contexts.contexts[desc.ctx]
+        mask = spec.get("mask", "all")
+        if context.state != contexts.PARKED:
+            desc.mask = mask if isinstance(mask, int) else 1
+            count = bin(desc.mask).count("1")
+            return ([self.rng.randrange(256) for _ in range(count)], [self.rng.randrange(256) for _ in range(count)],
+                    None)
+        profile = context.parked.profile
+        held = context.parked.held_mask()
+        if isinstance(mask, int):
+            desc.mask = mask
+        elif mask == "all":
+            desc.mask = held
+        else:
+            bits = [i for i in range(profile.check) if (held >> i) & 1]
+            chosen = self.rng.sample(bits, self.rng.randint(1, len(bits)))
+            desc.mask = sum(1 << bit for bit in chosen)
+        positions = [profile.k + i for i in range(32) if (desc.mask >> i) & 1]
+        symbols = [context.codeword[position] if position < profile.n else 0 for position in positions]
+        for index in self.rng.sample(range(len(symbols)), min(spec.get("errors", 0), len(symbols))):
+            symbols[index] ^= self.rng.randrange(1, 256)
+        reliabilities = [pick(self.rng, spec.get("rel", [8, 15])) | self.rng.randrange(16) << 4 for _ in symbols]
+        return symbols, reliabilities, profile
+
     def release_mask(self, profile, spec):
         mask = spec.get("mask", "random")
         held = profile.punct
@@ -397,6 +475,7 @@ class Scenario:
         rng = self.rng
         data = [rng.randrange(256) for _ in range(profile.k)]
         codeword = self.checked_encode(profile, data)
+        self.last_codeword = codeword
         held = set(profile.held_positions())
         sent = [position for position in range(profile.n) if position not in held]
         thresh = profile.erase_thresh
@@ -480,6 +559,82 @@ class Scenario:
         if xcheck.reedsolo_decode(profile, word, erased) != mine:
             raise GenerationError(f"{profile.describe()}: hard decision differs from reedsolo")
 
+    # Contexts
+    def check_contexts(self):
+        self.apbr(rec.REG_CTX_STATE, self.contexts.state_register())
+        self.apbr(rec.REG_CTX_OWNER, self.contexts.owner_register())
+
+    def release_context(self, index, strb=0xF):
+        self.note(f"release context {index} with strobes {strb:x}")
+        self.apbw(rec.REG_CTX_RELEASE, index, strb=strb)
+        if strb & 1:
+            self.contexts.release(index)
+
+    def set_context_timeout(self, cycles):
+        self.context_timeout = cycles
+        self.apbw(rec.REG_CTX_TIMEOUT, cycles)
+
+    def expire_contexts(self, wait=None):
+        """Expire every parked context, by lowering CTX_TIMEOUT or by waiting for it."""
+        parked = self.contexts.parked_indices()
+        self.check_contexts()
+        if wait is None:
+            self.note(f"contexts {parked} expire at once when CTX_TIMEOUT drops below their count")
+            self.apbw(rec.REG_CTX_TIMEOUT, 0xFFFFFFFF)
+            self.check_contexts()
+            self.apbw(rec.REG_CTX_TIMEOUT, 1)
+            self.idle(20)
+        else:
+            self.note(f"contexts {parked} must still be parked {wait // 2} cycles on and expire by {wait + 500}")
+            self.idle(wait // 2)
+            self.check_contexts()
+            self.idle(wait // 2 + 500)
+        self.contexts.expire_all()
+        self.check_contexts()
+        bit = 1 << rec.IRQ_CTX_EXPIRED
+        self.irq_bits |= bit
+        self.read_irq()
+        self.apbw(rec.REG_IRQ_STATUS, bit)
+        self.irq_bits &= ~bit
+        self.read_irq()
+        self.set_context_timeout(0)
+
+    # Q-Channel
+    def check_qactive(self, expected):
+        """Check o_qactive once the last APB access, which raises it, has gone."""
+        self.idle(8)
+        self.emit("qactive", int(expected))
+
+    def quiesce(self, accept):
+        """Lower QREQn and expect the block to stop, or to deny when it has work."""
+        self.note("Q-Channel request, expecting " + ("accept" if accept else "deny"))
+        self.emit("qreq", 0)
+        if accept:
+            self.emit("qwait", 0, 0, 8)
+            self.check_qactive(False)
+            self.apbr(rec.REG_QCH_STATUS, rec.QCH_STOPPED | rec.QCH_QACTIVE)
+            self.apbr(rec.REG_ID, rec.ID_VALUE)
+            self.apbw(rec.REG_CTX_TIMEOUT, 0x1234)
+            self.apbr(rec.REG_CTX_TIMEOUT, 0x1234)
+            self.apbw(rec.REG_CTX_TIMEOUT, self.context_timeout)
+        else:
+            self.emit("qwait", 1, 1, 8)
+            self.emit("qactive", 1)
+            self.apbr(rec.REG_QCH_STATUS, rec.QCH_QACTIVE)
+
+    def wake(self):
+        self.note("Q-Channel request withdrawn")
+        self.emit("qreq", 1)
+        self.emit("qwait", 1, 0, 8)
+        self.apbr(rec.REG_QCH_STATUS, rec.QCH_QACTIVE)
+
+    def doorbell_while_stopped(self, queue_index):
+        """A PROD write while stopped waits with QACTIVE high until the core clock runs."""
+        queue = self.queues[queue_index]
+        self.note(f"queue {queue_index}: PROD written while the core clock is stopped")
+        self.apbr(rec.REG_QCH_STATUS, rec.QCH_STOPPED | rec.QCH_QACTIVE)
+        self.emit("apbw_held", *self.hexs(rec.reg_prod(queue_index), queue.prod, 300))
+
     # Queue operations
     def doorbell(self, queue_index):
         queue = self.queues[queue_index]
@@ -492,6 +647,8 @@ class Scenario:
             self.wait_error(queue_index, timeout)
             return
         self.poll(rec.reg_cons(queue_index), queue.prod, 0xFFF, timeout)
+        if queue.pending:
+            self.irq_bits |= 1 << (rec.IRQ_DONE + queue_index)
 
     def wait_error(self, queue_index, timeout):
         """Wait for the queue to reach ERROR and drain, then check the error registers."""
@@ -508,6 +665,9 @@ class Scenario:
             # DRAIN_COUNT can only count jobs posted after the failed one
             limit_mask = ~((1 << (16 + remaining.bit_length())) - 1) & ALL_ONES32
             self.apbr(rec.reg_qstatus(queue_index), 0, limit_mask)
+        if any(job.seq < queue.error_seq for job in queue.pending):
+            self.irq_bits |= 1 << (rec.IRQ_DONE + queue_index)
+        self.irq_bits |= 1 << (rec.IRQ_QERR + queue_index)
         queue.mode = "error"
 
     def abort(self, queue_index, after_seq=None, after_cycles=None):
@@ -527,6 +687,9 @@ class Scenario:
         self.apbr(rec.REG_IRQ_STATUS, bit, bit)
         self.emit("save_cons", *self.hexs(queue_index, queue.pending[0].ring_index if queue.pending else queue.prod,
                                           queue.size))
+        self.irq_bits |= bit
+        if queue.pending:
+            self.irq_unsure |= 1 << (rec.IRQ_DONE + queue_index)
         queue.mode = "aborted"
 
     def restart(self, queue_index):
@@ -538,14 +701,18 @@ class Scenario:
             self.emit("err_clear")
             bit = 1 << (rec.IRQ_QERR + queue_index)
             self.apbw(rec.REG_IRQ_STATUS, bit)
+            self.irq_bits &= ~bit
             self.apbr(rec.REG_ERR_INFO, 0, 1 << 31)
             self.enable_queue(queue_index)
             queue.error_seq = -1
             queue.mode = "restarted_error"
+            self.irq_bits |= 1 << (rec.IRQ_DONE + queue_index)
         elif queue.mode == "aborted":
             self.note(f"queue {queue_index}: enable again after the abort")
             self.enable_queue(queue_index)
             queue.mode = "restarted_abort"
+            if queue.pending:
+                self.irq_unsure |= 1 << (rec.IRQ_DONE + queue_index)
         else:
             raise GenerationError(f"queue {queue_index} has nothing to restart from")
         timeout = max(CYCLES_MIN_WAIT, CYCLES_PER_JOB * len(queue.pending))
@@ -616,23 +783,33 @@ class Scenario:
             queue.mode = "normal"
 
     def check_irq(self, done=(), qerr=(), abort_done=(), clear=True):
-        expected = 0
+        """Check IRQ_STATUS and o_irq, with the bits a test names matching the ones tracked."""
+        named = 0
         for queue_index in done:
-            expected |= 1 << (rec.IRQ_DONE + queue_index)
+            named |= 1 << (rec.IRQ_DONE + queue_index)
         for queue_index in qerr:
-            expected |= 1 << (rec.IRQ_QERR + queue_index)
+            named |= 1 << (rec.IRQ_QERR + queue_index)
         for queue_index in abort_done:
-            expected |= 1 << (rec.IRQ_ABORT_DONE + queue_index)
-        self.apbr(rec.REG_IRQ_STATUS, expected, 0x1FFF)
-        self.emit("irq", 1 if expected else 0)
-        if clear and expected:
-            self.apbw(rec.REG_IRQ_STATUS, expected)
-            self.apbr(rec.REG_IRQ_STATUS, 0, 0x1FFF)
+            named |= 1 << (rec.IRQ_ABORT_DONE + queue_index)
+        if (named ^ self.irq_bits) & ~self.irq_unsure:
+            raise GenerationError(f"irq step names {named:#x}, the queues set {self.irq_bits:#x}")
+        self.read_irq()
+        if clear:
+            self.apbw(rec.REG_IRQ_STATUS, self.irq_bits | self.irq_unsure)
+            self.irq_bits = 0
+            self.irq_unsure = 0
+            self.read_irq()
+
+    def read_irq(self):
+        self.apbr(rec.REG_IRQ_STATUS, self.irq_bits, 0x1FFF & ~self.irq_unsure)
+        if self.irq_bits & self.irq_enable:
+            self.emit("irq", 1)
+        elif not self.irq_unsure & self.irq_enable:
             self.emit("irq", 0)
 
     def finish(self):
-        if self.soft_jobs and not self.xfail:
-            raise GenerationError(f"{self.name}: {self.soft_jobs} jobs need the soft engine, mark the test xfail")
+        self.note("interrupt status at the end of the test")
+        self.read_irq()
         header = [self.lines[0], f"timeout {self.budget * 2 + 200000:x}"]
         if self.xfail:
             header.append(f"xfail {self.xfail}")

@@ -1,4 +1,6 @@
-"""GMD soft decision and the decode policy."""
+"""GMD soft decision, parking and the decode policy."""
+
+from dataclasses import dataclass, field as dataclass_field
 
 import records
 import rscode
@@ -8,16 +10,34 @@ from rscode import syndromes
 REL_MAX = 15
 
 
+@dataclass
+class Parked:
+    """What a parked context holds for a later RESUME."""
+    profile: rscode.Profile
+    word: list
+    rel: list
+    received_order: list
+    held: list = dataclass_field(default_factory=list)
+
+    def held_mask(self):
+        return sum(1 << (position - self.profile.k) for position in self.held)
+
+
+def sort_received(positions, rel):
+    """Most reliable first, ties in increasing position."""
+    return sorted(positions, key=lambda position: (-rel[position], position))
+
+
 def reliability_order(profile, rel):
-    """Positions from most to least reliable, ties by position, held-back ones last."""
+    """Newton order of a first decode: received positions, then the held-back ones."""
     held = profile.held_positions()
     held_set = set(held)
     received = [position for position in range(profile.n) if position not in held_set]
-    return sorted(received, key=lambda position: (-rel[position], position)) + sorted(held)
+    return sort_received(received, rel) + sorted(held)
 
 
-def generalized_distance(profile, candidate, word, rel):
-    held = set(profile.held_positions())
+def generalized_distance(profile, candidate, word, rel, held=None):
+    held = set(profile.held_positions() if held is None else held)
     total = 0
     for position in range(profile.n):
         if position in held:
@@ -29,11 +49,17 @@ def generalized_distance(profile, candidate, word, rel):
     return total
 
 
-def gmd_decode(profile, word, rel):
-    """Every GMD attempt, scored by generalized distance; returns the soft outcome."""
+def accepted(profile, distance):
+    if profile.accept == rscode.ACCEPT_ALWAYS:
+        return True
+    return distance < profile.accept_limit()
+
+
+def gmd_decode(profile, word, rel, order=None, held=None):
+    """Every GMD attempt scored by generalized distance, under the acceptance limit."""
     check = profile.check
-    order = reliability_order(profile, rel)
-    held_count = len(profile.held_positions())
+    held = profile.held_positions() if held is None else sorted(held)
+    order = reliability_order(profile, rel) if order is None else order
     synd = syndromes(profile, word)
 
     # Try m = 0, 2, 4 ... key equations, that is s = d-1-m erasures
@@ -41,20 +67,23 @@ def gmd_decode(profile, word, rel):
     last_resort = None
     for equations in range(0, check + 1, 2):
         erasure_count = check - equations
-        if erasure_count < held_count:
+        if erasure_count < len(held):
             break
         erased = set(order[profile.n - erasure_count:]) if erasure_count else set()
         errata = errata_decode(profile, word, erased, synd)
         if not errata.ok:
             continue
-        distance = generalized_distance(profile, errata.word, word, rel)
+        distance = generalized_distance(profile, errata.word, word, rel, held)
+        if not accepted(profile, distance):
+            continue
         entry = (distance, -equations, errata, erasure_count)
         if erasure_count == check:
             last_resort = entry
         else:
             candidates.append(entry)
 
-    if not candidates and last_resort is not None and last_resort[0] < profile.accept_limit():
+    # Consider the d-1 attempt only when nothing else is accepted
+    if not candidates and last_resort is not None:
         candidates.append(last_resort)
     if not candidates:
         return Outcome(records.RES_FAILED, soft=1, reason="no GMD candidate accepted")
@@ -69,9 +98,50 @@ def needs_soft(profile, hard, park=0):
     return hard.result == records.RES_FAILED and (profile.policy == rscode.POLICY_SOFT_ON_FAIL or park)
 
 
+def park_if_failed(outcome, park, held):
+    """A failed soft decision parks only while positions are still held back."""
+    if park and outcome.result == records.RES_FAILED and held:
+        outcome.result = records.RES_FAILED_PARKED
+        outcome.reason += ", parked"
+    return outcome
+
+
 def decode(profile, word, rel, park=0):
     """Result that the specification asks for, with the soft engine present."""
     hard = hard_decode(profile, word, rel)
-    if needs_soft(profile, hard, park):
-        return gmd_decode(profile, word, rel)
-    return hard
+    if not needs_soft(profile, hard, park):
+        return hard
+    return park_if_failed(gmd_decode(profile, word, rel), park, profile.held_positions())
+
+
+def parked_state(profile, word, rel):
+    held = profile.held_positions()
+    held_set = set(held)
+    received = [position for position in range(profile.n) if position not in held_set]
+    return Parked(profile, list(word), list(rel), sort_received(received, rel), held)
+
+
+def resume_mask_ok(parked, mask):
+    return mask != 0 and mask & ~parked.held_mask() == 0
+
+
+def resume(parked, mask, symbols, reliabilities):
+    """Soft decision of a RESUME, and the parked state that follows a second failure."""
+    profile = parked.profile
+    carried = [profile.k + i for i in range(profile.check) if (mask >> i) & 1]
+    if not resume_mask_ok(parked, mask) or len(carried) != len(symbols) or len(carried) != len(reliabilities):
+        raise ValueError("RESUME mask or buffers do not fit the parked context")
+
+    # Combine the word, then extend the old order by the new symbols
+    word = list(parked.word)
+    rel = list(parked.rel)
+    for position, symbol, value in zip(carried, symbols, reliabilities):
+        word[position] = symbol
+        rel[position] = value & 0xF
+    held = [position for position in parked.held if position not in carried]
+    received_order = parked.received_order + sort_received(carried, rel)
+    order = received_order + held
+
+    outcome = park_if_failed(gmd_decode(profile, word, rel, order, held), 1, held)
+    follow = Parked(profile, word, rel, received_order, held) if outcome.result == records.RES_FAILED_PARKED else None
+    return outcome, follow

@@ -11,19 +11,37 @@ from rscode import Profile
 from scenario import Scenario
 
 
+def distance(candidate, word, rel, held):
+    """Generalized distance written out again from its table."""
+    total = 0
+    for position, (new, old) in enumerate(zip(candidate, word)):
+        if position in held:
+            total += 15
+        else:
+            total += 15 - rel[position] if new == old else 15 + rel[position]
+    return total
+
+
+def puncture_example():
+    profile = Profile(n=20, check=4, first_root=1, punct=0x8, policy=2)
+    codeword = rscode.encode(profile, list(range(1, 17)))
+    word = codeword[:19] + [0]
+    word[5] ^= 0x07
+    rel = [15] * 20
+    rel[5], rel[9], rel[12] = 2, 2, 7
+    return profile, codeword, word, rel
+
+
 class SoftTest(unittest.TestCase):
 
     def test_puncture_example_of_the_specification(self):
-        profile = Profile(n=20, check=4, first_root=1, punct=0x8, policy=2)
-        codeword = rscode.encode(profile, list(range(1, 17)))
-        word = codeword[:19] + [0]
-        word[5] ^= 0x07
-        rel = [15] * 20
-        rel[5], rel[9], rel[12] = 2, 2, 7
+        profile, codeword, word, rel = puncture_example()
+        self.assertEqual(codeword[16:], [0x77, 0x5A, 0x23, 0x76])
         self.assertEqual(soft.reliability_order(profile, rel)[-4:], [12, 5, 9, 19])
         outcome = soft.decode(profile, word, rel)
         self.assertEqual((outcome.result, outcome.errors, outcome.erasures, outcome.gd),
                          (rec.RES_CORRECTED_SOFT, 1, 2, 53))
+        self.assertEqual(outcome.word[:16], list(range(1, 17)))
 
     def test_order_breaks_ties_by_position_and_puts_held_back_last(self):
         profile = Profile(n=20, check=4, punct=0x5)
@@ -33,54 +51,165 @@ class SoftTest(unittest.TestCase):
         self.assertEqual(order[-3:], [3, 16, 18])
         self.assertEqual(order[:3], [0, 1, 2])
 
-    def test_every_accepted_attempt_matches_reedsolo(self):
-        print("soft: every accepted attempt of 60 channel words against reedsolo")
+    def test_every_valid_attempt_matches_reedsolo(self):
+        print("soft: every attempt of 60 channel words against reedsolo")
         scenario = Scenario("soft_attempts", 21)
-        for policy_word in range(60):
-            profile = Profile(n=rng_choice(policy_word, (255, 120, 60)), check=rng_choice(policy_word, (32, 17, 8)),
-                              first_root=policy_word, policy=2)
-            word, rel = scenario.make_word(profile, {"channel": 4.5 + (policy_word % 3) * 0.5})
+        for index in range(60):
+            profile = Profile(n=rng_choice(index, (255, 120, 60)), check=rng_choice(index, (32, 17, 8)),
+                              first_root=index, policy=2)
+            word, rel = scenario.make_word(profile, {"channel": 4.5 + (index % 3) * 0.5})
             order = soft.reliability_order(profile, rel)
-            for equations in range(0, profile.check, 2):
+            for equations in range(2, profile.check + 1, 2):
                 erasures = profile.check - equations
-                erased = set(order[profile.n - erasures:])
+                erased = set(order[profile.n - erasures:]) if erasures else set()
                 errata = decoder.errata_decode(profile, word, erased)
                 reference = xcheck.reedsolo_decode(profile, word, erased)
-                if erasures < profile.check:
-                    self.assertEqual(errata.word if errata.ok else None, reference)
+                self.assertEqual(errata.word if errata.ok else None, reference)
 
-    def test_accept_limit_on_the_review_case(self):
+    def test_acceptance_limit_applies_to_every_attempt(self):
+        print("soft: acceptance limit on attempts with s < d-1")
+        profile = Profile(n=255, check=32, policy=2)
+        spec = {"errors": 15, "high_rel": [6, 15]}
+        for seed in range(50):
+            word, rel = Scenario("limit", seed).make_word(profile, spec)
+            reference = xcheck.reedsolo_decode(profile, word, set())
+            gd = distance(reference, word, rel, set())
+            if gd >= 15 * 33:
+                break
+        self.assertGreaterEqual(gd, 15 * 33)
+
+        # Forney's bound rejects the candidate that every attempt finds
+        outcome = soft.decode(profile, word, rel)
+        self.assertEqual((outcome.result, outcome.soft, outcome.word), (rec.RES_FAILED, 1, None))
+
+        # ACCEPT = 0x1FFF and ACCEPT = GD+1 take it, ACCEPT = GD does not
+        for accept, result in ((rscode.ACCEPT_ALWAYS, rec.RES_CORRECTED_SOFT), (gd + 1, rec.RES_CORRECTED_SOFT),
+                               (gd, rec.RES_FAILED)):
+            outcome = soft.decode(Profile(n=255, check=32, policy=2, accept=accept), word, rel)
+            self.assertEqual(outcome.result, result, f"ACCEPT {accept}")
+            if result == rec.RES_CORRECTED_SOFT:
+                self.assertEqual((outcome.word, outcome.gd, outcome.erasures, outcome.errors), (reference, gd, 0, 15))
+
+    def test_d1_attempt_only_when_nothing_else_is_accepted(self):
         strict = Profile(n=255, check=32, policy=1, accept=0)
-        loose = Profile(n=255, check=32, policy=1, accept=0x1FFF)
+        loose = Profile(n=255, check=32, policy=1, accept=rscode.ACCEPT_ALWAYS)
         spec = {"low": 32, "low_wrong": 20, "low_wrong_rel": [5, 5], "low_rel": [4, 4], "high_rel": [15, 15]}
 
-        # Attempts with s < d-1 often accept another codeword, so take a word where none does
+        # Take a word where no attempt with s < d-1 finds a codeword
         for seed in range(100):
             word, rel = Scenario("accept", seed).make_word(strict, spec)
             order = soft.reliability_order(strict, rel)
             if not any(decoder.errata_decode(strict, word, set(order[255 - erasures:])).ok
-                       for erasures in range(2, 32, 2)) and decoder.errata_decode(strict, word, set()).ok is False:
+                       for erasures in range(0, 32, 2)):
                 break
         self.assertEqual(soft.decode(strict, word, rel).result, rec.RES_FAILED)
+
+        # 20 wrong at reliability 5 and 12 right at 4 give 20 x 20 + 12 x 11
         outcome = soft.decode(loose, word, rel)
         self.assertEqual((outcome.result, outcome.erasures, outcome.gd), (rec.RES_CORRECTED_SOFT, 32, 532))
+
+    def test_ties_go_to_the_larger_attempt(self):
+        scenario = Scenario("tie", 25)
+        profile = Profile(n=255, check=32, policy=2)
+        word, rel = scenario.make_word(profile, {"errors": 3, "high_rel": [15, 15]})
+        outcome = soft.decode(profile, word, rel)
+        self.assertEqual((outcome.result, outcome.errors, outcome.erasures, outcome.gd),
+                         (rec.RES_CORRECTED_SOFT, 3, 0, 90))
 
     def test_odd_check_corrects_with_one_erasure(self):
         scenario = Scenario("odd", 23)
         profile = Profile(n=255, check=31, policy=1)
-        spec = {"low": 1, "low_wrong": 1, "low_rel": [0, 0], "errors": 15, "high_rel": [10, 15]}
+        spec = {"low": 1, "low_wrong": 1, "low_rel": [0, 0], "errors": 15, "high_rel": [15, 15]}
         word, rel = scenario.make_word(profile, spec)
         self.assertEqual(decoder.hard_decode(profile, word, rel).result, rec.RES_FAILED)
         outcome = soft.decode(profile, word, rel)
-        self.assertEqual((outcome.result, outcome.errors, outcome.erasures), (rec.RES_CORRECTED_SOFT, 15, 1))
+        self.assertEqual((outcome.result, outcome.errors, outcome.erasures, outcome.gd),
+                         (rec.RES_CORRECTED_SOFT, 15, 1, 15 * 30 + 15))
+
+        # Less reliable neighbours push the same candidate past 15d
+        word, rel = scenario.make_word(profile, dict(spec, high_rel=[10, 14]))
+        self.assertEqual(soft.decode(profile, word, rel).result, rec.RES_FAILED)
 
     def test_reliable_error_beside_clean_erasures_is_corrected_on_the_soft_path(self):
         scenario = Scenario("case1", 24)
         profile = Profile(n=255, check=32, policy=1, erase_thresh=4)
-        word, rel = scenario.make_word(profile, {"low": 32, "low_wrong": 0, "errors": 1})
+        spec = {"low": 32, "low_wrong": 0, "errors": 1, "low_rel": [3, 3], "high_rel": [15, 15]}
+        word, rel = scenario.make_word(profile, spec)
         self.assertEqual(decoder.hard_decode(profile, word, rel).result, rec.RES_FAILED)
         outcome = soft.decode(profile, word, rel)
-        self.assertEqual((outcome.result, outcome.errors, outcome.erasures), (rec.RES_CORRECTED_SOFT, 1, 0))
+        self.assertEqual((outcome.result, outcome.errors, outcome.erasures, outcome.gd),
+                         (rec.RES_CORRECTED_SOFT, 1, 0, 32 * 12 + 30))
+
+
+class ParkTest(unittest.TestCase):
+
+    def test_failure_parks_only_with_park_and_held_back_positions(self):
+        profile, _, word, rel = puncture_example()
+        tight = Profile(n=20, check=4, first_root=1, punct=0x8, policy=2, accept=40)
+        self.assertEqual(soft.decode(tight, word, rel).result, rec.RES_FAILED)
+        self.assertEqual(soft.decode(tight, word, rel, park=1).result, rec.RES_FAILED_PARKED)
+        self.assertEqual(soft.decode(profile, word, rel, park=1).result, rec.RES_CORRECTED_SOFT)
+
+        # Nothing held back, so a failure with PARK does not park
+        unpunctured = Profile(n=20, check=4, first_root=1, policy=0, accept=40)
+        codeword = rscode.encode(unpunctured, list(range(1, 17)))
+        word = list(codeword)
+        for position in (1, 2, 3):
+            word[position] ^= 0x11
+        self.assertEqual(soft.decode(unpunctured, word, [15] * 20, park=1).result, rec.RES_FAILED)
+
+    def test_park_sends_a_hard_failure_of_policy_0_to_the_soft_path(self):
+        scenario = Scenario("park", 26)
+        profile = Profile(n=255, check=32, punct=0xFF000000, policy=0)
+        word, rel = scenario.make_word(profile, {"errors": 13, "high_rel": [15, 15]})
+        self.assertEqual(soft.decode(profile, word, rel).result, rec.RES_FAILED)
+        outcome = soft.decode(profile, word, rel, park=1)
+        self.assertEqual((outcome.result, outcome.soft), (rec.RES_FAILED_PARKED, 1))
+
+    def test_resume_of_the_puncture_example(self):
+        _, codeword, word, rel = puncture_example()
+        tight = Profile(n=20, check=4, first_root=1, punct=0x8, policy=2, accept=40)
+        parked = soft.parked_state(tight, word, rel)
+        self.assertEqual((parked.held, parked.held_mask()), ([19], 0x8))
+        self.assertFalse(soft.resume_mask_ok(parked, 0x4))
+
+        # The new symbol goes after the old received order, so the tail stays 12, 5, 9, 19
+        outcome, follow = soft.resume(parked, 0x8, [0x76], [0xFF])
+        self.assertIsNone(follow)
+        self.assertEqual((outcome.result, outcome.errors, outcome.erasures, outcome.gd),
+                         (rec.RES_CORRECTED_SOFT, 1, 0, 8 + 13 + 17 + 0))
+        self.assertEqual(outcome.word, codeword)
+
+    def test_resume_equals_a_fresh_decode_in_the_resume_order(self):
+        print("soft: 20 resumes against fresh decodes of the combined word")
+        scenario = Scenario("resume", 27)
+        profile = Profile(n=255, check=32, punct=0xFF000000, policy=1)
+        for trial in range(20):
+            word, rel = scenario.make_word(profile, {"errors": 12 + trial % 6, "high_rel": [12, 15]})
+            codeword = scenario.last_codeword
+            parked = soft.parked_state(profile, word, rel)
+            mask = 0x0F000000 if trial % 2 else 0xFF000000
+            carried = [profile.k + i for i in range(32) if (mask >> i) & 1]
+            symbols = [codeword[position] for position in carried]
+            reliabilities = [trial % 16] * len(carried)
+            outcome, follow = soft.resume(parked, mask, symbols, reliabilities)
+
+            combined = list(word)
+            combined_rel = list(rel)
+            for position, symbol, value in zip(carried, symbols, reliabilities):
+                combined[position] = symbol
+                combined_rel[position] = value
+            held = [position for position in profile.held_positions() if position not in carried]
+            order = parked.received_order + carried + held
+            fresh = soft.gmd_decode(profile, combined, combined_rel, order, held)
+            self.assertEqual((outcome.result in (rec.RES_FAILED, rec.RES_FAILED_PARKED), outcome.word, outcome.gd),
+                             (fresh.result == rec.RES_FAILED, fresh.word, fresh.gd))
+            if outcome.writes_data:
+                self.assertEqual(outcome.gd, distance(outcome.word, combined, combined_rel, set(held)))
+            self.assertEqual(outcome.result == rec.RES_FAILED_PARKED, bool(held) and not outcome.writes_data)
+            self.assertEqual(follow is not None, outcome.result == rec.RES_FAILED_PARKED)
+            if follow is not None:
+                self.assertEqual(follow.held, held)
 
 
 def rng_choice(index, values):

@@ -99,9 +99,13 @@ module bth_apb_bfm #(
   endtask
 
 `ifndef SYNTHESIS
-  // Completer is not ready while in reset
+  // Completer is not ready from the second edge of reset
+  int unsigned reset_edges;
+  initial reset_edges = 0;
+  always @(posedge clk) reset_edges <= rst_n ? 0 : reset_edges + 1;
+
   a_pready_reset :
-  assert property (@(posedge clk) !rst_n |-> !pready)
+  assert property (@(posedge clk) !rst_n && reset_edges != 0 |-> !pready)
   else begin
     violations++;
     $display("ERROR bth_apb_bfm: PREADY high during reset");

@@ -67,6 +67,7 @@ module bth_axi_mem #(
     address_t        addr;
     int unsigned     beats;
     longint unsigned due;
+    bit              status;
   } burst_t;
 
   typedef struct {
@@ -115,6 +116,8 @@ module bth_axi_mem #(
   range_t write_errors[$];
   range_t windows[$];
   range_t read_windows[$];
+  range_t descriptor_rings[$];
+  range_t status_rings[$];
   longint unsigned last_handshake;
 
   // Throughput window
@@ -288,6 +291,34 @@ module bth_axi_mem #(
   function automatic void clear_windows();
     windows.delete();
     read_windows.delete();
+    descriptor_rings.delete();
+    status_rings.delete();
+  endfunction
+
+  // Descriptor and status rings, whose bursts have a fixed shape
+  function automatic void add_ring(bit is_status, address_t lo, address_t hi);
+    range_t entry;
+    entry.lo   = lo;
+    entry.hi   = hi;
+    entry.resp = RESP_OKAY;
+    if (is_status) begin
+      status_rings.push_back(entry);
+    end else begin
+      descriptor_rings.push_back(entry);
+    end
+  endfunction
+
+  function automatic bit in_ring(bit is_status, address_t addr);
+    if (is_status) begin
+      foreach (status_rings[i]) begin
+        if (addr >= status_rings[i].lo && addr < status_rings[i].hi) return 1'b1;
+      end
+    end else begin
+      foreach (descriptor_rings[i]) begin
+        if (addr >= descriptor_rings[i].lo && addr < descriptor_rings[i].hi) return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   function automatic void add_read_window(address_t lo, address_t hi);
@@ -434,6 +465,9 @@ module bth_axi_mem #(
       if (beat.last != final_beat) begin
         wlast_error = 1'b1;
       end
+      if (burst.status && beat.strb != '1) begin
+        violation($sformatf("status record beat at %08h without every strobe set", base));
+      end
       for (int i = 0; i < BEAT_BYTES; i++) begin
         if (beat.strb[i]) begin
           if (write_beat == 0 && address_t'(i) < (burst.addr & address_t'(BEAT_BYTES - 1))) begin
@@ -499,7 +533,12 @@ module bth_axi_mem #(
         burst.beats = int'(arlen) + 1;
         delay       = read_latency + jitter_draw();
         burst.due   = cycle + longint'(delay);
+        burst.status = 1'b0;
         if (burst.due < last_read_due) burst.due = last_read_due;
+        if (in_ring(1'b0, araddr) && (araddr[4:0] != '0 || arlen != 8'd3)) begin
+          violation($sformatf("descriptor read at %08h with ARLEN %0d, not 4 beats at an entry", araddr,
+                              arlen));
+        end
         last_read_due = burst.due;
         read_queue.push_back(burst);
         for (int i = 0; i < burst.beats; i++) begin
@@ -523,6 +562,10 @@ module bth_axi_mem #(
         burst.addr  = awaddr;
         burst.beats = int'(awlen) + 1;
         burst.due   = cycle;
+        burst.status = in_ring(1'b1, awaddr);
+        if (burst.status && (awaddr[3:0] != '0 || awlen != 8'd1)) begin
+          violation($sformatf("status write at %08h with AWLEN %0d, not 2 beats at a record", awaddr, awlen));
+        end
         write_queue.push_back(burst);
       end
       if (wvalid && wready) begin
@@ -596,6 +639,18 @@ module bth_axi_mem #(
   /* verilator lint_on BLKSEQ */
 
 `ifndef SYNTHESIS
+  // Edges seen in and out of reset
+  int unsigned reset_edges;
+  int unsigned run_edges;
+  initial begin
+    reset_edges = 0;
+    run_edges   = 0;
+  end
+  always @(posedge clk) begin
+    reset_edges <= rst_n ? 0 : reset_edges + 1;
+    run_edges   <= rst_n ? run_edges + 1 : 0;
+  end
+
   // Manager holds valid and payload until ready
   a_aw_hold :
   assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid && $stable(
@@ -628,6 +683,10 @@ module bth_axi_mem #(
   a_ar_page :
   assert property (@(posedge clk) disable iff (!rst_n) arvalid |-> !crosses_page(araddr, arlen))
   else violation("a_ar_page");
+  // Beats of a burst follow each other, waiting only on WREADY
+  a_w_burst :
+  assert property (@(posedge clk) disable iff (!rst_n) wvalid && wready && !wlast |=> wvalid)
+  else violation("a_w_burst");
   a_wlast :
   assert property (@(posedge clk) disable iff (!rst_n) !wlast_error)
   else violation("a_wlast");
@@ -647,7 +706,7 @@ module bth_axi_mem #(
 
   // Response channels never stall, reads stay within the limit
   a_ready :
-  assert property (@(posedge clk) rst_n && $past(rst_n) |-> rready && bready)
+  assert property (@(posedge clk) rst_n && run_edges != 0 |-> rready && bready)
   else violation("a_ready");
   a_reads_max :
   assert property (@(posedge clk) disable iff (!rst_n) reads_outstanding <= READS_MAX)
@@ -656,9 +715,9 @@ module bth_axi_mem #(
   assert property (@(posedge clk) disable iff (!rst_n) writes_outstanding <= WRITES_MAX)
   else violation("a_writes_max");
 
-  // Manager is quiet in reset
+  // Manager is quiet from the second edge of reset
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !awvalid && !wvalid && !arvalid)
+  assert property (@(posedge clk) !rst_n && reset_edges != 0 |-> !awvalid && !wvalid && !arvalid)
   else violation("a_reset_quiet");
 `endif
 

@@ -1,7 +1,7 @@
 // Scenario runner
 
 localparam int unsigned RUNNER_POLL_GAP = 16;
-localparam int unsigned RUNNER_WAIT_STATES_MAX = 2;
+localparam int unsigned RUNNER_WAIT_STATES = 1;
 localparam longint unsigned RUNNER_STALL_LIMIT = 100000;
 localparam int unsigned RUNNER_QUEUES = 4;
 localparam int unsigned RUNNER_CLASSES = 4;
@@ -56,21 +56,24 @@ task automatic finish_test();
   end
   $display("[%0d] %0d commands, %0d cases checked, %0d errors", cycle, command_count, case_count,
            error_count);
+
+  // Print one verdict line, then exit 0 only for PASS and XFAIL
   if (xfail_reason != "") begin
+    $display("[%0d] listed as known failing: %s", cycle, xfail_reason);
     if (error_count != 0) begin
-      $display("XFAIL %s (%s)", test_name, xfail_reason);
+      $display("XFAIL %s", test_name);
       $finish;
       forever @(negedge clk);
     end
-    $display("XPASS %s: expected to fail (%s) but passed", test_name, xfail_reason);
-    $fatal(1, "unexpected pass");
+    $display("XPASS %s", test_name);
+    $fatal(1, "test passed but is listed as known failing");
   end
   if (error_count == 0) begin
     $display("PASS %s", test_name);
     $finish;
     forever @(negedge clk);
   end
-  $display("FAIL %s (%0d errors)", test_name, error_count);
+  $display("FAIL %s", test_name);
   $fatal(1, "test failed");
 endtask
 
@@ -96,13 +99,14 @@ task automatic apb_gap();
   repeat (cycles) @(negedge clk);
 endtask
 
+// The BFM takes any number of wait states, and this check holds the block to exactly one
 function automatic void check_wait_states(logic [11:0] addr, int unsigned waited);
-  if (waited > RUNNER_WAIT_STATES_MAX) begin
+  if (waited != RUNNER_WAIT_STATES) begin
     fail($sformatf(
-         "APB access to %03h took %0d wait states, at most %0d allowed",
+         "APB access to %03h took %0d wait states, expected exactly %0d",
          addr,
          waited,
-         RUNNER_WAIT_STATES_MAX
+         RUNNER_WAIT_STATES
          ));
   end
 endfunction
@@ -380,6 +384,11 @@ task automatic run_command(string command);
       u_mem.add_read_window(lo, next_addr());
     end
     "win_clear": u_mem.clear_windows();
+    "ring_add": begin
+      bit           is_status = next_hex() != 0;
+      runner_addr_t lo = next_addr();
+      u_mem.add_ring(is_status, lo, next_addr());
+    end
     "err_add": begin
       bit           is_write = next_hex() != 0;
       runner_addr_t lo = next_addr();
@@ -394,6 +403,32 @@ task automatic run_command(string command);
       logic [31:0] data = 32'(next_hex());
       logic [ 3:0] strb = 4'(next_hex());
       apb_write(addr, data, strb, next_hex() != 0);
+    end
+    "apbw_held": begin
+      logic [11:0] addr = 12'(next_hex());
+      logic [31:0] data = 32'(next_hex());
+      int unsigned hold = 32'(next_hex());
+      logic        error;
+      bit          done;
+      bit          finished;
+      int unsigned waited;
+      finished = 1'b0;
+      fork
+        begin
+          u_apb.write(addr, data, 4'hF, error, done, waited);
+          finished = 1'b1;
+        end
+        begin
+          repeat (hold) @(negedge clk);
+          if (finished) fail($sformatf("APB write %03h completed while the core clock was stopped", addr));
+          if (qactive !== 1'b1) fail("o_qactive low while a core write waits");
+          qreqn = 1'b1;
+          $display("[%0d] QREQn driven 1 to release the held write", cycle);
+        end
+      join
+      if (!done) fail($sformatf("held APB write %03h never completed", addr));
+      else if (error) fail($sformatf("held APB write %03h got PSLVERR", addr));
+      else if (waited < hold) fail($sformatf("held APB write %03h took only %0d cycles", addr, waited));
     end
     "apbr": begin
       logic [11:0] addr = 12'(next_hex());
@@ -502,6 +537,30 @@ task automatic run_command(string command);
              high
              ));
       end
+    end
+    "qreq": begin
+      logic level = 1'(next_hex());
+      qreqn = level;
+      $display("[%0d] QREQn driven %0d", cycle, level);
+    end
+    "qwait": begin
+      logic        accept_n = 1'(next_hex());
+      logic        deny = 1'(next_hex());
+      int unsigned limit = 32'(next_hex());
+      int unsigned waited = 0;
+      while (!(qacceptn === accept_n && qdeny === deny)) begin
+        if (waited == limit) begin
+          fail($sformatf("QACCEPTn %0d QDENY %0d after %0d cycles, expected %0d %0d", qacceptn, qdeny,
+                         waited, accept_n, deny));
+          break;
+        end
+        @(negedge clk);
+        waited++;
+      end
+    end
+    "qactive": begin
+      logic expected = 1'(next_hex());
+      if (qactive !== expected) fail($sformatf("o_qactive is %0d, expected %0d", qactive, expected));
     end
     "irq": begin
       logic expected = 1'(next_hex());

@@ -65,10 +65,7 @@ module tb_top;
   logic                             qreqn;
   logic                             qacceptn;
   logic                             qdeny;
-  // QACTIVE has no rule that holds at every cycle of these tests
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                             qactive;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Clock and cycle count
   initial begin
@@ -79,7 +76,28 @@ module tb_top;
   initial cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
 
-  assign qreqn = 1'b1;
+  // Count edges since QREQn last changed, with slack over the 8 that settle a handshake
+  localparam int unsigned QCH_SETTLE_EDGES = 10;
+  logic        qreqn_last;
+  int unsigned qreqn_edges;
+  logic        qreqn_steady;
+  initial begin
+    qreqn_last  = 1'b1;
+    qreqn_edges = QCH_SETTLE_EDGES + 1;
+  end
+  always @(posedge clk) begin
+    qreqn_last <= qreqn;
+    if (qreqn != qreqn_last) qreqn_edges <= 0;
+    else if (qreqn_edges <= QCH_SETTLE_EDGES) qreqn_edges <= qreqn_edges + 1;
+  end
+  assign qreqn_steady = qreqn && qreqn_last && qreqn_edges > QCH_SETTLE_EDGES;
+
+  // Count reset edges, because a synchronous reset acts only from its first edge
+  int unsigned reset_edges;
+  initial reset_edges = 0;
+  always @(posedge clk) reset_edges <= rst_n ? 0 : reset_edges + 1;
+
+  initial qreqn = 1'b1;
 
   bth_top u_dut (
       .i_clk      (clk),
@@ -209,15 +227,27 @@ module tb_top;
 
 `ifndef SYNTHESIS
   // Q-Channel stays in its run state while no request is made
-  a_qchannel_run :
-  assert property (@(posedge clk) rst_n && $past(rst_n) |-> qacceptn && !qdeny)
+  // Q-Channel handshake, judged on the request level of the edge that made each change
+  a_qaccept_fall :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(qacceptn) |-> !$past(qreqn) && !qdeny)
+  else fail("QACCEPTn fell without a request or with QDENY high");
+  a_qaccept_rise :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(qacceptn) |-> $past(qreqn))
+  else fail("QACCEPTn rose while QREQn was low");
+  a_qdeny_rise :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(qdeny) |-> !$past(qreqn) && qacceptn)
+  else fail("QDENY rose without a request or with QACCEPTn low");
+  a_qdeny_fall :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(qdeny) |-> $past(qreqn))
+  else fail("QDENY fell while QREQn was low");
+  a_qchannel_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) qreqn_steady |-> qacceptn && !qdeny)
   else fail("Q-Channel left its run state without a request");
 
-  // Outputs are quiet while reset is held
+  // Outputs are quiet once reset has been seen by one edge
   a_reset_outputs :
-  assert property (@(posedge clk) !rst_n && $past(
-      !rst_n
-  ) |-> !irq && qacceptn && !qdeny && !rready && !bready)
+  assert property (@(posedge clk) !rst_n && reset_edges != 0 |->
+      !irq && qacceptn && !qdeny && !rready && !bready && !awvalid && !wvalid && !arvalid)
   else fail("an output is active during reset");
 `endif
 
