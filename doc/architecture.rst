@@ -158,11 +158,16 @@ threshold, runs the d-1 Horner syndromes and builds the erasure locator one
 factor per erasure. A word whose syndromes are all zero needs no decoding,
 and bth_hdd only copies its data out of the word store.
 
-bth_hdd is two pipeline stages behind bth_syn, so three words are in flight.
+bth_hdd is three pipeline stages behind bth_syn, so four words are in flight.
 The first stage runs Berlekamp-Massey from the erasure locator and forms the
-evaluator. The second runs the Chien search and Forney at four or more
-positions per cycle while it reads the stored word and streams the corrected
-data out. The checks that decide a failure (root count, degree and register
+evaluator. The second runs the Chien search and Forney at four positions per
+cycle over every position and keeps the error values. The third reads the
+stored word row by row and streams the corrected data out. The output has a
+stage of its own because the failure checks need the whole Chien pass before
+the first data symbol may leave, and a combined stage would take about
+n/4 + k cycles per word, more than n for RS(255,223). With 2(d-1) + 2 cycles
+in Berlekamp-Massey, one symbol per cycle holds for n >= 2(d-1) + 1. The
+checks that decide a failure (root count, degree and register
 length must agree, 2e+s <= d-1, nonzero values at non-erased roots, no
 correction with s = d-1) are listed in the interface specification, section
 Hard-decision decoding. For n = 256 the extension symbol enters only the last
@@ -195,12 +200,12 @@ never during input, so its enables stay low on traffic the hard path handles.
 Column multipliers and erasure decoder
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-bth_newt derives the column multipliers of the job's code at setup. Each
-multiplier is a power of alpha times two entries of constant tables of partial
-products of (1 - alpha^m), where m runs over differences of position
-exponents. All positions take a few cycles on 32 lanes, nothing is cached per
-profile and nothing comes from software. The constant tables are the only
-generated RTL and are committed with their generator. bth_newt then erases
+The decoder treats the code as a generalized RS code. Every quantity the
+engine needs reduces to the dual column multiplier of a position,
+w_t = z_t^-(b+d-2) with z_t its location (w = 1 for the extension symbol), so
+bth_newt and bth_gmd form the value scale of a position from its exponent as
+the position is used. Nothing is cached per profile, nothing comes from
+software and no table beyond the field tables is needed. bth_newt erases
 the tail and solves for it from the syndromes, which is the generalized
 encoder of the paper at O(d^2) on 32 lanes. No step forms a product over the
 head position by position, because that costs O(nk) and misses the latency

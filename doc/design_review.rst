@@ -35,7 +35,7 @@ is listed in ``dv/known_failing.txt``.
      - bth_dma forwards the single completion after the last write response
        with errors folded in, and ``CONS`` moves after the status write
        response.
-     - top_data_write_err_last, fv_cmdq_order, not yet run
+     - top_data_write_err_last (passes), cmdq_order proof (passes)
    * - 3
      - A job waiting for the soft engine is completed by bth_cmdq on an
        abort, its tag is reused, and the soft pass later completes the new
@@ -44,8 +44,8 @@ is listed in ``dv/known_failing.txt``.
      - bth_cmdq completes only descriptors it never issued. Aborts are
        broadcast per tag, issued jobs return their one completion as
        aborted, and tags are freed after the status write.
-     - top_abort_soft_queue, top_abort_soft_engine, top_abort_hdd,
-       top_abort_parked, not yet run
+     - top_abort_hdd (passes); top_abort_soft_queue, top_abort_soft_engine
+       and top_abort_parked not yet run
    * - 4
      - A resume is accepted one cycle before its context expires, and the
        context is freed and taken by another queue while the resume waits.
@@ -53,15 +53,16 @@ is listed in ``dv/known_failing.txt``.
      - A resume claims its context by compare-and-set in bth_ctx, an expiry
        or release in the same cycle wins, a busy context cannot be released,
        and the timers live in bth_ctx.
-     - top_resume_expiry_race, top_resume_release_race, fv_ctx_owner, not
-       yet run
+     - ctx_owner proof and the bth_ctx unit test, which includes a resume
+       in the expiry cycle (pass); top_resume_expiry_race and
+       top_resume_release_race not yet run
    * - 5
      - A status write fails while one queue holds all 16 tags, nothing
        drains, the other queues get no tag and quiescence is denied forever.
      - high
      - A queue in error drains its jobs without status writes and has a
        stated restart, and one queue holds at most 13 tags.
-     - top_status_err_full, not yet run
+     - top_status_err_full (passes)
    * - 6
      - A reset in mid soft pass closes the soft engine's clock gate, its
        control flops miss the reset edge, and a phantom completion or a hang
@@ -69,7 +70,8 @@ is listed in ``dv/known_failing.txt``.
      - high
      - Every clock gate is forced open during reset, the Q-Channel leaves
        reset in its run state, and the minimum reset length is 8 cycles.
-     - top_reset_soft_pass, gl_reset_from_x, not yet run
+     - top_reset_traffic (passes, hard path only); top_reset_soft_pass and
+       gl_reset_from_x not yet run
    * - 7
      - With one cached set of column multipliers, a resume after another
        profile's pass re-derives them (255 cycles or more) and breaks the
@@ -95,7 +97,8 @@ is listed in ``dv/known_failing.txt``.
      - medium
      - Attempts use an even number of key equations, so odd d-1 gives odd
        erasure counts.
-     - top_soft_odd_check, not yet run
+     - the algorithm model test in ``dv/algo`` and the bth_gmd unit test
+       (pass); top_soft_odd_check not yet run
    * - 10
      - A parked context's profile is rewritten before its resume, which then
        runs with the new n, d and mask, and a multiplier cache keyed by
@@ -135,7 +138,7 @@ is listed in ``dv/known_failing.txt``.
      - low
      - The rule uses n' = min(n, 255) and position 255 is defined on its
        own.
-     - top_n256, not yet run
+     - top_n256 (passes)
 
 A second review of the corrected plan found three more cases in the hard
 path, and the reference model found a fourth in the soft path.
@@ -156,7 +159,7 @@ path, and the reference model found a fourth in the soft path.
      - high
      - A word with s = d-1 and a nonzero syndrome is a hard failure, and the
        soft attempts decide it.
-     - top_hard_d1_error, not yet run
+     - top_hard_d1_error (passes); top_hard_d1_error_soft not yet run
    * - B
      - With syndromes (x, 0, ..., 0) Berlekamp-Massey returns a locator of
        degree 0 with register length 1, so a check of root count against
@@ -164,7 +167,7 @@ path, and the reference model found a fourth in the soft path.
      - high
      - The root count, the locator degree and the register length L must all
        agree.
-     - top_hard_bm_length, unit_hdd, not yet run
+     - top_hard_bm_length and the bth_hdd unit test (pass)
    * - C
      - An erased symbol that was already right has a Forney value of zero,
        which a nonzero-value check would turn into a false failure.
@@ -172,7 +175,7 @@ path, and the reference model found a fourth in the soft path.
      - A zero value fails only at a non-erased position, and a word whose
        syndromes are all zero takes the early exit as OK even with threshold
        erasures.
-     - top_hard_erased_right, top_hard_zero_syndrome_erased, not yet run
+     - top_hard_erased_right and top_hard_zero_syndrome_erased (pass)
    * - D
      - An attempt that erases many symbols finds a codeword for most random
        words (with d-1 = 32 and s = 30, about seven in eight), so accepting

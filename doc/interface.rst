@@ -1358,10 +1358,12 @@ for the core is pending. Parked contexts do not prevent quiescence. In STOPPED
 the core clock is gated before ``o_qacceptn`` falls and runs again before it
 rises.
 
-``o_qactive`` is high whenever the block is not quiescent. In STOPPED your
-APB accesses are still served. A write that the core must act on (``PROD``,
-``QCTRL``, ``CONS`` or ``CTX_RELEASE``) is held until the core clock runs, and
-it raises ``o_qactive`` if it creates work or is held.
+``o_qactive`` is high whenever the block is not quiescent or an APB access is
+in progress. In STOPPED your reads, and writes to other registers, are served
+as usual. A write that the core must act on (``PROD``, ``QCTRL``, ``CONS`` or
+``CTX_RELEASE``) waits with ``o_pready`` low, and ``o_qactive`` high, until
+the controller raises ``i_qreqn`` and the core clock runs again. It then
+completes with its usual wait state.
 
 
 Requests that meet

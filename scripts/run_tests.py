@@ -29,7 +29,9 @@ def make(target, variables, log_prefix):
     run = subprocess.run(command, check=False, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     # Print each run whole, so parallel runs do not interleave
     print(f"run_tests: {log_prefix}: output of make {target}\n{run.stdout}", end="", flush=True)
-    return run.returncode == 0
+    if run.returncode != 0:
+        return False
+    return "xfail" if f"test-top: {variables.get('TEST')} XFAIL" in run.stdout else True
 
 
 def run_unit(unit, variables):
@@ -73,7 +75,9 @@ def main():
     args = parser.parse_args()
 
     variables = dict(item.split("=", 1) for item in args.make_var)
-    known = read_known_failing(args.known_failing)
+    # The top-level testbench reads the same list and reports XFAIL itself
+    known = {name: reason for name, reason in read_known_failing(args.known_failing).items()
+             if name.startswith("unit/")}
     results = []
 
     # Run the unit tests and the top-level tests side by side
@@ -93,7 +97,10 @@ def main():
     known_count = 0
     print("run_tests: results")
     for name, passed, seconds in results:
-        if passed and name in known:
+        if passed == "xfail":
+            status = "XFAIL (listed in dv/known_failing.txt)"
+            known_count += 1
+        elif passed and name in known:
             status = "PASS (listed as known failing, remove it from the list)"
             passed_count += 1
         elif passed:
