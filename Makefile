@@ -49,7 +49,9 @@ else
 OBJ := obj
 endif
 
-# IHP SG13G2 views
+# IHP SG13G2 views, from the installed PDK unless PDK_ROOT names another
+PDK_ROOT ?= /opt/pdk
+export PDK_ROOT
 SG13G2 = $(PDK_ROOT)/ihp-sg13g2/libs.ref
 STDCELL_SLOW_LIB = $(SG13G2)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 SRAM_SLOW_LIBS = $(wildcard $(SG13G2)/sg13g2_sram/lib/RM_IHPSG13_*_slow_1p08V_125C.lib)
