@@ -228,9 +228,9 @@ Ports
      - 1
      - Q-Channel activity
 
-Every output is driven from a flop or from flops through logic that does not
-depend on any input in the same cycle, except ``o_pready``, ``o_prdata`` and
-``o_pslverr``, which may depend on the APB inputs of the same cycle.
+The ready outputs ``o_rready``, ``o_bready`` and ``o_pready`` are gated by
+``i_rst_n`` in the same cycle, so that no transfer is accepted while reset is
+low.
 
 
 Registers
