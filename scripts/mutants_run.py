@@ -135,17 +135,23 @@ def main():
     make_vars = [f"PYTHON={args.python}", f"JOBS={make_jobs}", f"TEST_TIMEOUT={int(args.timeout) + 60}",
                  "SIM_WARNINGS=-Wall -Wno-fatal"]
 
-    # Run each named test once on the unchanged RTL
-    baseline = {}
-    for test in sorted({row["test"] for row in rows}):
+    # Run each named test once on the unchanged RTL, a few at a time
+    tests = sorted({row["test"] for row in rows})
+    for test in tests:
         if test_steps(test)[0] is None:
             sys.exit(f"mutants: test '{test}' must be unit/<unit> or top/<test>")
+
+    def run_baseline(test):
         work = args.work / "baseline" / test.replace("/", "_")
         make_tree(work, root)
         print(f"mutants: baseline {test}", flush=True)
-        result, seconds = build_and_run(work, test, make_vars, args.timeout)
-        baseline[test] = (result, seconds)
-        print(f"mutants: baseline {test} {result} in {seconds:.0f} s", flush=True)
+        return test, build_and_run(work, test, make_vars, args.timeout)
+
+    baseline = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for test, (result, seconds) in pool.map(run_baseline, tests):
+            baseline[test] = (result, seconds)
+            print(f"mutants: baseline {test} {result} in {seconds:.0f} s", flush=True)
 
     def evaluate(row):
         work = args.work / row["id"]
