@@ -60,6 +60,9 @@ package bth_gmd_pkg;
     ws_slot_t           slot;
     chk_t               held;
     attempt_t           m_max;
+    sym_t [CHK_MAX-1:0] synd;
+    rel_sum_t           rel_sum;
+    rel_t [CHK_MAX-1:0] tail_rel;
     pos_t [CHK_MAX-1:0] tail;
   } gmd_hdr_t;
 

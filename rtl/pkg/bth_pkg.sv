@@ -354,11 +354,19 @@ package bth_pkg;
     sym_t [CHK_MAX-1:0] synd;
   } soft_req_t;
 
+  // Sum of the received reliabilities of one word, at most 256 * 15
+  localparam int unsigned REL_SUM_W = 12;
+
+  typedef logic [REL_SUM_W-1:0] rel_sum_t;
+
   // Tail of the Newton order with the starting values of the soft pass
   typedef struct packed {
     job_hdr_t           hdr;
     ws_slot_t           slot;
     chk_t               held;
+    sym_t [CHK_MAX-1:0] synd;
+    rel_sum_t           rel_sum;
+    rel_t [CHK_MAX-1:0] tail_rel;
     pos_t [CHK_MAX-1:0] tail;
     sym_t [CHK_MAX-1:0] tau;
     sym_t [CHK_MAX-1:0] sigma;
