@@ -252,10 +252,12 @@ the error values and checks the corrected word's syndrome. If the check
 fails, the next candidate in score order is tried. Data is written only after
 a check passes, so a corrected word is always a codeword.
 
-The d-1 attempt leaves no check and is taken only when no other candidate is
-accepted and its distance is under the profile's acceptance limit. The
-interface specification, section Soft-decision decoding, states the trade
-between the two settings of that limit.
+Every candidate, not only the d-1 attempt, is accepted only when its
+distance is under the profile's acceptance limit, because an attempt that
+erases many symbols finds a codeword for most random words. The d-1 attempt
+leaves no check and is taken only when no other candidate is accepted. The
+interface specification, section Soft-decision decoding, states what each
+setting of the limit costs.
 
 
 Contexts and incremental redundancy

@@ -1114,12 +1114,38 @@ them than any other attempt can handle, is corrected only by the d-1
 attempt, and that attempt cannot tell such a word from one with too many
 errors.
 
-* With ``ACCEPT`` = 0, too many errors are flagged as FAILED, but a word is
-  corrected only when the candidate's GD is below 15d, which Forney's
-  criterion needs for the decision to be unique.
-* With ``ACCEPT`` = 0x1FFF, every such word is corrected, but a soft decision
-  never fails. Too many errors are then written out as CORRECTED_SOFT, and a
-  DECODE with ``PARK`` never parks.
+GD is counted in units of 1/15 of a symbol, and every received symbol adds
+15 - r even when it is right. The reliabilities come from the inner decoder,
+whose scale the block cannot know. With the 4-bit quantizer of the test plan,
+a correctly decoded RS(255,223) word at a realistic channel point has a GD
+several times Forney's bound of 15d, so at the reset value of ``ACCEPT``
+the soft path corrects few words there. You must program ``ACCEPT`` for the
+soft path to correct most words at such channel points.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - ``ACCEPT``
+     - Gain
+     - Cost
+   * - 0 (reset)
+     - No two codewords can both be under Forney's bound, so the decision
+       is unique, and a wrong codeword is accepted only when the channel has
+       brought the word within the bound of it.
+     - Few words are corrected unless the reliabilities are high. Too many
+       errors are flagged as FAILED, and a DECODE with ``PARK`` parks.
+   * - v between 15d and 0x1FFF
+     - Every word whose best candidate has GD below v is corrected.
+     - A word with too many errors is written out as CORRECTED_SOFT whenever
+       a wrong candidate has GD below v, more often the larger v is.
+   * - 0x1FFF
+     - Every pattern with 2e+s < d at some attempt is corrected.
+     - A soft decision never fails. Too many errors are written out as
+       CORRECTED_SOFT, and a DECODE with ``PARK`` never parks.
+
+Choose v from the GD of correctly decoded words on your channel, above most
+of them and as far below the GD of wrong candidates as the channel allows.
 
 
 Contexts
