@@ -23,9 +23,10 @@ is listed in ``dv/known_failing.txt``.
        495) fails Forney's bound, while without a bound too many errors are
        never flagged.
      - high
-     - The d-1 attempt is accepted only when no other candidate is and its
-       distance is under the profile's acceptance limit (reset 15d, 0x1FFF
-       always). The specification states the trade.
+     - Every candidate is accepted only when its distance is under the
+       profile's acceptance limit (reset 15d, 0x1FFF always), and the d-1
+       attempt only when no other candidate is. The specification states
+       what each setting costs.
      - top_soft_accept_limit, not yet run
    * - 2
      - A hard-corrected word's status is written before its last data burst,
