@@ -13,59 +13,10 @@ module bth_ram_sp_macro #(
     output logic [ WIDTH-1:0] o_rdata
 );
 
-  localparam int unsigned SHAPES = 18;
-
-  typedef struct packed {
-    int unsigned depth;
-    int unsigned width;
-    int unsigned area;
-  } shape_t;
-
-  // One-port macro shapes, area in square micrometres from the LEF outlines
-  function automatic shape_t shape_of(int unsigned index);
-    case (index)
-      0: return '{depth: 64, width: 64, area: 50489};
-      1: return '{depth: 256, width: 8, area: 17547};
-      2: return '{depth: 256, width: 16, area: 28127};
-      3: return '{depth: 256, width: 32, area: 49488};
-      4: return '{depth: 256, width: 48, area: 70850};
-      5: return '{depth: 256, width: 64, area: 93180};
-      6: return '{depth: 512, width: 8, area: 26138};
-      7: return '{depth: 512, width: 16, area: 45309};
-      8: return '{depth: 512, width: 32, area: 79720};
-      9: return '{depth: 512, width: 64, area: 150102};
-      10: return '{depth: 1024, width: 8, area: 49419};
-      11: return '{depth: 1024, width: 16, area: 79674};
-      12: return '{depth: 1024, width: 32, area: 140183};
-      13: return '{depth: 1024, width: 64, area: 263946};
-      14: return '{depth: 2048, width: 64, area: 491634};
-      15: return '{depth: 4096, width: 8, area: 146413};
-      16: return '{depth: 4096, width: 16, area: 257608};
-      default: return '{depth: 8192, width: 32, area: 939915};
-    endcase
-  endfunction
-
-  function automatic int unsigned tiling_area(int unsigned index);
-    shape_t shape;
-    shape = shape_of(index);
-    return ((DEPTH + shape.depth - 1) / shape.depth) * ((WIDTH + shape.width - 1) / shape.width) *
-        shape.area;
-  endfunction
-
-  // Pick the tiling of least total area, the first shape on a tie
-  function automatic int unsigned best_shape();
-    int unsigned best;
-    best = 0;
-    for (int unsigned index = 1; index < SHAPES; index++) begin
-      if (tiling_area(index) < tiling_area(best)) begin
-        best = index;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int unsigned SHAPE = best_shape();
-  localparam shape_t MACRO = shape_of(SHAPE);
+  localparam int unsigned SHAPE = bth_ram_macro_pkg::best_shape(
+      bth_ram_macro_pkg::RAM_SINGLE_PORT, DEPTH, WIDTH
+  );
+  localparam bth_ram_macro_pkg::shape_t MACRO = bth_ram_macro_pkg::sp_shape(SHAPE);
   localparam int unsigned MACRO_DEPTH = MACRO.depth;
   localparam int unsigned MACRO_WIDTH = MACRO.width;
   localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);

@@ -14,51 +14,10 @@ module bth_ram_tp_macro #(
     output logic [ WIDTH-1:0] o_rd_data
 );
 
-  localparam int unsigned SHAPES = 10;
-
-  typedef struct packed {
-    int unsigned depth;
-    int unsigned width;
-    int unsigned area;
-  } shape_t;
-
-  // Two-port macro shapes, area in square micrometres from the LEF outlines
-  function automatic shape_t shape_of(int unsigned index);
-    case (index)
-      0: return '{depth: 64, width: 22, area: 39384};
-      1: return '{depth: 64, width: 32, area: 52621};
-      2: return '{depth: 256, width: 8, area: 38148};
-      3: return '{depth: 256, width: 16, area: 57521};
-      4: return '{depth: 256, width: 32, area: 96267};
-      5: return '{depth: 512, width: 8, area: 57397};
-      6: return '{depth: 512, width: 16, area: 88482};
-      7: return '{depth: 512, width: 32, area: 150650};
-      8: return '{depth: 1024, width: 16, area: 155154};
-      default: return '{depth: 1024, width: 32, area: 264167};
-    endcase
-  endfunction
-
-  function automatic int unsigned tiling_area(int unsigned index);
-    shape_t shape;
-    shape = shape_of(index);
-    return ((DEPTH + shape.depth - 1) / shape.depth) * ((WIDTH + shape.width - 1) / shape.width) *
-        shape.area;
-  endfunction
-
-  // Pick the tiling of least total area, the first shape on a tie
-  function automatic int unsigned best_shape();
-    int unsigned best;
-    best = 0;
-    for (int unsigned index = 1; index < SHAPES; index++) begin
-      if (tiling_area(index) < tiling_area(best)) begin
-        best = index;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int unsigned SHAPE = best_shape();
-  localparam shape_t MACRO = shape_of(SHAPE);
+  localparam int unsigned SHAPE = bth_ram_macro_pkg::best_shape(
+      bth_ram_macro_pkg::RAM_TWO_PORT, DEPTH, WIDTH
+  );
+  localparam bth_ram_macro_pkg::shape_t MACRO = bth_ram_macro_pkg::tp_shape(SHAPE);
   localparam int unsigned MACRO_DEPTH = MACRO.depth;
   localparam int unsigned MACRO_WIDTH = MACRO.width;
   localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);

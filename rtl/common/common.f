@@ -1,3 +1,4 @@
+rtl/common/bth_ram_macro_pkg.sv
 rtl/common/bth_sync.sv
 rtl/common/bth_clock_gate.sv
 rtl/common/bth_fifo.sv
