@@ -134,6 +134,7 @@ module bth_axi_mem #(
   burst_t write_queue[$];
   write_beat_t beat_queue[$];
   write_resp_t resp_queue[$];
+  range_t unanswered[$];
   int unsigned read_beat;
   int unsigned write_beat;
   logic [7:0] staged_data[$];
@@ -220,6 +221,17 @@ module bth_axi_mem #(
     int unsigned count = 0;
     for (address_t beat = beat_of(lo); beat < hi; beat += address_t'(BEAT_BYTES)) begin
       if (read_order.exists(beat) && read_order[beat] > read_mark) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // Write bursts between their last data beat and their response
+  function automatic int unsigned unanswered_in(address_t lo, address_t hi);
+    int unsigned count = 0;
+    foreach (unanswered[i]) begin
+      if (lo < unanswered[i].hi && unanswered[i].lo < hi) begin
         count++;
       end
     end
@@ -442,14 +454,15 @@ module bth_axi_mem #(
     write_count++;
     foreach (staged_addr[i]) begin
       write_order[beat_of(staged_addr[i])] = write_count;
+      if (!in_window(staged_addr[i])) begin
+        violation($sformatf("write to %08h outside every allowed buffer", staged_addr[i]));
+      end
       if (response.resp == RESP_OKAY) begin
         memory[staged_addr[i]] = staged_data[i];
-        if (!in_window(staged_addr[i])) begin
-          violation($sformatf("write to %08h outside every allowed buffer", staged_addr[i]));
-        end
       end
     end
     response.timed = staged_addr.size() != 0 && lo < perf_write_hi && perf_write_lo < hi;
+    unanswered.push_back('{lo: lo, hi: hi, resp: response.resp});
     staged_addr.delete();
     staged_data.delete();
     resp_queue.push_back(response);
@@ -496,6 +509,7 @@ module bth_axi_mem #(
       write_queue.delete();
       beat_queue.delete();
       resp_queue.delete();
+      unanswered.delete();
       staged_addr.delete();
       staged_data.delete();
       read_beat  = 0;
@@ -614,6 +628,9 @@ module bth_axi_mem #(
       // Write responses
       if (bvalid && bready && bresp_timed) begin
         perf_last_write = cycle;
+      end
+      if (bvalid && bready) begin
+        void'(unanswered.pop_front());
       end
       resp_free = !bvalid || bready;
       if (resp_free) begin

@@ -24,6 +24,8 @@ module tb_dma;
   localparam addr_t DESC_BASE = 32'h2000_0000;
   localparam addr_t DST_BASE = 32'h4000_0000;
   localparam addr_t STAT_BASE = 32'h6000_0000;
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
 
   class job_c;
     int unsigned  index;
@@ -179,6 +181,7 @@ module tb_dma;
   stat_s                         stat_cur;
   stat_s                         stat_exp           [       $];
   byte unsigned                  expect_mem         [int unsigned];
+  bit                            preloaded          [int unsigned];
   bit                            wild               [int unsigned];
   addr_t                         in_arena;
   addr_t                         dst_arena;
@@ -205,50 +208,63 @@ module tb_dma;
   longint                        dec_first_cycle;
   longint                        dec_last_cycle;
   int unsigned                   dec_data_beats;
+  int unsigned                   axi_reads;
+  int unsigned                   axi_writes;
+  int unsigned                   reads_open;
+  int unsigned                   reads_open_max;
+  int unsigned                   read_errors_sent;
+  int unsigned                   write_errors_sent;
+  int unsigned                   aw_taken;
+  int unsigned                   wlast_taken;
 
   // Memory with AXI checks
-  tb_dma_axi_mem #(
-      .READ_LATENCY(READ_LATENCY)
+  bth_axi_mem #(
+      .ADDR_W      (AXI_ADDR_W),
+      .DATA_W      (AXI_DATA_W),
+      .ID_W        (AXI_ID_W),
+      .READ_LATENCY(READ_LATENCY),
+      .READS_MAX   (AXI_READS_MAX),
+      .BURST_MAX   (AXI_BURST_MAX)
   ) u_mem (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .i_awvalid(awvalid),
-      .o_awready(awready),
-      .i_awid   (awid),
-      .i_awaddr (awaddr),
-      .i_awlen  (awlen),
-      .i_awsize (awsize),
-      .i_awburst(awburst),
-      .i_awlock (awlock),
-      .i_awcache(awcache),
-      .i_awprot (awprot),
-      .i_awqos  (awqos),
-      .i_wvalid (wvalid),
-      .o_wready (wready),
-      .i_wdata  (wdata),
-      .i_wstrb  (wstrb),
-      .i_wlast  (wlast),
-      .o_bvalid (bvalid),
-      .i_bready (bready),
-      .o_bid    (bid),
-      .o_bresp  (bresp),
-      .i_arvalid(arvalid),
-      .o_arready(arready),
-      .i_arid   (arid),
-      .i_araddr (araddr),
-      .i_arlen  (arlen),
-      .i_arsize (arsize),
-      .i_arburst(arburst),
-      .i_arlock (arlock),
-      .i_arcache(arcache),
-      .i_arprot (arprot),
-      .i_arqos  (arqos),
-      .o_rvalid (rvalid),
-      .i_rready (rready),
-      .o_rid    (rid),
-      .o_rdata  (rdata),
-      .o_rresp  (rresp),
-      .o_rlast  (rlast)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awvalid(awvalid),
+      .awready(awready),
+      .awid   (awid),
+      .awaddr (awaddr),
+      .awlen  (awlen),
+      .awsize (awsize),
+      .awburst(awburst),
+      .awlock (awlock),
+      .awcache(awcache),
+      .awprot (awprot),
+      .awqos  (awqos),
+      .wvalid (wvalid),
+      .wready (wready),
+      .wdata  (wdata),
+      .wstrb  (wstrb),
+      .wlast  (wlast),
+      .bvalid (bvalid),
+      .bready (bready),
+      .bid    (bid),
+      .bresp  (bresp),
+      .arvalid(arvalid),
+      .arready(arready),
+      .arid   (arid),
+      .araddr (araddr),
+      .arlen  (arlen),
+      .arsize (arsize),
+      .arburst(arburst),
+      .arlock (arlock),
+      .arcache(arcache),
+      .arprot (arprot),
+      .arqos  (arqos),
+      .rvalid (rvalid),
+      .rready (rready),
+      .rid    (rid),
+      .rdata  (rdata),
+      .rresp  (rresp),
+      .rlast  (rlast)
   );
 
   bth_dma u_dut (
@@ -363,12 +379,24 @@ module tb_dma;
     end
   endfunction
 
-  function automatic logic [63:0] mem_word(addr_t addr);
-    logic [63:0] word;
-    for (int i = 0; i < 8; i++) begin
-      word[i*8+:8] = u_mem.peek(addr + addr_t'(i));
+  // Memory model access
+  function automatic bit read_err_at(addr_t addr);
+    addr_t beat;
+    beat = addr & ~addr_t'(7);
+    return u_mem.error_for(1'b0, beat, beat + 8) != RESP_OKAY;
+  endfunction
+
+  function automatic bit write_err_at(addr_t addr);
+    addr_t beat;
+    beat = addr & ~addr_t'(7);
+    return u_mem.error_for(1'b1, beat, beat + 8) != RESP_OKAY;
+  endfunction
+
+  function automatic void preload(addr_t addr, int unsigned len);
+    for (int unsigned i = 0; i < len; i++) begin
+      u_mem.poke(addr + addr_t'(i), 8'(rand32()));
+      preloaded[addr+i] = 1'b1;
     end
-    return word;
   endfunction
 
   function automatic job_hdr_t hdr_of(job_c j);
@@ -431,7 +459,7 @@ module tb_dma;
     hi = lo + addr_t'(8 * rand_range(1, 3));
     end_beat = (base + addr_t'(len) + 7) & ~addr_t'(7);
     if (hi > end_beat) hi = end_beat;
-    u_mem.add_read_err(lo, hi);
+    u_mem.add_error(1'b0, lo, hi, RESP_SLVERR);
   endfunction
 
   function automatic void add_write_err_in(addr_t base, int unsigned len);
@@ -442,7 +470,7 @@ module tb_dma;
     hi = lo + addr_t'(8 * rand_range(1, 3));
     end_beat = (base + addr_t'(len) + 7) & ~addr_t'(7);
     if (hi > end_beat) hi = end_beat;
-    u_mem.add_write_err(lo, hi);
+    u_mem.add_error(1'b1, lo, hi, RESP_SLVERR);
   endfunction
 
   function automatic profile_t random_profile(bit long_code);
@@ -541,10 +569,12 @@ module tb_dma;
     // Place the input and its read faults
     j.src = alloc(in_arena, j.in_len);
     in_arena = j.src + j.in_len;
+    preload(j.src, j.in_len);
     j.rel = '0;
     if (j.has_rel) begin
       j.rel = alloc(in_arena, j.in_len);
       in_arena = j.rel + j.in_len;
+      preload(j.rel, j.in_len);
     end
     if (chance(read_err_pct)) begin
       if (j.has_rel && chance(50)) add_read_err_in(j.rel, j.in_len);
@@ -552,7 +582,7 @@ module tb_dma;
     end
     j.first_bad = j.in_len;
     for (int unsigned i = 0; i < j.in_len; i++) begin
-      if (u_mem.read_err_at(j.src + i) || (j.has_rel && u_mem.read_err_at(j.rel + i))) begin
+      if (read_err_at(j.src + i) || (j.has_rel && read_err_at(j.rel + i))) begin
         j.first_bad = i;
         break;
       end
@@ -605,10 +635,10 @@ module tb_dma;
     end
     j.write_err = 1'b0;
     for (int unsigned i = 0; i < out_len; i++) begin
-      if (u_mem.write_err_at(j.dst + i)) j.write_err = 1'b1;
+      if (write_err_at(j.dst + i)) j.write_err = 1'b1;
     end
     if (j.write_err) write_err_jobs++;
-    u_mem.allow(j.dst, out_len);
+    if (out_len > 0) u_mem.add_window(j.dst, j.dst + out_len);
     for (int unsigned i = 0; i < out_len; i++) begin
       if (j.abort || j.write_err) begin
         wild[j.dst+i] = 1'b1;
@@ -784,11 +814,12 @@ module tb_dma;
     if (c.outcome != expected) begin
       fail($sformatf("job %0d outcome %h, expected %h", j.index, c.outcome, expected));
     end
-    pending = u_mem.pending_in(j.dst, j.out_data.size());
+    pending = u_mem.unanswered_in(j.dst, j.dst + j.out_data.size());
     if (pending != 0) begin
-      fail($sformatf("job %0d completed with %0d bytes unanswered", j.index, pending));
+      fail($sformatf("job %0d completed with %0d write bursts unanswered", j.index, pending));
     end
-    if (j.abort && j.abort_at == 0 && u_mem.touched_in(j.dst, j.out_data.size()) != 0) begin
+    if (j.abort && j.abort_at == 0 && j.out_data.size() != 0 &&
+        u_mem.writes_in(j.dst, j.dst + j.out_data.size()) != 0) begin
       fail($sformatf("job %0d aborted before its data, yet data was written", j.index));
     end
     if (!j.abort && !j.write_err) begin
@@ -839,8 +870,8 @@ module tb_dma;
         if (first_desc_cycle < 0) first_desc_cycle = cycle;
         for (int b = 0; b < 4; b++) begin
           desc_exp.push_back(
-              '{queue_id: desc_rd.queue_id, data: mem_word(desc_rd.addr + addr_t'(8 * b)),
-              err: u_mem.read_err_at(desc_rd.addr + addr_t'(8 * b)), last: b == 3});
+              '{queue_id: desc_rd.queue_id, data: u_mem.peek_word(desc_rd.addr + addr_t'(8 * b)),
+              err: read_err_at(desc_rd.addr + addr_t'(8 * b)), last: b == 3});
         end
       end
       if (!desc_rd_valid || desc_rd_ready) begin
@@ -848,9 +879,10 @@ module tb_dma;
           addr_t addr;
           desc_arena += addr_t'(32 * rand_range(1, 4));
           addr = desc_arena;
+          preload(addr, 32);
           if (chance(desc_err_pct)) begin
-            if (chance(50)) u_mem.add_read_err(addr, addr + 32);
-            else u_mem.add_read_err(addr + addr_t'(8 * (rand32() % 4)), addr + 32);
+            if (chance(50)) u_mem.add_error(1'b0, addr, addr + 32, RESP_SLVERR);
+            else u_mem.add_error(1'b0, addr + addr_t'(8 * (rand32() % 4)), addr + 32, RESP_SLVERR);
           end
           desc_left--;
           desc_rd_valid <= 1'b1;
@@ -902,10 +934,11 @@ module tb_dma;
           stat_cur.addr   = stat_arena;
           stat_cur.record = {rand32(), rand32(), rand32(), rand32()};
           if (chance(stat_err_pct)) begin
-            u_mem.add_write_err(stat_cur.addr + addr_t'(8 * (rand32() % 2)), stat_cur.addr + 16);
+            u_mem.add_error(1'b1, stat_cur.addr + addr_t'(8 * (rand32() % 2)), stat_cur.addr + 16,
+                            RESP_SLVERR);
           end
-          stat_cur.err = u_mem.write_err_at(stat_cur.addr) || u_mem.write_err_at(stat_cur.addr + 8);
-          u_mem.allow(stat_cur.addr, 16);
+          stat_cur.err = write_err_at(stat_cur.addr) || write_err_at(stat_cur.addr + 8);
+          u_mem.add_window(stat_cur.addr, stat_cur.addr + 16);
           for (int i = 0; i < 16; i++) begin
             if (stat_cur.err) wild[stat_cur.addr+i] = 1'b1;
             else expect_mem[stat_cur.addr+i] = stat_cur.record[i*8+:8];
@@ -931,7 +964,7 @@ module tb_dma;
             fail($sformatf(
                  "status write at %08h: err %0d, expected %0d", e.addr, stat_rsp_err, e.err));
           end
-          if (!e.err && {mem_word(e.addr + 8), mem_word(e.addr)} != e.record) begin
+          if (!e.err && {u_mem.peek_word(e.addr + 8), u_mem.peek_word(e.addr)} != e.record) begin
             fail($sformatf("status record at %08h not in memory at its response", e.addr));
           end
           stats_checked++;
@@ -951,10 +984,50 @@ module tb_dma;
     if (producers >= 2) multi_open_cycles++;
   end
 
+  // Count AXI traffic and check the rules the memory model leaves to this test
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reads_open  = 0;
+      aw_taken    = 0;
+      wlast_taken = 0;
+    end else begin
+      if (!rready || !bready) fail("RREADY or BREADY low out of reset");
+      if (arvalid && arready) begin
+        if (araddr[2:0] != '0) fail($sformatf("read address %08h not beat aligned", araddr));
+        reads_open++;
+        if (reads_open > reads_open_max) reads_open_max = reads_open;
+      end
+      if (awvalid && awready) begin
+        if (awaddr[2:0] != '0) fail($sformatf("write address %08h not beat aligned", awaddr));
+        aw_taken++;
+      end
+      if (wvalid && wready) begin
+        if (wlast_taken > aw_taken) fail("write data beyond WLAST before its address");
+        if (wlast) wlast_taken++;
+      end
+      if (rvalid && rready) begin
+        if (rresp == RESP_SLVERR) read_errors_sent++;
+        if (rlast) begin
+          reads_open--;
+          axi_reads++;
+        end
+      end
+      if (bvalid && bready) begin
+        if (bresp == RESP_SLVERR) write_errors_sent++;
+        axi_writes++;
+      end
+    end
+  end
+
+  // Vary the write response delay
+  always @(negedge clk) begin
+    u_mem.set_latency(READ_LATENCY, rand_range(2, 9), 0);
+  end
+
   // Check busy while a job is open or a transaction outstanding
   always @(negedge clk) begin
-    if (rst_n && !busy && (tag_accepted != '0 || u_mem.reads_open != 0 ||
-                           u_mem.aw_q.size() != 0 || u_mem.b_q.size() != 0)) begin
+    if (rst_n && !busy && (tag_accepted != '0 || u_mem.read_queue.size() != 0 ||
+                           u_mem.write_queue.size() != 0 || u_mem.unanswered.size() != 0)) begin
       fail("busy low with a job open or a transaction outstanding");
     end
   end
@@ -1005,11 +1078,8 @@ module tb_dma;
     stat_err_pct = 0;
     cross_pct = 0;
     long_pct = 0;
-    u_mem.ar_stall_pct = 0;
-    u_mem.aw_stall_pct = 0;
-    u_mem.w_stall_pct = 0;
-    u_mem.r_gap_pct = 0;
-    u_mem.b_gap_pct = 0;
+    u_mem.set_stalls(0, 0, 0);
+    u_mem.set_gaps(0, 0);
   endtask
 
   task automatic set_backpressure(int unsigned pct);
@@ -1020,11 +1090,8 @@ module tb_dma;
     desc_gap_pct = pct;
     desc_rsp_stall_pct = pct;
     stat_gap_pct = pct;
-    u_mem.ar_stall_pct = pct;
-    u_mem.aw_stall_pct = pct;
-    u_mem.w_stall_pct = pct;
-    u_mem.r_gap_pct = pct;
-    u_mem.b_gap_pct = pct;
+    u_mem.set_stalls(pct, pct, pct);
+    u_mem.set_gaps(pct, pct);
   endtask
 
   task automatic wait_done(string name);
@@ -1060,33 +1127,33 @@ module tb_dma;
     longint start;
     jobs_before = jobs_completed;
     symbols_before = symbols_checked;
-    errors_before = errors + u_mem.errors;
+    errors_before = errors + u_mem.violations;
     start = cycle;
     $display("Phase %s: %0d jobs, %0d descriptor reads, %0d status writes", name, jobs_left,
              desc_left, stat_left);
     wait_done(name);
     $display("  done in %0d cycles: %0d jobs, %0d symbols, %0d new failures", cycle - start,
              jobs_completed - jobs_before, symbols_checked - symbols_before,
-             errors + u_mem.errors - errors_before);
+             errors + u_mem.violations - errors_before);
   endtask
 
   // Check every written byte against the expected image
   task automatic check_memory();
     int unsigned checked;
     checked = 0;
-    foreach (u_mem.mem[addr]) begin
+    foreach (u_mem.memory[addr]) begin
       if (expect_mem.exists(addr)) begin
-        if (u_mem.mem[addr] != expect_mem[addr]) begin
+        if (u_mem.memory[addr] != expect_mem[addr]) begin
           fail($sformatf(
-               "memory at %08h: %02h, expected %02h", addr, u_mem.mem[addr], expect_mem[addr]));
+               "memory at %08h: %02h, expected %02h", addr, u_mem.memory[addr], expect_mem[addr]));
         end
         checked++;
-      end else if (!wild.exists(addr)) begin
+      end else if (!wild.exists(addr) && !preloaded.exists(addr)) begin
         fail($sformatf("memory at %08h written outside every buffer", addr));
       end
     end
     foreach (expect_mem[addr]) begin
-      if (!u_mem.mem.exists(addr)) begin
+      if (!u_mem.memory.exists(addr)) begin
         fail($sformatf("memory at %08h never written", addr));
       end
     end
@@ -1133,7 +1200,6 @@ module tb_dma;
     if (!$value$plusargs("SEED=%d", seed)) seed = SEED_DEFAULT;
     $display("tb_dma: seed %0d, read latency %0d cycles", seed, READ_LATENCY);
     rng = seed * 32'h2545_F491 + 32'h9E37_79B9;
-    u_mem.set_seed(seed);
     first_take_cycle = 0;
     first_desc_cycle = 0;
     first_stat_cycle = 0;
@@ -1163,6 +1229,14 @@ module tb_dma;
     dec_data_beats = 0;
     dec_first_cycle = 0;
     dec_last_cycle = 0;
+    axi_reads = 0;
+    axi_writes = 0;
+    reads_open = 0;
+    reads_open_max = 0;
+    read_errors_sent = 0;
+    write_errors_sent = 0;
+    aw_taken = 0;
+    wlast_taken = 0;
     tag_used = '0;
     tag_accepted = '0;
     abort_tags = '0;
@@ -1177,7 +1251,9 @@ module tb_dma;
 
     // Reset from a random state
     rst_n = 1'b0;
-    repeat (RESET_CYCLES_MIN + 2) @(negedge clk);
+    @(negedge clk);
+    u_mem.set_seed(seed);
+    repeat (RESET_CYCLES_MIN + 1) @(negedge clk);
     resets_done++;
     rst_n = 1'b1;
     repeat (4) @(negedge clk);
@@ -1300,13 +1376,13 @@ module tb_dma;
         stats_checked, stat_err_count);
     $display(
         "Summary: %0d AXI reads, %0d AXI writes, at most %0d reads outstanding, %0d cycles with two or more producers busy",
-        u_mem.reads_done, u_mem.writes_done, u_mem.reads_open_max, multi_open_cycles);
-    if (u_mem.read_errors_sent == 0 || u_mem.write_errors_sent == 0 || err_symbols == 0 ||
+        axi_reads, axi_writes, reads_open_max, multi_open_cycles);
+    if (read_errors_sent == 0 || write_errors_sent == 0 || err_symbols == 0 ||
         desc_err_beats == 0 || stat_err_count == 0 || write_err_jobs == 0 || early_abort_jobs == 0 ||
         page_crossings == 0 || full_jobs == 0) begin
       fail("a fault case was never exercised");
     end
-    errors += u_mem.errors;
+    errors += u_mem.violations;
     if (errors != 0) begin
       $fatal(1, "FAIL: %0d mismatches", errors);
     end
