@@ -30,3 +30,4 @@ opt -full
 ../rtl/cmdq/bth_cmdq.sv
 cmdq_order_props.sv
 cmdq_order_env.sv
+cmdq_order_dut.svh

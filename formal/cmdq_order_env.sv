@@ -9,7 +9,7 @@ module cmdq_order_env
     parameter int unsigned TAG_COUNT = 4,
     parameter int unsigned TAG_LIMIT = 3
 ) (
-    input logic                    i_clk,
+    input logic                    clk,
     input logic [ QUEUE_COUNT-1:0] enable,
     input logic [ QUEUE_COUNT-1:0] post,
     input logic [ QUEUE_COUNT-1:0] queue_abort,
@@ -50,7 +50,7 @@ module cmdq_order_env
   logic init_r = 1'b1;
   logic rst_n;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     init_r <= 1'b0;
   end
 
@@ -94,28 +94,11 @@ module cmdq_order_env
 
   queue_cfg_t [QUEUE_COUNT-1:0] queue_cfg;
   ring_idx_t [QUEUE_COUNT-1:0] prod_r;
-  queue_stat_t [QUEUE_COUNT-1:0] queue_stat;
-  logic desc_rd_valid;
-  desc_rd_req_t desc_rd;
   logic desc_rsp_valid;
-  logic desc_rsp_ready;
   desc_rd_rsp_t desc_rsp;
-  logic job_valid;
-  job_t job;
-  logic cpl_ready;
-  logic stat_wr_valid;
-  status_wr_t stat_wr;
-  logic ctx_claim_valid;
-  ctx_claim_t ctx_claim;
-  logic [TAG_COUNT-1:0] abort_tags;
-  logic tag_free_valid;
-  tag_t tag_free;
-  logic [QUEUE_COUNT-1:0] evt_done;
-  logic [QUEUE_COUNT-1:0] evt_abort_done;
-  logic evt_status_err;
-  queue_t evt_status_err_queue;
-  addr_t evt_status_err_addr;
-  logic busy;
+
+  `include "cmdq_order_dut.svh"
+
   status_word0_t stat_word0;
   status_word1_t stat_word1;
 
@@ -128,7 +111,7 @@ module cmdq_order_env
 
     assign posted = RING_INDEX_W'(prod_r[q]) - RING_INDEX_W'(queue_stat[q].cons);
 
-    always_ff @(posedge i_clk) begin
+    always_ff @(posedge clk) begin
       if (!rst_n) begin
         prod_r[q] <= '0;
       end else if (post[q] && (posted != '1)) begin
@@ -183,7 +166,7 @@ module cmdq_order_env
     desc_rsp.last = beat_last;
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_head_r <= '0;
       read_tail_r <= '0;
@@ -220,7 +203,7 @@ module cmdq_order_env
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (!rst_n) begin
       issued_r <= '0;
     end else begin
@@ -244,7 +227,7 @@ module cmdq_order_env
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (!rst_n) begin
       stat_open_r  <= '0;
       claim_open_r <= '0;
@@ -256,86 +239,15 @@ module cmdq_order_env
     end
   end
 
-  bth_cmdq #(
-      .QUEUE_COUNT (QUEUE_COUNT),
-      .RING_INDEX_W(RING_INDEX_W),
-      .TAG_COUNT   (TAG_COUNT),
-      .TAG_LIMIT   (TAG_LIMIT)
-  ) u_dut (
-      .i_clk                 (i_clk),
-      .i_rst_n               (rst_n),
-      .i_queue_cfg           (queue_cfg),
-      .i_queue_abort         (queue_abort),
-      .i_cons_load           (cons_load),
-      .i_cons_load_value     (cons_load_value),
-      .o_queue_stat          (queue_stat),
-      .i_profile             (profile),
-      .i_profile_valid       (profile_valid),
-      .o_desc_rd_valid       (desc_rd_valid),
-      .i_desc_rd_ready       (desc_rd_ready),
-      .o_desc_rd             (desc_rd),
-      .i_desc_rsp_valid      (desc_rsp_valid),
-      .o_desc_rsp_ready      (desc_rsp_ready),
-      .i_desc_rsp            (desc_rsp),
-      .o_job_valid           (job_valid),
-      .i_job_ready           (job_ready),
-      .o_job                 (job),
-      .i_cpl_valid           (cpl_valid),
-      .o_cpl_ready           (cpl_ready),
-      .i_cpl                 (cpl),
-      .o_stat_wr_valid       (stat_wr_valid),
-      .i_stat_wr_ready       (stat_wr_ready),
-      .o_stat_wr             (stat_wr),
-      .i_stat_rsp_valid      (stat_rsp_valid),
-      .i_stat_rsp_err        (stat_rsp_err),
-      .o_ctx_claim_valid     (ctx_claim_valid),
-      .i_ctx_claim_ready     (ctx_claim_ready),
-      .o_ctx_claim           (ctx_claim),
-      .i_ctx_claim_rsp_valid (ctx_claim_rsp_valid),
-      .i_ctx_claim_rsp       (ctx_claim_rsp),
-      .o_abort_tags          (abort_tags),
-      .o_tag_free_valid      (tag_free_valid),
-      .o_tag_free            (tag_free),
-      .o_evt_done            (evt_done),
-      .o_evt_abort_done      (evt_abort_done),
-      .o_evt_status_err      (evt_status_err),
-      .o_evt_status_err_queue(evt_status_err_queue),
-      .o_evt_status_err_addr (evt_status_err_addr),
-      .o_busy                (busy)
-  );
-
-  cmdq_order_props #(
-      .QUEUE_COUNT   (QUEUE_COUNT),
-      .RING_INDEX_W  (RING_INDEX_W),
-      .TAG_COUNT     (TAG_COUNT),
-      .TAG_LIMIT     (TAG_LIMIT),
-      .CHECK_USER_TAG(1'b1)
-  ) u_props (
-      .i_clk            (i_clk),
-      .i_rst_n          (rst_n),
-      .i_queue_cfg      (queue_cfg),
-      .i_queue_stat     (queue_stat),
-      .i_desc_rd_valid  (desc_rd_valid),
-      .i_desc_rd_ready  (desc_rd_ready),
-      .i_desc_rd        (desc_rd),
-      .i_job_valid      (job_valid),
-      .i_job_ready      (job_ready),
-      .i_job            (job),
-      .i_stat_wr_valid  (stat_wr_valid),
-      .i_stat_wr_ready  (stat_wr_ready),
-      .i_stat_wr        (stat_wr),
-      .i_stat_rsp_valid (stat_rsp_valid),
-      .i_stat_rsp_err   (stat_rsp_err),
-      .i_ctx_claim_valid(ctx_claim_valid),
-      .i_ctx_claim_ready(ctx_claim_ready),
-      .i_ctx_claim      (ctx_claim),
-      .i_tag_free_valid (tag_free_valid),
-      .i_tag_free       (tag_free)
-  );
-
-  // Invariants that make the order properties inductive
+  // Invariants that make the order properties inductive and carry each ring index from the
+  // read to its record
   localparam int unsigned ORDER_DEPTH = TAG_LIMIT;
+  localparam int unsigned LIST_DEPTH = TAG_LIMIT;
   localparam int unsigned WRITE_PTR_W = 2;
+
+  function automatic logic [KEY_W-1:0] key_of(queue_t queue_id, logic [RING_INDEX_W-1:0] index);
+    return {queue_id, index};
+  endfunction
 
   for (genvar q = 0; q < QUEUE_COUNT; q++) begin : g_invariant
     qstate_e state;
@@ -356,6 +268,10 @@ module cmdq_order_env
     logic writing;
     logic awaiting;
     logic running;
+    logic [RING_INDEX_W-1:0] head_index;
+    logic [RING_INDEX_W-1:0] slot_index;
+    logic [1:0] list_rd;
+    logic [1:0] list_count;
 
     assign state = u_dut.u_status.state_r[q];
     assign cons = u_dut.u_status.cons_r[q];
@@ -375,6 +291,13 @@ module cmdq_order_env
     assign running = (state == QSTATE_RUNNING) || (state == QSTATE_ABORTING);
     assign fetch_next = u_props.g_queue[q].start ? cons : u_props.fetch_next_r[q];
     assign retire_now = u_props.retire_next_r[q] + RING_INDEX_W'(u_props.g_queue[q].drain_here);
+    assign list_rd = u_dut.u_status.g_order[q].u_order.rd_ptr_r;
+    assign list_count = u_dut.u_status.g_order[q].u_order.count_r;
+
+    // The order list starts at CONS, or past the failed record and the drained ones
+    assign head_index = (state == QSTATE_ERROR)
+        ? RING_INDEX_W'(cons + 1'b1 + RING_INDEX_W'(u_dut.u_status.drain_count_r[q])) : cons;
+    assign slot_index = RING_INDEX_W'(fetch_next - RING_INDEX_W'(reads_open) - RING_INDEX_W'(filled));
 
     always_comb begin
       reads_open = '0;
@@ -386,7 +309,7 @@ module cmdq_order_env
       end
     end
 
-    always @(posedge i_clk) begin
+    always @(posedge clk) begin
       if (rst_n && u_props.active_r) begin
         // Nothing is held by a disabled queue
         assert ((state != QSTATE_DISABLED)
@@ -427,6 +350,52 @@ module cmdq_order_env
             && (stat_word1.desc_index == 16'(cons))));
       end
     end
+
+    always @(posedge clk) begin
+      if (rst_n && u_props.active_r) begin
+        // Filled slots follow the order list, a partly read slot follows them
+        assert ((state == QSTATE_DISABLED)
+            || (slot_index == RING_INDEX_W'(head_index + RING_INDEX_W'(list_count))));
+        assert ((filled == 3'd0) || (u_dut.u_fetch.g_queue[q].slot_r[head_slot].word0.user_tag
+            [KEY_W-1:0] == key_of(
+            queue_t'(q), slot_index
+        )));
+        assert ((filled != 3'd2) || (u_dut.u_fetch.g_queue[q].slot_r[!head_slot].word0.user_tag
+            [KEY_W-1:0] == key_of(
+            queue_t'(q), RING_INDEX_W'(slot_index + 1'b1)
+        )));
+        assert ((u_dut.u_fetch.g_queue[q].beat_r == '0)
+            || (u_dut.u_fetch.g_queue[q].slot_r[fill_slot].word0.user_tag[KEY_W-1:0]
+            == key_of(
+            queue_t'(q), RING_INDEX_W'(slot_index + RING_INDEX_W'(filled))
+        )));
+
+        // Tags in the order list carry their ring index, unless the read failed
+        for (int i = 0; i < LIST_DEPTH; i++) begin
+          if (32'(i) < 32'(list_count)) begin
+            automatic
+            tag_t
+            entry = u_dut.u_status.g_order[q].u_order.mem_r[(32'(list_rd)+i)%LIST_DEPTH];
+            assert ((u_dut.u_tags.user_tag_r[entry[TAG_INDEX_W-1:0]][KEY_W-1:0] == key_of(
+                queue_t'(q), RING_INDEX_W'(head_index + RING_INDEX_W'(i))
+            )) || (u_dut.u_check.desc_r.read_err && !u_dut.u_check.o_idle &&
+                   (u_dut.u_check.tag_r == entry)) ||
+                (u_dut.u_tags.done_r[entry[TAG_INDEX_W-1:0]] &&
+                 (u_dut.u_tags.outcome_r[entry[TAG_INDEX_W-1:0]].result == RES_DESC_READ_ERR) &&
+                 !u_dut.u_tags.issued_r[entry[TAG_INDEX_W-1:0]]));
+          end
+        end
+        if (!u_dut.u_check.o_idle && (u_dut.u_check.queue_r == queue_t'(q))) begin
+          assert (3'(u_dut.u_check.state_r) == 3'd1 || !u_dut.u_check.desc_r.read_err);
+        end
+
+        // The status write in progress carries the index of CONS
+        if (u_dut.u_status.stat_valid_r && (u_dut.u_status.stat_r.queue_id == queue_t'(q))) begin
+          assert ((u_dut.u_status.stat_r.record[7:0] == RES_DESC_READ_ERR)
+              || (u_dut.u_status.stat_r.record[16+:KEY_W] == key_of(queue_t'(q), cons)));
+        end
+      end
+    end
   end
 
   // Responses owed match the status writes accepted
@@ -440,7 +409,7 @@ module cmdq_order_env
   assign open_count = u_dut.u_status.u_open.count_r;
   assign write_head = u_props.write_head_r;
 
-  always @(posedge i_clk) begin
+  always @(posedge clk) begin
     if (rst_n && u_props.active_r) begin
       assert (open_count == awaiting_count);
       assert (32'(u_props.write_count_r) == 32'(open_count));
@@ -535,7 +504,7 @@ module cmdq_order_env
     assign freeing_here = tag_free_valid && u_props.issued_r[tag_free[TAG_INDEX_W-1:0]]
         && (u_props.issued_queue_r[tag_free[TAG_INDEX_W-1:0]] == queue_t'(q));
 
-    always @(posedge i_clk) begin
+    always @(posedge clk) begin
       if (rst_n && u_props.active_r) begin
         // Each order list holds the used tags of its queue, oldest first
         assert (32'(count) <= FIFO_DEPTH);
@@ -564,7 +533,7 @@ module cmdq_order_env
     end
   end
 
-  always @(posedge i_clk) begin
+  always @(posedge clk) begin
     if (rst_n && u_props.active_r) begin
       // Order list entries name distinct tags
       for (int a = 0; a < QUEUE_COUNT * FIFO_DEPTH; a++) begin
@@ -604,103 +573,8 @@ module cmdq_order_env
     end
   end
 
-  // Invariants that carry each ring index from the read to its record
-  localparam int unsigned LIST_DEPTH = TAG_LIMIT;
-
-  function automatic logic [KEY_W-1:0] key_of(queue_t queue_id, logic [RING_INDEX_W-1:0] index);
-    return {queue_id, index};
-  endfunction
-
-  for (genvar q = 0; q < QUEUE_COUNT; q++) begin : g_record_invariant
-    qstate_e state;
-    logic [RING_INDEX_W-1:0] cons;
-    logic [RING_INDEX_W-1:0] fetch_next;
-    logic [RING_INDEX_W-1:0] head_index;
-    logic [RING_INDEX_W-1:0] slot_index;
-    logic [1:0] ready;
-    logic head_slot;
-    logic fill_slot;
-    logic [2:0] filled;
-    logic [2:0] reads_open;
-    logic [1:0] list_rd;
-    logic [1:0] list_count;
-    logic pending;
-
-    assign state = u_dut.u_status.state_r[q];
-    assign cons = u_dut.u_status.cons_r[q];
-    assign ready = u_dut.u_fetch.g_queue[q].ready_r;
-    assign head_slot = u_dut.u_fetch.g_queue[q].head_slot_r;
-    assign fill_slot = u_dut.u_fetch.g_queue[q].fill_slot_r;
-    assign filled = 3'(ready[0]) + 3'(ready[1]);
-    assign list_rd = u_dut.u_status.g_order[q].u_order.rd_ptr_r;
-    assign list_count = u_dut.u_status.g_order[q].u_order.count_r;
-    assign pending = u_dut.u_fetch.req_valid_r && (u_dut.u_fetch.req_r.queue_id == queue_t'(q));
-    assign fetch_next = u_props.g_queue[q].start ? cons : u_props.fetch_next_r[q];
-
-    // The order list starts at CONS, or past the failed record and the drained ones
-    assign head_index = (state == QSTATE_ERROR)
-        ? RING_INDEX_W'(cons + 1'b1 + RING_INDEX_W'(u_dut.u_status.drain_count_r[q])) : cons;
-    assign slot_index = RING_INDEX_W'(fetch_next - RING_INDEX_W'(reads_open) - RING_INDEX_W'(filled));
-
-    always_comb begin
-      reads_open = '0;
-      for (int i = 0; i < READS_MAX; i++) begin
-        if ((32'(i) < 32'(read_count_r))
-            && (read_queue_r[(32'(read_head_r) + i) % READS_MAX] == queue_t'(q))) begin
-          reads_open = reads_open + 1'b1;
-        end
-      end
-    end
-
-    always @(posedge i_clk) begin
-      if (rst_n && u_props.active_r) begin
-        // Filled slots follow the order list, a partly read slot follows them
-        assert ((state == QSTATE_DISABLED)
-            || (slot_index == RING_INDEX_W'(head_index + RING_INDEX_W'(list_count))));
-        assert ((filled == 3'd0) || (u_dut.u_fetch.g_queue[q].slot_r[head_slot].word0.user_tag
-            [KEY_W-1:0] == key_of(
-            queue_t'(q), slot_index
-        )));
-        assert ((filled != 3'd2) || (u_dut.u_fetch.g_queue[q].slot_r[!head_slot].word0.user_tag
-            [KEY_W-1:0] == key_of(
-            queue_t'(q), RING_INDEX_W'(slot_index + 1'b1)
-        )));
-        assert ((u_dut.u_fetch.g_queue[q].beat_r == '0)
-            || (u_dut.u_fetch.g_queue[q].slot_r[fill_slot].word0.user_tag[KEY_W-1:0]
-            == key_of(
-            queue_t'(q), RING_INDEX_W'(slot_index + RING_INDEX_W'(filled))
-        )));
-
-        // Tags in the order list carry their ring index, unless the read failed
-        for (int i = 0; i < LIST_DEPTH; i++) begin
-          if (32'(i) < 32'(list_count)) begin
-            automatic
-            tag_t
-            entry = u_dut.u_status.g_order[q].u_order.mem_r[(32'(list_rd)+i)%LIST_DEPTH];
-            assert ((u_dut.u_tags.user_tag_r[entry[TAG_INDEX_W-1:0]][KEY_W-1:0] == key_of(
-                queue_t'(q), RING_INDEX_W'(head_index + RING_INDEX_W'(i))
-            )) || (u_dut.u_check.desc_r.read_err && !u_dut.u_check.o_idle &&
-                   (u_dut.u_check.tag_r == entry)) ||
-                (u_dut.u_tags.done_r[entry[TAG_INDEX_W-1:0]] &&
-                 (u_dut.u_tags.outcome_r[entry[TAG_INDEX_W-1:0]].result == RES_DESC_READ_ERR) &&
-                 !u_dut.u_tags.issued_r[entry[TAG_INDEX_W-1:0]]));
-          end
-        end
-        if (!u_dut.u_check.o_idle && (u_dut.u_check.queue_r == queue_t'(q))) begin
-          assert (3'(u_dut.u_check.state_r) == 3'd1 || !u_dut.u_check.desc_r.read_err);
-        end
-
-        // The status write in progress carries the index of CONS
-        if (u_dut.u_status.stat_valid_r && (u_dut.u_status.stat_r.queue_id == queue_t'(q))) begin
-          assert ((u_dut.u_status.stat_r.record[7:0] == RES_DESC_READ_ERR)
-              || (u_dut.u_status.stat_r.record[16+:KEY_W] == key_of(queue_t'(q), cons)));
-        end
-      end
-    end
-  end
-
   // Reads in flight carry the index of their place in the ring
-  always @(posedge i_clk) begin
+  always @(posedge clk) begin
     if (rst_n && u_props.active_r) begin
       for (int i = 0; i < READS_MAX; i++) begin
         if (32'(i) < 32'(read_count_r)) begin
@@ -713,15 +587,15 @@ module cmdq_order_env
             end
           end
           assert (read_index_r[(32'(read_head_r) + i) % READS_MAX] == RING_INDEX_W'(
-              (queue_id == 2'd0 ? g_record_invariant[0].fetch_next
-              : g_record_invariant[1].fetch_next) - RING_INDEX_W'(later) - 1'b1));
+              (queue_id == 2'd0 ? g_invariant[0].fetch_next
+              : g_invariant[1].fetch_next) - RING_INDEX_W'(later) - 1'b1));
         end
       end
     end
   end
 
   // Interface rules the proof also checks
-  always @(posedge i_clk) begin
+  always @(posedge clk) begin
     if (rst_n) begin
       assert (desc_rsp_ready);
       assert (cpl_ready);
@@ -742,7 +616,7 @@ module cmdq_order_env
 
     assign accept_here = stat_accept && (stat_wr.queue_id == queue_t'(q));
 
-    always_ff @(posedge i_clk) begin
+    always_ff @(posedge clk) begin
       if (!rst_n) begin
         last_index_r[q] <= '0;
         wrapped_r[q] <= 1'b0;
@@ -767,7 +641,7 @@ module cmdq_order_env
     end
   end
 
-  always @(posedge i_clk) begin
+  always @(posedge clk) begin
     if (rst_n) begin
       // Ring wrap, index 3 then index 0 on one queue
       cover (wrapped_r[1]);

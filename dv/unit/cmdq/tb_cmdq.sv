@@ -4,8 +4,10 @@ module tb_cmdq;
   import bth_pkg::*;
   import tb_cmdq_ref_pkg::*;
 
-  localparam int unsigned QUEUES = NUM_QUEUES;
-  localparam int unsigned TAGS = NUM_TAGS;
+  localparam int unsigned QUEUE_COUNT = NUM_QUEUES;
+  localparam int unsigned RING_INDEX_W = RING_IDX_W;
+  localparam int unsigned TAG_COUNT = NUM_TAGS;
+  localparam int unsigned TAG_LIMIT = TAGS_PER_QUEUE_MAX;
   localparam int unsigned TEST_CYCLES_MAX = 400000;
   localparam int unsigned ERRORS_MAX = 20;
   localparam logic [31:0] DESC_REGION = 32'h1000_0000;
@@ -20,112 +22,27 @@ module tb_cmdq;
     forever #5 clk = ~clk;
   end
 
-  // Ports
-  queue_cfg_t [QUEUES-1:0] queue_cfg;
-  logic [QUEUES-1:0] queue_abort;
-  logic [QUEUES-1:0] cons_load;
+  // Inputs of the unit
+  queue_cfg_t [QUEUE_COUNT-1:0] queue_cfg;
+  logic [QUEUE_COUNT-1:0] queue_abort;
+  logic [QUEUE_COUNT-1:0] cons_load;
   ring_idx_t cons_load_value;
-  queue_stat_t [QUEUES-1:0] queue_stat;
   profile_t [NUM_PROFILES-1:0] profile;
   logic [NUM_PROFILES-1:0] profile_valid;
-  logic desc_rd_valid;
   logic desc_rd_ready;
-  desc_rd_req_t desc_rd;
   logic desc_rsp_valid;
-  logic desc_rsp_ready;
   desc_rd_rsp_t desc_rsp;
-  logic job_valid;
   logic job_ready;
-  job_t job;
   logic cpl_valid;
-  logic cpl_ready;
   completion_t cpl;
-  logic stat_wr_valid;
   logic stat_wr_ready;
-  status_wr_t stat_wr;
   logic stat_rsp_valid;
   logic stat_rsp_err;
-  logic ctx_claim_valid;
   logic ctx_claim_ready;
-  ctx_claim_t ctx_claim;
   logic ctx_claim_rsp_valid;
   ctx_claim_rsp_t ctx_claim_rsp;
-  logic [TAGS-1:0] abort_tags;
-  logic tag_free_valid;
-  tag_t tag_free;
-  logic [QUEUES-1:0] evt_done;
-  logic [QUEUES-1:0] evt_abort_done;
-  logic evt_status_err;
-  queue_t evt_status_err_queue;
-  addr_t evt_status_err_addr;
-  logic busy;
 
-  bth_cmdq u_dut (
-      .i_clk                 (clk),
-      .i_rst_n               (rst_n),
-      .i_queue_cfg           (queue_cfg),
-      .i_queue_abort         (queue_abort),
-      .i_cons_load           (cons_load),
-      .i_cons_load_value     (cons_load_value),
-      .o_queue_stat          (queue_stat),
-      .i_profile             (profile),
-      .i_profile_valid       (profile_valid),
-      .o_desc_rd_valid       (desc_rd_valid),
-      .i_desc_rd_ready       (desc_rd_ready),
-      .o_desc_rd             (desc_rd),
-      .i_desc_rsp_valid      (desc_rsp_valid),
-      .o_desc_rsp_ready      (desc_rsp_ready),
-      .i_desc_rsp            (desc_rsp),
-      .o_job_valid           (job_valid),
-      .i_job_ready           (job_ready),
-      .o_job                 (job),
-      .i_cpl_valid           (cpl_valid),
-      .o_cpl_ready           (cpl_ready),
-      .i_cpl                 (cpl),
-      .o_stat_wr_valid       (stat_wr_valid),
-      .i_stat_wr_ready       (stat_wr_ready),
-      .o_stat_wr             (stat_wr),
-      .i_stat_rsp_valid      (stat_rsp_valid),
-      .i_stat_rsp_err        (stat_rsp_err),
-      .o_ctx_claim_valid     (ctx_claim_valid),
-      .i_ctx_claim_ready     (ctx_claim_ready),
-      .o_ctx_claim           (ctx_claim),
-      .i_ctx_claim_rsp_valid (ctx_claim_rsp_valid),
-      .i_ctx_claim_rsp       (ctx_claim_rsp),
-      .o_abort_tags          (abort_tags),
-      .o_tag_free_valid      (tag_free_valid),
-      .o_tag_free            (tag_free),
-      .o_evt_done            (evt_done),
-      .o_evt_abort_done      (evt_abort_done),
-      .o_evt_status_err      (evt_status_err),
-      .o_evt_status_err_queue(evt_status_err_queue),
-      .o_evt_status_err_addr (evt_status_err_addr),
-      .o_busy                (busy)
-  );
-
-  // Order and loss checker shared with the proof
-  cmdq_order_props u_props (
-      .i_clk            (clk),
-      .i_rst_n          (rst_n),
-      .i_queue_cfg      (queue_cfg),
-      .i_queue_stat     (queue_stat),
-      .i_desc_rd_valid  (desc_rd_valid),
-      .i_desc_rd_ready  (desc_rd_ready),
-      .i_desc_rd        (desc_rd),
-      .i_job_valid      (job_valid),
-      .i_job_ready      (job_ready),
-      .i_job            (job),
-      .i_stat_wr_valid  (stat_wr_valid),
-      .i_stat_wr_ready  (stat_wr_ready),
-      .i_stat_wr        (stat_wr),
-      .i_stat_rsp_valid (stat_rsp_valid),
-      .i_stat_rsp_err   (stat_rsp_err),
-      .i_ctx_claim_valid(ctx_claim_valid),
-      .i_ctx_claim_ready(ctx_claim_ready),
-      .i_ctx_claim      (ctx_claim),
-      .i_tag_free_valid (tag_free_valid),
-      .i_tag_free       (tag_free)
-  );
+  `include "cmdq_order_dut.svh"
 
   // Random numbers
 
@@ -149,11 +66,11 @@ module tb_cmdq;
   // Bookkeeping
 
 
-  fetch_rec fetched[QUEUES][$];
-  fetch_rec tag_owner[TAGS];
-  bit tag_held[TAGS];
-  bit tag_cpl_sent[TAGS];
-  int unsigned tag_due[TAGS];
+  fetch_rec fetched[QUEUE_COUNT][$];
+  fetch_rec tag_owner[TAG_COUNT];
+  bit tag_held[TAG_COUNT];
+  bit tag_cpl_sent[TAG_COUNT];
+  int unsigned tag_due[TAG_COUNT];
 
   int unsigned cycle;
   int unsigned errors;
@@ -172,24 +89,24 @@ module tb_cmdq;
   int unsigned stat_err_pct;
   int unsigned claim_ready_pct;
   int unsigned claim_ok_pct;
-  bit hold_queue[QUEUES];
+  bit hold_queue[QUEUE_COUNT];
 
   // Software view of each queue
   logic [63:0] desc_mem[logic [31:0]];
   bit desc_err_once[logic [31:0]];
   bit stat_err_once[logic [31:0]];
-  ring_idx_t prod[QUEUES];
-  bit queue_err[QUEUES];
-  bit abort_seen[QUEUES];
-  bit abort_pending[QUEUES];
-  bit abort_done_seen[QUEUES];
-  bit stopped[QUEUES];
-  int unsigned abort_cycle[QUEUES];
-  int unsigned stop_cycle[QUEUES];
-  logic [31:0] stop_allowed_src[QUEUES];
-  int unsigned fetches_since_stop[QUEUES];
-  int unsigned expected_done[QUEUES];
-  int unsigned seen_done[QUEUES];
+  ring_idx_t prod[QUEUE_COUNT];
+  bit queue_err[QUEUE_COUNT];
+  bit abort_seen[QUEUE_COUNT];
+  bit abort_pending[QUEUE_COUNT];
+  bit abort_done_seen[QUEUE_COUNT];
+  bit stopped[QUEUE_COUNT];
+  int unsigned abort_cycle[QUEUE_COUNT];
+  int unsigned stop_cycle[QUEUE_COUNT];
+  logic [31:0] stop_allowed_src[QUEUE_COUNT];
+  int unsigned fetches_since_stop[QUEUE_COUNT];
+  int unsigned expected_done[QUEUE_COUNT];
+  int unsigned seen_done[QUEUE_COUNT];
   int unsigned responses;
   int unsigned drained;
   int unsigned tag_frees;
@@ -240,7 +157,7 @@ module tb_cmdq;
   function automatic int unsigned issued_on(int unsigned q);
     int unsigned count;
     count = 0;
-    for (int t = 0; t < TAGS; t++) begin
+    for (int t = 0; t < TAG_COUNT; t++) begin
       if (tag_owner[t] != null && tag_owner[t].queue_id == q) begin
         count++;
       end
@@ -369,7 +286,7 @@ module tb_cmdq;
     end
 
     expected_profile = (rec.word[0][3:0] == REF_RESUME) ? rec.claim_profile : rec.profile_copy;
-    expect_true(32'(job.tag) < TAGS && tag_owner[job.tag] == null, $sformatf(
+    expect_true(32'(job.tag) < TAG_COUNT && tag_owner[job.tag] == null, $sformatf(
                 "job tag %0d already in use", job.tag));
     expect_true(job.op == op_e'(rec.word[0][3:0]), "job op");
     expect_true(job.park == rec.word[0][7], "job park");
@@ -446,7 +363,7 @@ module tb_cmdq;
         if (!cpl_valid || cpl_ready) begin
           tag_t candidates[$];
           candidates.delete();
-          for (int t = 0; t < TAGS; t++) begin
+          for (int t = 0; t < TAG_COUNT; t++) begin
             if (tag_owner[t] != null && !tag_cpl_sent[t] && !(cpl_valid && 32'(cpl.tag) == t)
                 && (abort_tags[t] || (!tag_held[t] && tag_due[t] <= cycle))) begin
               candidates.push_back(tag_t'(t));
@@ -471,7 +388,7 @@ module tb_cmdq;
   initial begin
     forever begin
       @(posedge clk);
-      for (int q = 0; q < QUEUES; q++) begin
+      for (int q = 0; q < QUEUE_COUNT; q++) begin
         if (rst_n && stopped[q] && cycle <= stop_cycle[q] + 3 && job_valid
             && job.queue_id == queue_t'(q)) begin
           stop_allowed_src[q] = job.src;
@@ -485,7 +402,7 @@ module tb_cmdq;
     forever begin
       @(posedge clk);
       if (rst_n) begin
-        for (int t = 0; t < TAGS; t++) begin
+        for (int t = 0; t < TAG_COUNT; t++) begin
           if (tag_owner[t] != null) begin
             int unsigned q;
             q = tag_owner[t].queue_id;
@@ -742,7 +659,7 @@ module tb_cmdq;
     forever begin
       @(posedge clk);
       if (rst_n) begin
-        for (int q = 0; q < QUEUES; q++) begin
+        for (int q = 0; q < QUEUE_COUNT; q++) begin
           if (evt_done[q]) begin
             seen_done[q]++;
           end
@@ -1028,7 +945,7 @@ module tb_cmdq;
       bit idle;
       idle = !busy && reads.size() == 0 && status_writes.size() == 0 && claims.size() == 0
           && !cpl_valid;
-      for (int q = 0; q < QUEUES; q++) begin
+      for (int q = 0; q < QUEUE_COUNT; q++) begin
         if (queue_cfg[q].enable && queue_stat[q].state == QSTATE_RUNNING && posted(q) != 0) begin
           idle = 0;
         end
@@ -1044,14 +961,14 @@ module tb_cmdq;
 
   // Final checks of a test
   task automatic check_clean();
-    for (int q = 0; q < QUEUES; q++) begin
+    for (int q = 0; q < QUEUE_COUNT; q++) begin
       expect_true(fetched[q].size() == 0, $sformatf(
                   "queue %0d left %0d descriptors unfinished", q, fetched[q].size()));
       expect_true(seen_done[q] == expected_done[q], $sformatf(
                   "queue %0d DONE events %0d, expected %0d", q, seen_done[q], expected_done[q]));
       expect_true(!abort_pending[q], $sformatf("queue %0d abort never finished", q));
     end
-    for (int t = 0; t < TAGS; t++) begin
+    for (int t = 0; t < TAG_COUNT; t++) begin
       expect_true(tag_owner[t] == null, $sformatf("tag %0d never freed", t));
     end
     expect_true(expected_status_err.size() == 0, "status error event missing");
@@ -1065,7 +982,7 @@ module tb_cmdq;
   task automatic reset_all(logic [63:0] seed);
     rst_n <= 1'b0;
     rng_state = seed ^ 64'h9e37_79b9_7f4a_7c15;
-    for (int q = 0; q < QUEUES; q++) begin
+    for (int q = 0; q < QUEUE_COUNT; q++) begin
       queue_cfg[q] <= '{
           enable: 1'b0,
           size_log2: 4'd5,
@@ -1087,7 +1004,7 @@ module tb_cmdq;
       seen_done[q] = 0;
       hold_queue[q] = 1'b0;
     end
-    for (int t = 0; t < TAGS; t++) begin
+    for (int t = 0; t < TAG_COUNT; t++) begin
       tag_owner[t] = null;
       tag_held[t] = 1'b0;
       tag_cpl_sent[t] = 1'b0;
@@ -1146,7 +1063,7 @@ module tb_cmdq;
     expect_true(evt_done == '0 && evt_abort_done == '0 && !evt_status_err,
                 "event high after reset");
     expect_true(abort_tags == '0 && !busy, "abort flags or busy after reset");
-    for (int q = 0; q < QUEUES; q++) begin
+    for (int q = 0; q < QUEUE_COUNT; q++) begin
       expect_true(
           queue_stat[q].state == QSTATE_DISABLED && queue_stat[q].cons == '0
                   && queue_stat[q].drain_count == '0,
@@ -1345,7 +1262,7 @@ module tb_cmdq;
     int unsigned expected[$];
     begin_test("priority", 64'd3);
     job_ready_pct = 0;
-    for (int q = 0; q < QUEUES; q++) begin
+    for (int q = 0; q < QUEUE_COUNT; q++) begin
       queue_cfg[q].size_log2 <= 4'd3;
     end
     wait_cycles(2);
@@ -1391,11 +1308,11 @@ module tb_cmdq;
       post_encode(1);
     end
     wait_cycles(300);
-    expect_true(issued_on(1) == TAGS - TAGS_PER_QUEUE_MAX, $sformatf(
-                "queue 1 holds %0d tags, expected %0d", issued_on(1), TAGS - TAGS_PER_QUEUE_MAX));
+    expect_true(issued_on(1) == TAG_COUNT - TAGS_PER_QUEUE_MAX, $sformatf(
+                "queue 1 holds %0d tags, expected %0d", issued_on(1), TAG_COUNT - TAGS_PER_QUEUE_MAX));
     hold_queue[0] = 1'b0;
     hold_queue[1] = 1'b0;
-    for (int t = 0; t < TAGS; t++) begin
+    for (int t = 0; t < TAG_COUNT; t++) begin
       tag_held[t] = 1'b0;
     end
     end_test(20000);
@@ -1421,7 +1338,7 @@ module tb_cmdq;
 
     // Let the two youngest jobs finish first, they keep their own results
     released = 0;
-    for (int t = TAGS - 1; t >= 0; t--) begin
+    for (int t = TAG_COUNT - 1; t >= 0; t--) begin
       if (released < 2 && tag_owner[t] != null && tag_owner[t].queue_id == 1) begin
         tag_held[t] = 1'b0;
         tag_due[t]  = cycle;
@@ -1484,7 +1401,7 @@ module tb_cmdq;
     stat_err_once[queue_cfg[2].status_base] = 1'b1;
     wait_cycles(200);
     hold_queue[2] = 1'b0;
-    for (int t = 0; t < TAGS; t++) begin
+    for (int t = 0; t < TAG_COUNT; t++) begin
       tag_held[t] = 1'b0;
     end
     wait_state(2, QSTATE_ERROR, 5000);
@@ -1575,7 +1492,7 @@ module tb_cmdq;
   task automatic test_random(int unsigned seed);
     begin_test($sformatf("random seed %0d", seed), 64'(seed));
     randomize_knobs();
-    for (int q = 0; q < QUEUES; q++) begin
+    for (int q = 0; q < QUEUE_COUNT; q++) begin
       queue_cfg[q].size_log2 <= 4'(urange(2, 6));
     end
     wait_cycles(2);
