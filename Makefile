@@ -26,12 +26,18 @@ TOP_TESTS ?= top_smoke top_regs_access top_encode top_release top_hard_random to
 	top_n256 top_reset_first_access top_reset_traffic top_hard_d1_error top_hard_bm_length \
 	top_hard_erased_right top_hard_zero_syndrome_erased top_too_many_errors top_hard_all_held \
 	top_random_mix perf_hard top_hard_d1_error_soft top_soft_accept_limit top_soft_odd_check \
-	top_soft_random top_soft_d1_clean top_ctx_claims top_resume top_qchannel
+	top_soft_random top_soft_d1_clean top_ctx_claims top_resume top_qchannel top_qchannel_deny \
+	top_qchannel_wake top_qchannel_reset
 ALGO_WORDS ?= 600
 ALGO_EXT_WORDS ?= 150
 TOP_GEN ?= dv/model/gen_scenarios.py
 TOP_TB_LIST := dv/tb/tb.f
 TESTS ?= $(TOP_TESTS)
+TOGGLE_TESTS := perf_toggle_hard perf_toggle_soft perf_toggle_soft_clean
+TOGGLE_BUILD = $(BUILD)/toggle
+TOGGLE_MAX_WIDTH ?= 65536
+TOGGLE_LIMIT ?= 0.20
+RUN_ARGS ?=
 
 UNITS := $(notdir $(patsubst %/,%,$(wildcard dv/unit/*/)))
 FORMAL_JOBS := $(basename $(notdir $(wildcard formal/*.sby)))
@@ -45,6 +51,9 @@ SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 ifeq ($(COVERAGE),1)
 VERILATOR_SIM += --coverage
 OBJ := obj-coverage
+else ifeq ($(COVERAGE),toggle)
+VERILATOR_SIM += --coverage-toggle --coverage-max-width $(TOGGLE_MAX_WIDTH)
+OBJ := obj-toggle
 else
 OBJ := obj
 endif
@@ -58,12 +67,12 @@ SRAM_SLOW_LIBS = $(wildcard $(SG13G2)/sg13g2_sram/lib/RM_IHPSG13_*_slow_1p08V_12
 
 .PHONY: help lint lint-rtl lint-macros lint-header elab test test-top unit-test unit-gen \
 	unit-build unit-run top-build top-test top-gen top-run formal synth pnr mutants coverage \
-	perf-hard test-models clean
+	perf-hard perf-toggle test-models clean
 
 help:
 	@echo "CI targets: lint test elab formal mutants"
 	@echo "Sign-off:   synth pnr coverage"
-	@echo "One test:   test-<unit> (units: $(UNITS)), test-top TESTS='<test> ...', perf-hard"
+	@echo "One test:   test-<unit> (units: $(UNITS)), test-top TESTS='<test> ...', perf-hard, perf-toggle"
 
 define check_python
 	@test -x $(PYTHON) || { echo "$(1): $(PYTHON) not found, run .ci/run once or pass PYTHON=<python with galois>"; exit 1; }
@@ -137,6 +146,24 @@ test-top:
 perf-hard:
 	@$(MAKE) test-top TESTS=perf_hard
 
+# Count flop toggles in a build of its own. The error-free run also checks that the soft
+# path never wakes, and it runs on past that check's errors so that its count is still printed.
+perf-toggle:
+	$(call check_python,perf-toggle)
+	@$(MAKE) top-build BUILD=$(TOGGLE_BUILD) COVERAGE=toggle
+	@status=0; \
+	for test in $(TOGGLE_TESTS); do \
+		rm -f $(TOGGLE_BUILD)/top/$$test/coverage.dat; \
+		args=""; \
+		if [ $$test = perf_toggle_hard ]; then args="+SOFT_IDLE_CHECK +verilator+error+limit+100"; fi; \
+		$(MAKE) top-test BUILD=$(TOGGLE_BUILD) COVERAGE=toggle TEST=$$test RUN_ARGS="$$args" || status=1; \
+	done; \
+	$(PYTHON) scripts/toggle_count.py --limit $(TOGGLE_LIMIT) --hard $(TOGGLE_BUILD)/top/perf_toggle_hard \
+		--soft $(TOGGLE_BUILD)/top/perf_toggle_soft --soft-clean $(TOGGLE_BUILD)/top/perf_toggle_soft_clean \
+		|| status=1; \
+	test $$status -eq 0 || { echo "perf-toggle: FAIL"; exit 1; }; \
+	echo "perf-toggle: PASS"
+
 test-%:
 	@$(MAKE) unit-test UNIT=$*
 
@@ -189,8 +216,8 @@ top-gen:
 
 top-run:
 	@echo "test-top: running $(TEST) (seed $(SEED))"
-	@timeout $(TEST_TIMEOUT) $(BUILD)/top/$(OBJ)/Vtb_top +SCENARIO=$(TEST_DIR) $(SIM_ARGS) \
-		$(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(TEST_DIR)/coverage.dat) 2>&1 | tee $(TEST_DIR)/sim.log
+	@timeout $(TEST_TIMEOUT) $(BUILD)/top/$(OBJ)/Vtb_top +SCENARIO=$(TEST_DIR) $(SIM_ARGS) $(RUN_ARGS) \
+		$(if $(COVERAGE),+verilator+coverage+file+$(TEST_DIR)/coverage.dat) 2>&1 | tee $(TEST_DIR)/sim.log
 	@grep -q -E '^(PASS|XFAIL) $(TEST)$$' $(TEST_DIR)/sim.log || { echo "test-top: no PASS or XFAIL line in $(TEST_DIR)/sim.log"; exit 1; }
 	@! grep -q -E '%(Error|Fatal)' $(TEST_DIR)/sim.log || { echo "test-top: errors in $(TEST_DIR)/sim.log"; exit 1; }
 	@echo "test-top: $(TEST) $$(grep -o -E '^(PASS|XFAIL) ' $(TEST_DIR)/sim.log | tr -d ' ')"

@@ -384,6 +384,20 @@ The soft engine's clock gate opens only for a pass, and bth_sort reads
 reliabilities only after a hard failure, so error-free traffic never wakes
 the soft path.
 
+Operand isolation adds no cycle of latency. bth_enc drives its shared
+multiplier array with a zero scalar except while it builds a generator or
+takes a data beat, and its generator, root and extension registers load only
+for a job. In the Chien and Forney stage of bth_hdd the locator, evaluator
+and erasure registers load only when a word is accepted or scanned. The
+Forney operands of a lane load only when that lane finds a root, so the
+value multipliers stay still between roots. An error-free word takes the
+early exit and is never scanned.
+
+Flop toggles are counted with ``make perf-toggle``, which is described in
+the test plan, section Performance. On the hard path with error-free
+RS(255,223) traffic the syndrome unit and bth_dma account for most of them,
+because every symbol passes through both.
+
 The Q-Channel accepts a quiescence request only when every queue is drained
 and no AXI transaction is outstanding. It then gates the core clock, and
 otherwise it denies. Parked contexts keep their contents and their timers

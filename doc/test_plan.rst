@@ -141,6 +141,17 @@ Normal operation
    * - top_qchannel
      - Accept when quiescent, deny with work, wake on a ``PROD`` write while
        stopped, timers held while stopped
+   * - top_qchannel_deny
+     - Deny with descriptors posted and ``o_arvalid`` held off, with a job
+       in flight and ``o_awvalid`` held off, with reads and with writes
+       outstanding, ``o_qactive`` high in each, accept once drained
+   * - top_qchannel_wake
+     - ``o_qactive`` high and ``o_pready`` low for a ``QCTRL``, ``CONS`` or
+       ``CTX_RELEASE`` write while stopped, completion once ``i_qreqn``
+       rises, then traffic on the woken queue
+   * - top_qchannel_reset
+     - ``i_qreqn`` raised with reset applied at once while stopped and while
+       denied, run state after reset, then a new accept and traffic
    * - top_random_mix
      - Random operations on four queues with backpressure, error responses,
        aborts and profile writes
@@ -322,6 +333,25 @@ interface specification, section Performance.
    * - synth
      - ``make synth``
      -
+
+``make perf-toggle`` builds tb_top a second time with Verilator toggle
+coverage and runs perf_toggle_hard (error-free words, policy 1),
+perf_toggle_soft (the use-case-1 channel point, policy 2) and
+perf_toggle_soft_clean (error-free words, policy 2) in it. Each run covers
+200 RS(255,223) words on one queue. The counting script sums the toggles of
+every register under ``u_dut``, found by its ``_r`` suffix, and divides them
+by the symbols of the run. Wires and the testbench are not counted, and
+neither are the contents of the RAMs behind bth_ram_sp and bth_ram_tp. The
+reset, the register setup and the polling are counted in every run as well. The target fails when a coverage file is missing or unreadable or a
+count is zero, and it gives no ratio while bth_top has no ``u_sel``.
+
+The error-free run carries ``+SOFT_IDLE_CHECK``. A monitor bound into
+bth_top then fails the test when ``i_enable`` of ``u_soft_gate`` or
+``o_busy`` of ``u_sort``, ``u_newt``, ``u_gmd`` or ``u_sel`` is high out of
+reset. It finds these instances by name through probes bound into their
+modules, and it fails at the first clock after reset when one of them is
+missing. The run goes on past the monitor's errors, so its count is still
+printed.
 
 The gate-level run gl_reset_from_x starts the synthesized netlist from X in
 Icarus, checks that every control output is known after reset, and runs

@@ -277,6 +277,10 @@ def run_step(scenario, step, state):
         sc.check_qactive(step["level"])
     elif kind == "doorbell_stopped":
         sc.doorbell_while_stopped(step["queue"])
+    elif kind == "write_stopped":
+        sc.write_while_stopped(step["reg"], step.get("queue", 0), step.get("ctx", 0))
+    elif kind == "qreq":
+        sc.emit("qreq", int(step["level"]))
     elif kind == "regs":
         register_checks(sc)
     elif kind == "reset":
@@ -308,6 +312,9 @@ def run_step(scenario, step, state):
         else:
             symbols = sum(job.symbols for job in jobs)
         sc.emit("perf", *sc.hexs(symbols, int(round(step.get("min_rate", 0.95) * 1000))))
+    elif kind == "workload":
+        jobs = state["perf_jobs"]
+        sc.note(f"workload: {len(jobs)} words, {sum(job.symbols for job in jobs)} symbols")
     else:
         raise GenerationError(f"unknown step '{kind}'")
 

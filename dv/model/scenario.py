@@ -635,6 +635,25 @@ class Scenario:
         self.apbr(rec.REG_QCH_STATUS, rec.QCH_STOPPED | rec.QCH_QACTIVE)
         self.emit("apbw_held", *self.hexs(rec.reg_prod(queue_index), queue.prod, 300))
 
+    def write_while_stopped(self, register, queue_index=0, ctx=0):
+        """A QCTRL, CONS or CTX_RELEASE write while stopped waits with QACTIVE high as PROD does."""
+        if register == "qctrl":
+            queue = self.queues[queue_index]
+            addr, data = rec.reg_qctrl(queue_index), queue.size_log2 << rec.QCTRL_SIZE_SHIFT | rec.QCTRL_ENABLE
+        elif register == "cons":
+            queue = self.queues[queue_index]
+            if queue.pending:
+                raise GenerationError(f"queue {queue_index} has jobs, so its CONS cannot be written")
+            addr, data = rec.reg_cons(queue_index), queue.prod
+        elif register == "ctx_release":
+            addr, data = rec.REG_CTX_RELEASE, ctx
+            self.contexts.release(ctx)
+        else:
+            raise GenerationError(f"no held write for register '{register}'")
+        self.note(f"{register} written while the core clock is stopped")
+        self.apbr(rec.REG_QCH_STATUS, rec.QCH_STOPPED | rec.QCH_QACTIVE)
+        self.emit("apbw_held", *self.hexs(addr, data, 300))
+
     # Queue operations
     def doorbell(self, queue_index):
         queue = self.queues[queue_index]

@@ -414,6 +414,19 @@ module bth_enc
   a_operands_still :
   assert property (p_operands_still);
 
+  // The generator, root and extension registers feed the multipliers and hold between jobs
+  property p_operand_registers_still;
+    @(posedge i_clk) disable iff (!i_rst_n) (state_r == ST_IDLE) && !hdr_fire |=> $stable(
+        gen_r
+    ) && $stable(
+        root_r
+    ) && $stable(
+        acc_r
+    );
+  endproperty
+  a_operand_registers_still :
+  assert property (p_operand_registers_still);
+
   property p_no_ready_in_reset;
     @(posedge i_clk) !i_rst_n |-> !o_in_ready;
   endproperty

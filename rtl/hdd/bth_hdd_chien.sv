@@ -95,6 +95,7 @@ module bth_hdd_chien
   logic                         fetch_r;
   logic                         scanning;
   logic                         last_scan;
+  lane_mask_t                   lane_root;
   sym_t                         neg_root;
 
   // Start the row reads of every word that may have data as it arrives
@@ -231,6 +232,7 @@ module bth_hdd_chien
     end
 
     assign distance = dist_r + len_t'(p);
+    assign lane_root[p] = (lambda_even ^ lambda_odd) == '0;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -242,7 +244,13 @@ module bth_hdd_chien
 
     always_ff @(posedge i_clk) begin
       if (scanning) begin
-        eval_root_r[p] <= (lambda_even ^ lambda_odd) == '0;
+        eval_root_r[p] <= lane_root[p];
+      end
+    end
+
+    // Load the Forney operands only at a root, so the value multipliers stay still between roots
+    always_ff @(posedge i_clk) begin
+      if (scanning && lane_root[p]) begin
         eval_erased_r[p] <= gamma_value == '0;
         eval_odd_r[p] <= lambda_odd;
         eval_omega_r[p] <= omega_value;
@@ -387,6 +395,19 @@ module bth_hdd_chien
   endproperty
   a_list_fits :
   assert property (p_list_fits);
+
+  // Forney operands change only with a root
+  property p_forney_operands_still;
+    @(posedge i_clk) disable iff (!i_rst_n) !(scanning && lane_root != '0) |=> $stable(
+        eval_odd_r
+    ) && $stable(
+        eval_omega_r
+    ) && $stable(
+        eval_exp_r
+    );
+  endproperty
+  a_forney_operands_still :
+  assert property (p_forney_operands_still);
 
   property p_quiet_when_idle;
     @(posedge i_clk) disable iff (!i_rst_n) (state_r == ST_IDLE) |-> (eval_valid_r == '0);
