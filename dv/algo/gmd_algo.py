@@ -285,6 +285,14 @@ class Lanes:
     def snapshot(self, which):
         return [value.copy() for value in self.sets[which]]
 
+    def copy(self):
+        return Lanes(self.points, self.snapshot(SET_A), self.snapshot(SET_B))
+
+    def permute(self, source):
+        """Lane i takes the values and point of lane source[i]."""
+        self.points = self.points[source]
+        self.sets = [[value[source] for value in values] for values in self.sets]
+
 
 # Tail lanes hold (locator, derivative, discrepancy, its derivative); body lanes (locator, derivative, K)
 TAIL_LAMBDA = 0
@@ -306,66 +314,81 @@ def tail_lanes(start):
 
 
 @dataclass
+class TailState:
+    """Tail row registers and control that a context saves between passes."""
+    lanes: Lanes
+    low: int = SET_A
+    order: list = field(default_factory=lambda: [0, 1])
+    high_point: int = 0
+    next_m: int = 0
+
+    def copy(self):
+        return TailState(self.lanes.copy(), self.low, list(self.order), self.high_point, self.next_m)
+
+
+@dataclass
 class TailRun:
     script: list
     checkpoints: list
     values: dict = field(default_factory=dict)
     cycles: int = 0
+    state: TailState = None
 
 
-def tail_row(code, start):
-    """Modified Berlekamp-Massey on the tail row, every decision taken here at one step per cycle."""
-    limit = last_attempt(code)
-    lanes = tail_lanes(start)
-    low, high = SET_A, SET_B
-    order = [0, 1]
-    high_point = 0
-    script = []
-    checkpoints = []
-    values = {}
-    next_m = 0
-
+def advance_tail(state, locations, limit, run):
+    """Take steps from a saved tail row until every attempt up to limit is closed."""
+    lanes = state.lanes
+    order = state.order
     while True:
+        low = state.low
+        high = 1 - low
+
         # Search the low polynomial's first nonzero discrepancy
         delta = lanes.sets[low][TAIL_DELTA]
         nonzero = np.nonzero(delta[:limit])[0]
         point = int(nonzero[0]) if len(nonzero) else limit
 
         # Close every attempt whose key equations the low polynomial now meets
-        while next_m <= limit and next_m <= point:
-            checkpoints.append(Checkpoint(next_m, len(script), low, order[low]))
-            values[next_m] = lanes.snapshot(low)
-            next_m += 2
+        while state.next_m <= limit and state.next_m <= point:
+            run.checkpoints.append(Checkpoint(state.next_m, len(run.script), low, order[low]))
+            run.values[state.next_m] = lanes.snapshot(low)
+            state.next_m += 2
         if point >= limit:
-            break
+            return run
 
         # Bring the high polynomial up to the same point
-        if high_point < point:
-            if lanes.sets[high][TAIL_DELTA][high_point] == 0:
+        if state.high_point < point:
+            if lanes.sets[high][TAIL_DELTA][state.high_point] == 0:
                 raise AssertionError("high polynomial has a zero discrepancy behind the low one")
-            step = Step(SHIFT, high, high_point, int(start.locations[high_point]))
+            step = Step(SHIFT, high, state.high_point, int(locations[state.high_point]))
             lanes.apply(step)
-            script.append(step)
+            run.script.append(step)
             order[high] += 2
-            high_point += 1
+            state.high_point += 1
             continue
 
         # Force the high discrepancy to zero, then shift the low polynomial past the point
         low_delta = int(delta[point])
         high_delta = int(lanes.sets[high][TAIL_DELTA][point])
         if high_delta:
-            step = Step(FORCE, high, point, int(start.locations[point]), low_delta, high_delta)
+            step = Step(FORCE, high, point, int(locations[point]), low_delta, high_delta)
             lanes.apply(step)
-            script.append(step)
-        step = Step(SHIFT, low, point, int(start.locations[point]))
+            run.script.append(step)
+        step = Step(SHIFT, low, point, int(locations[point]))
         lanes.apply(step)
-        script.append(step)
+        run.script.append(step)
         order[low] += 2
-        high_point = point + 1
+        state.high_point = point + 1
         if order[low] > order[high]:
-            low, high = high, low
+            state.low = high
 
-    return TailRun(script, checkpoints, values)
+
+def tail_row(code, start):
+    """Modified Berlekamp-Massey on the tail row, every decision taken here at one step per cycle."""
+    state = TailState(tail_lanes(start))
+    run = advance_tail(state, start.locations, last_attempt(code), TailRun([], []))
+    run.state = state
+    return run
 
 
 def replay_tail(start, script, checkpoint):
@@ -535,8 +558,13 @@ class Pass:
 
 def soft_pass(code, word, rel):
     """One soft pass over a received word (held-back positions as 0)."""
+    return soft_pass_ordered(code, word, rel, newton_order(code, rel))
+
+
+def soft_pass_ordered(code, word, rel, order):
+    """One soft pass with the Newton order given, as a resume defines it."""
     synd = syndromes(code, word)
-    tail = tail_positions(code, rel)
+    tail = list(order[code.k:])
     start = erasure_decoder(code, synd, tail)
     run = tail_row(code, start)
     body = body_rows(code, run.script, run.checkpoints)
@@ -577,6 +605,233 @@ def schedule(result):
         cycles["replay and check"] = 0
     else:
         replay = (result.tail.checkpoints[chosen.m // 2].steps + 1) // 2
+        head_roots = [t for t in chosen.errors if t not in set(result.start.tail)]
+        values = (check if head_roots else 0) + VALUE_OVERHEAD
+        corrections = len(chosen.errors) + len(chosen.erased_values)
+        cycles["replay and check"] = replay + values + corrections + CHECK_OVERHEAD
+    cycles["total"] = sum(cycles.values())
+    return cycles
+
+
+# ---------------------------------------------------------------- resume
+
+# Extra latencies of a resume, in cycles
+CONTEXT_VECTORS = 12
+CONTEXT_OVERHEAD = 3
+UPDATE_OVERHEAD = 2
+STATE_ACCESSES = 12
+
+
+def body_start():
+    """Body lanes of a first pass, set A at (1, 0, 0) and set B at (0, 0, 1)."""
+    zeros = np.zeros(LANES * 8, dtype=np.int64)
+    ones = np.ones(LANES * 8, dtype=np.int64)
+    return [[ones, zeros, zeros.copy()], [zeros.copy(), zeros.copy(), ones.copy()]]
+
+
+def advance_body(code, sets, script, first, checkpoints):
+    """Apply script[first:] to every body row from saved values, with the low set at each checkpoint."""
+    rows = (code.n + LANES - 1) // LANES
+    points = body_points(code)
+    results = {c.m: [] for c in checkpoints}
+    end = [[value.copy() for value in values] for values in sets]
+    for row in range(rows):
+        span = slice(row * LANES, (row + 1) * LANES)
+        lanes = Lanes(points[span], [v[span] for v in sets[SET_A]], [v[span] for v in sets[SET_B]])
+        done = first
+        for checkpoint in checkpoints:
+            for step in script[done:checkpoint.steps]:
+                lanes.apply(step)
+            done = checkpoint.steps
+            results[checkpoint.m].append(lanes.snapshot(checkpoint.low))
+        for step in script[done:]:
+            lanes.apply(step)
+
+        # Store the row back to the context
+        for which in (SET_A, SET_B):
+            for index in range(3):
+                end[which][index][span] = lanes.sets[which][index]
+    values = {m: [np.concatenate([row[i] for row in parts]) for i in range(3)] for m, parts in results.items()}
+    return values, end
+
+
+@dataclass
+class Parked:
+    """What a context holds while it waits for held-back check symbols."""
+    code: Code
+    word: list
+    rel: list
+    start: Start
+    tail: TailState
+    script: list
+    checkpoints: list
+    body: list
+    scores: dict
+
+    @property
+    def held(self):
+        return self.code.held()
+
+    @property
+    def last_gd(self):
+        """Distance of the d-1 attempt."""
+        return self.scores[0]
+
+
+def parks(code, result):
+    """A pass parks when no candidate is accepted and a check symbol is still held back."""
+    return not result.decision.accepted and bool(code.held())
+
+
+def park(code, word, rel, result):
+    """Context contents after a pass. The test also parks passes that were accepted."""
+    _, body = advance_body(code, body_start(), result.tail.script, 0, [])
+    scores = {c.m: (c.gd if c.valid else None) for c in result.candidates}
+    return Parked(code, list(word), list(rel), result.start, result.tail.state.copy(), list(result.tail.script),
+                  list(result.tail.checkpoints), body, scores)
+
+
+@dataclass
+class Resumed:
+    code: Code
+    order: list
+    start: Start
+    tail: TailRun
+    body: dict
+    candidates: list
+    decision: Decision
+    cycles: dict
+    parked: Parked
+    old_body_replay: bool = False
+
+
+def resume_order(parked, positions, rel):
+    """Tail in the order of a resume: old received lanes, new symbols by reliability, then still held back."""
+    code = parked.code
+    received = code.check - len(parked.held)
+    arrived = sorted(positions, key=lambda t: (-rel[t], t))
+    still = [t for t in parked.held if t not in set(positions)]
+    return parked.start.tail[:received] + arrived + still
+
+
+def resume(parked, new_symbols, new_rel, mask):
+    """Continue a parked pass with the check symbols named by mask, given in position order."""
+    code = parked.code
+    positions = [code.k + i for i in range(code.check) if (mask >> i) & 1]
+    if not positions or mask >> code.check or any(t not in parked.held for t in positions):
+        raise ValueError("mask names a position that the context does not still hold back")
+    if len(new_symbols) != len(positions) or len(new_rel) != len(positions):
+        raise ValueError("one symbol and one reliability per mask bit")
+    new_code = Code(code.n, code.check, code.first_root, code.punct & ~mask, code.accept)
+    word = list(parked.word)
+    rel = list(parked.rel)
+    for t, symbol, reliability in zip(positions, new_symbols, new_rel):
+        word[t] = symbol
+        rel[t] = reliability & REL_MAX
+    old = parked.start
+    tail = resume_order(parked, positions, rel)
+    source = [old.tail.index(t) for t in tail] + list(range(code.check, LANES))
+
+    # Add each new symbol to its lane's time-domain syndrome and discrepancies
+    added = np.zeros(LANES, dtype=np.int64)
+    for t in positions:
+        lane = old.tail.index(t)
+        added[lane] = mul(word[t], mul(int(old.derivative[lane]), inv(code.value_scale(t))))
+    state = parked.tail.copy()
+    for values in state.lanes.sets:
+        values[TAIL_DELTA] = values[TAIL_DELTA] ^ vmul(values[TAIL_LAMBDA], added)
+        values[TAIL_DDELTA] = values[TAIL_DDELTA] ^ vmul(values[TAIL_DLAMBDA], added)
+
+    # Move the held-back lanes into the resume order
+    state.lanes.permute(source)
+    start = Start(tail, old.locations[source], list(old.locator), (old.sigma ^ added)[source], old.derivative[source])
+
+    # Continue the tail row to the larger last attempt
+    run = TailRun(list(parked.script), [], {})
+    advance_tail(state, start.locations, last_attempt(new_code), run)
+    first = len(parked.script)
+    extra = TailRun(run.script[first:], run.checkpoints, run.values, 0, state)
+
+    # Run only the extra steps on the body rows
+    body, body_end = advance_body(new_code, parked.body, run.script, first, run.checkpoints)
+
+    # Form the new attempts' candidates
+    new = {c.m: make_candidate(new_code, word, rel, start, c, run.values[c.m], body[c.m]) for c in run.checkpoints}
+
+    # Score the old attempts again at the new symbols, from a replay of the old script
+    rescored = {}
+    replayed_tail = {}
+    replay = tail_lanes(start)
+    done = 0
+    for checkpoint in parked.checkpoints:
+        for step in parked.script[done:checkpoint.steps]:
+            replay.apply(step)
+        done = checkpoint.steps
+        m = checkpoint.m
+        gd = parked.scores[m]
+        if gd is None:
+            rescored[m] = Candidate(m, code.check - m, False, "rejected before the resume")
+            continue
+        delta = replay.sets[checkpoint.low][TAIL_DELTA]
+        for t in positions:
+            agree = delta[tail.index(t)] == 0
+            gd += -rel[t] if agree else rel[t]
+        rescored[m] = Candidate(m, code.check - m, True, "", checkpoint.degree, gd=gd)
+        replayed_tail[m] = replay.snapshot(checkpoint.low)
+
+    candidates = [rescored[c.m] for c in parked.checkpoints] + [new[c.m] for c in run.checkpoints]
+    decision = decide(new_code, candidates)
+
+    # Correct with an old attempt's own body values when it wins
+    old_body_replay = False
+    chosen = decision.candidate
+    if chosen is not None and chosen.m in rescored:
+        checkpoint = parked.checkpoints[chosen.m // 2]
+        if checkpoint.steps == first:
+            values = parked.body[checkpoint.low]
+        else:
+            old_body_replay = True
+            replayed, _ = advance_body(new_code, body_start(), parked.script, 0, [checkpoint])
+            values = replayed[checkpoint.m]
+        full = make_candidate(new_code, word, rel, start, checkpoint, replayed_tail[chosen.m], values)
+        if not full.valid or full.gd != chosen.gd:
+            raise AssertionError(f"old attempt m={chosen.m} scores {chosen.gd} but corrects to {full.gd}")
+        decision = Decision(True, full)
+
+    scores = {c.m: (c.gd if c.valid else None) for c in candidates}
+    after = Parked(new_code, word, rel, start, state.copy(), run.script, parked.checkpoints + run.checkpoints,
+                   body_end, scores)
+    result = Resumed(new_code, tail, start, extra, body, candidates, decision, {}, after, old_body_replay)
+    result.cycles = resume_schedule(parked, result, len(positions))
+    return result
+
+
+def resume_schedule(parked, result, arrived):
+    """Cycles of each stage of a resume, with the first-pass conventions of schedule()."""
+    code = result.code
+    check = code.check
+    rows = (code.n + LANES - 1) // LANES
+    steps = len(result.tail.script)
+    cycles = {}
+    cycles["context load"] = CONTEXT_VECTORS + CONTEXT_OVERHEAD
+    cycles["sort"] = 2 * ((arrived + ROW_SYMBOLS - 1) // ROW_SYMBOLS) + SORT_OVERHEAD
+    cycles["tail row"] = UPDATE_OVERHEAD + steps + TAIL_OVERHEAD
+
+    # Rows overlap their loads and stores with the steps, and the old script replays on the selector's row meanwhile
+    body = rows * max(STATE_ACCESSES, (steps + 1) // 2 + ROW_CHANGE) + BODY_OVERHEAD
+    rescore = (len(parked.script) + 1) // 2 + VALUE_OVERHEAD
+    cycles["body rows"] = max(body, rescore)
+    if result.old_body_replay:
+        chosen = parked.checkpoints[result.decision.candidate.m // 2]
+        cycles["old body replay"] = rows * ((chosen.steps + 1) // 2 + ROW_CHANGE) + BODY_OVERHEAD
+
+    # Replay to the chosen checkpoint, then values and corrections as in a first pass
+    chosen = result.decision.candidate
+    if chosen is None:
+        cycles["replay and check"] = 0
+    else:
+        checkpoints = result.parked.checkpoints
+        replay = (checkpoints[chosen.m // 2].steps + 1) // 2
         head_roots = [t for t in chosen.errors if t not in set(result.start.tail)]
         values = (check if head_roots else 0) + VALUE_OVERHEAD
         corrections = len(chosen.errors) + len(chosen.erased_values)
