@@ -19,6 +19,8 @@ reedsolo.init_tables(prim=algo.PRIM, generator=2, c_exp=8)
 
 WORDS = int(os.environ.get("BTH_ALGO_WORDS", "2400"))
 EXT_WORDS = int(os.environ.get("BTH_ALGO_EXT_WORDS", "600"))
+RESUME_WORDS = max(WORDS // 4, 1)
+EXT_RESUME_WORDS = max(EXT_WORDS // 4, 1)
 WORKERS = min(4, os.cpu_count() or 1)
 BATCH = 50
 SEED = 20260311
@@ -119,7 +121,7 @@ def random_word(rng, code):
     shape = rng.choice(["correlated", "correlated", "uncorrelated", "tail", "clean"])
     rel = [rng.randint(2, 15) for _ in range(code.n)]
     count = 0 if shape == "clean" else rng.randint(0, code.check + 2)
-    for t in rng.sample(range(code.n), count):
+    for t in rng.sample(range(code.n), min(count, code.n)):
         word[t] ^= rng.randint(1, 255)
         if shape == "correlated":
             rel[t] = rng.randint(0, 8)
@@ -131,9 +133,10 @@ def random_word(rng, code):
     return codeword, word, rel
 
 
-def check_candidates(code, word, rel, result, reference):
+def check_candidates(code, word, rel, result, reference, order=None):
     """Compare every attempt with a reference decoder; returns (compared, valid, mismatches)."""
-    order = algo.newton_order(code, rel)
+    if order is None:
+        order = algo.newton_order(code, rel)
     compared = 0
     valid = 0
     mismatches = []
@@ -268,6 +271,183 @@ def run_sweep(name, words, extended, seed):
             totals["steps_max"] = max(totals["steps_max"], batch_totals["steps_max"])
             mismatches += problems
             say(f"  {name}: {totals['words']} of {words} words, {totals['attempts']} attempts, "
+                f"{len(mismatches)} mismatches ({time.monotonic() - start:.0f} s)")
+    return totals, mismatches
+
+
+# ---------------------------------------------------------------- resumes
+
+def punctured_code(rng, extended):
+    """Random code with one of several puncture patterns and acceptance limits."""
+    code = random_code(rng, 256 if extended else None)
+    check = code.check
+    pattern = rng.choice(["random", "last", "first", "all", "one", "every other"])
+    if pattern == "random":
+        punct = rng.getrandbits(check) | (1 << rng.randrange(check))
+    elif pattern == "last":
+        held = rng.randint(1, check)
+        punct = ((1 << held) - 1) << (check - held)
+    elif pattern == "first":
+        punct = (1 << rng.randint(1, check)) - 1
+    elif pattern == "all":
+        punct = (1 << check) - 1
+    elif pattern == "one":
+        punct = 1 << rng.randrange(check)
+    else:
+        punct = sum(1 << i for i in range(rng.randint(0, 1), check, 2)) or 1
+    accept = rng.choice([algo.ACCEPT_FORNEY, algo.ACCEPT_FORNEY, algo.ACCEPT_ALWAYS, rng.randint(1, 900)])
+    return algo.Code(code.n, check, code.first_root, punct, accept)
+
+
+def resume_order(code, order, held, arrived, rel):
+    """Newton order of a resume, built from the old order of every position."""
+    received = [t for t in order if t not in set(held)]
+    still = [t for t in held if t not in set(arrived)]
+    return received + sorted(arrived, key=lambda t: (-rel[t], t)) + still
+
+
+def same_candidate(a, b):
+    fields = ("m", "erasures", "valid", "degree", "errors", "erased_values", "word", "gd")
+    return all(getattr(a, name) == getattr(b, name) for name in fields)
+
+
+def compare_resume(code, result, fresh, parked):
+    """Resumed pass against a fresh pass of the combined word in the same order."""
+    problems = []
+    name = f"{code.describe()} resume of {len(parked.held) - len(result.code.held())}"
+    if result.start.tail != fresh.start.tail:
+        problems.append(f"{name}: tail order differs")
+    for field_name in ("locations", "sigma", "derivative"):
+        if not np.array_equal(getattr(result.start, field_name), getattr(fresh.start, field_name)):
+            problems.append(f"{name}: starting {field_name} differs")
+    if result.parked.script != fresh.tail.script or result.parked.checkpoints != fresh.tail.checkpoints:
+        problems.append(f"{name}: script or checkpoints differ from a fresh pass")
+    state, expected = result.tail.state, fresh.tail.state
+    if (state.low, state.order, state.high_point) != (expected.low, expected.order, expected.high_point):
+        problems.append(f"{name}: tail row control differs")
+    for which in (algo.SET_A, algo.SET_B):
+        for index in range(4):
+            if not np.array_equal(state.lanes.sets[which][index], expected.lanes.sets[which][index]):
+                problems.append(f"{name}: tail row value {index} of set {which} differs")
+
+    # New attempts bit for bit, old attempts by validity and distance
+    new = {c.m for c in result.tail.checkpoints}
+    for candidate, reference in zip(result.candidates, fresh.candidates):
+        if candidate.m in new:
+            if not same_candidate(candidate, reference):
+                problems.append(f"{name} m={candidate.m}: new attempt differs from a fresh pass")
+            if any(not np.array_equal(a, b) for a, b in zip(result.body[candidate.m], fresh.body[candidate.m])):
+                problems.append(f"{name} m={candidate.m}: body values differ from a fresh pass")
+        elif (candidate.valid, candidate.gd if candidate.valid else 0) != \
+                (reference.valid, reference.gd if reference.valid else 0):
+            problems.append(f"{name} m={candidate.m}: old attempt scores {candidate.gd}, fresh {reference.gd}")
+    if len(result.candidates) != len(fresh.candidates):
+        problems.append(f"{name}: {len(result.candidates)} attempts, fresh pass {len(fresh.candidates)}")
+
+    chosen, reference = result.decision.candidate, fresh.decision.candidate
+    if (chosen is None) != (reference is None) or (chosen is not None and not same_candidate(chosen, reference)):
+        got = None if chosen is None else (chosen.m, chosen.gd)
+        want = None if reference is None else (reference.m, reference.gd)
+        problems.append(f"{name}: decision {got}, fresh pass {want}")
+    return problems
+
+
+def literal_decision(code, result, parked):
+    """Decision when only the new attempts and the d-1 attempt are scored again."""
+    old = {c.m for c in parked.checkpoints}
+    kept = [c if c.m not in old or c.m == 0 else algo.Candidate(c.m, c.erasures, False) for c in result.candidates]
+    chosen = algo.decide(code, kept).candidate
+    return None if chosen is None else (chosen.m, chosen.gd)
+
+
+def resume_batch(seed, count, extended):
+    """Park random words and resume them in random batches until nothing is held back."""
+    rng = random.Random(seed)
+    totals = {"words": 0, "parked": 0, "resumes": 0, "attempts": 0, "old wins": 0, "old body replays": 0,
+              "literal differs": 0, "parked resumes": 0, "extra_max": 0, "extra_by_lanes": {}}
+    mismatches = []
+    for _ in range(count):
+        code = punctured_code(rng, extended)
+        codeword, word, rel = random_word(rng, code)
+        result = algo.soft_pass(code, word, rel)
+        totals["words"] += 1
+        genuine = algo.parks(code, result)
+        totals["parked"] += genuine
+        parked = algo.park(code, word, rel, result)
+        order = algo.newton_order(code, rel)
+        while parked.held:
+            held = parked.held
+            size = rng.choice([1, len(held), rng.randint(1, len(held))])
+            arrived = sorted(rng.sample(held, size))
+            mask = sum(1 << (t - code.k) for t in arrived)
+            symbols = [codeword[t] ^ (rng.randint(1, 255) if rng.random() < 0.3 else 0) for t in arrived]
+            rels = [rng.choice([rng.randint(0, 15), 7, 15]) for _ in arrived]
+            resumed = algo.resume(parked, symbols, rels, mask)
+            totals["resumes"] += 1
+
+            # Fresh pass of the combined word in the order a resume defines
+            combined, combined_rel = list(parked.word), list(parked.rel)
+            for t, symbol, reliability in zip(arrived, symbols, rels):
+                combined[t], combined_rel[t] = symbol, reliability
+            order = resume_order(code, order, held, arrived, combined_rel)
+            fresh = algo.soft_pass_ordered(resumed.code, combined, combined_rel, order)
+            mismatches += compare_resume(code, resumed, fresh, parked)
+            if resumed.parked.word != combined or resumed.parked.rel != combined_rel:
+                mismatches.append(f"{code.describe()}: parked word differs from the combined word")
+
+            # Attempts and decision against reedsolo in the same order
+            if not extended:
+                def reference(erased):
+                    return reedsolo_decode(combined, code.check, code.first_root, erased)
+                compared, _, problems = check_candidates(resumed.code, combined, combined_rel, fresh, reference,
+                                                         order)
+                totals["attempts"] += compared
+                mismatches += problems
+                chosen = resumed.decision.candidate
+                got = None if chosen is None else (chosen.m, chosen.gd)
+                expected = reference_decision(resumed.code, combined, combined_rel, order)
+                if got != expected:
+                    mismatches.append(f"{code.describe()}: resumed decision {got}, reedsolo {expected}")
+
+            # Step counts and coverage of the old-attempt paths
+            extra = len(resumed.tail.script)
+            lanes = algo.last_attempt(resumed.code) - algo.last_attempt(parked.code)
+            totals["extra_max"] = max(totals["extra_max"], extra)
+            totals["extra_by_lanes"][lanes] = max(totals["extra_by_lanes"].get(lanes, 0), extra)
+            if len(resumed.parked.script) > 2 * code.check:
+                mismatches.append(f"{code.describe()}: {len(resumed.parked.script)} steps exceed 2(d-1)")
+            chosen = resumed.decision.candidate
+            if chosen is not None and 0 < chosen.m <= algo.last_attempt(parked.code):
+                totals["old wins"] += 1
+            totals["old body replays"] += resumed.old_body_replay
+            got = None if chosen is None else (chosen.m, chosen.gd)
+            if genuine:
+                totals["parked resumes"] += 1
+                totals["literal differs"] += literal_decision(resumed.code, resumed, parked) != got
+            genuine = genuine and not resumed.decision.accepted
+            parked = resumed.parked
+    return totals, mismatches
+
+
+def run_resume_sweep(name, words, extended, seed):
+    count = (words + BATCH - 1) // BATCH
+    batches = [(seed + index, min(BATCH, words - index * BATCH), extended) for index in range(count)]
+    totals = {"words": 0, "parked": 0, "resumes": 0, "attempts": 0, "old wins": 0, "old body replays": 0,
+              "literal differs": 0, "parked resumes": 0, "extra_max": 0, "extra_by_lanes": {}}
+    mismatches = []
+    start = time.monotonic()
+    with ProcessPoolExecutor(max_workers=WORKERS) as pool:
+        for batch_totals, problems in pool.map(resume_batch, *zip(*batches)):
+            for key, value in batch_totals.items():
+                if key == "extra_max":
+                    totals[key] = max(totals[key], value)
+                elif key == "extra_by_lanes":
+                    for lanes, steps in value.items():
+                        totals[key][lanes] = max(totals[key].get(lanes, 0), steps)
+                else:
+                    totals[key] += value
+            mismatches += problems
+            say(f"  {name}: {totals['words']} of {words} words, {totals['resumes']} resumes, "
                 f"{len(mismatches)} mismatches ({time.monotonic() - start:.0f} s)")
     return totals, mismatches
 
@@ -521,6 +701,116 @@ class SpecialCaseTest(unittest.TestCase):
             result = self.run_word(code, word, rel)
             self.assertEqual([c.m for c in result.candidates], [0])
             self.assertEqual(result.tail.script, [])
+
+
+class ResumeTest(unittest.TestCase):
+
+    def test_random_resumes(self):
+        say(f"resume: {RESUME_WORDS} punctured words, n 16..255, resumed in batches against fresh passes")
+        totals, mismatches = run_resume_sweep("resume", RESUME_WORDS, False, SEED + 200)
+        self.report(totals)
+        self.assertEqual(mismatches, [], "\n".join(mismatches[:20]))
+        self.assertGreater(totals["resumes"], totals["words"])
+
+    def test_extended_resumes(self):
+        say(f"resume: {EXT_RESUME_WORDS} punctured words of n = 256")
+        totals, mismatches = run_resume_sweep("extended resume", EXT_RESUME_WORDS, True, SEED + 6000)
+        self.report(totals)
+        self.assertEqual(mismatches, [], "\n".join(mismatches[:20]))
+
+    def report(self, totals):
+        say(f"resume: {totals['resumes']} resumes of {totals['words']} words ({totals['parked']} failed their "
+            f"first pass), {totals['attempts']} attempts against reedsolo")
+        say(f"resume: old attempt chosen {totals['old wins']} times, {totals['old body replays']} of them with a "
+            f"body replay")
+        say(f"resume: {totals['literal differs']} of {totals['parked resumes']} resumes of failed passes would "
+            f"decide differently without scoring old attempts again")
+        lanes = ", ".join(f"{k} lanes {v}" for k, v in sorted(totals["extra_by_lanes"].items()))
+        say(f"resume: most extra steps {totals['extra_max']}, by lanes added: {lanes}")
+
+    def resume_against_fresh(self, code, codeword, word, rel, arrived, symbols, rels, parked=None, order=None):
+        if parked is None:
+            parked = algo.park(code, word, rel, algo.soft_pass(code, word, rel))
+            order = algo.newton_order(code, rel)
+        mask = sum(1 << (t - code.k) for t in arrived)
+        resumed = algo.resume(parked, symbols, rels, mask)
+        combined, combined_rel = list(parked.word), list(parked.rel)
+        for t, symbol, reliability in zip(arrived, symbols, rels):
+            combined[t], combined_rel[t] = symbol, reliability
+        order = resume_order(code, order, parked.held, arrived, combined_rel)
+        fresh = algo.soft_pass_ordered(resumed.code, combined, combined_rel, order)
+        problems = compare_resume(code, resumed, fresh, parked)
+        self.assertEqual(problems, [], "\n".join(problems))
+        return resumed, fresh, order
+
+    def test_puncture_example(self):
+        say("resume: the RS(20,16) puncture example with position 19 resumed")
+        code = algo.Code(20, 4, 1, 0x8)
+        codeword = encode(code, list(range(1, 17)))
+        word = list(codeword)
+        word[5] ^= 0x07
+        word[19] = 0
+        rel = [15] * 20
+        rel[5], rel[9], rel[12], rel[19] = 2, 2, 7, 0
+        resumed, fresh, order = self.resume_against_fresh(code, codeword, word, rel, [19], [0x76], [9])
+        self.assertEqual(resumed.start.tail, [12, 5, 9, 19])
+        self.assertEqual([c.m for c in resumed.candidates], [0, 2, 4])
+        chosen = resumed.decision.candidate
+        self.assertEqual(reference_decision(resumed.code, resumed.parked.word, resumed.parked.rel, order),
+                         (chosen.m, chosen.gd))
+        self.assertEqual(chosen.word, codeword)
+
+    def test_mask_checks(self):
+        say("resume: masks that name no held-back position are refused")
+        code = algo.Code(40, 8, 0, 0b10110000)
+        rng = random.Random(SEED + 10)
+        codeword, word, rel = random_word(rng, code)
+        parked = algo.park(code, word, rel, algo.soft_pass(code, word, rel))
+        for mask in (0, 0b1, 0b10010000 | 0b1, 1 << 8):
+            with self.assertRaises(ValueError):
+                algo.resume(parked, [0] * bin(mask).count("1"), [0] * bin(mask).count("1"), mask)
+        resumed = algo.resume(parked, [codeword[36]], [9], 0b10000)
+        with self.assertRaises(ValueError):
+            algo.resume(resumed.parked, [codeword[36]], [9], 0b10000)
+
+    def test_order_of_arrived_symbols(self):
+        say("resume: new symbols sorted by reliability, still held-back ones last")
+        code = algo.Code(60, 10, 3, 0b1101101000)
+        rng = random.Random(SEED + 11)
+        codeword, word, rel = random_word(rng, code)
+        parked = algo.park(code, word, rel, algo.soft_pass(code, word, rel))
+        self.assertEqual(parked.start.tail[-5:], [53, 55, 56, 58, 59])
+        arrived = [53, 56, 59]
+        resumed, _, _ = self.resume_against_fresh(code, codeword, word, rel, arrived,
+                                                  [codeword[t] for t in arrived], [4, 11, 11])
+        self.assertEqual(resumed.start.tail[-5:], [56, 59, 53, 55, 58])
+        self.assertEqual(resumed.code.held(), [55, 58])
+
+    def test_old_attempts_scored_again(self):
+        say("resume: old attempts win after a resume, with and without a body replay")
+        rng = random.Random(SEED + 12)
+        found = {"end": 0, "replay": 0, "literal": 0}
+        for _ in range(400):
+            code = punctured_code(rng, False)
+            code = algo.Code(code.n, code.check, code.first_root, code.punct, rng.choice([algo.ACCEPT_ALWAYS, 0]))
+            codeword, word, rel = random_word(rng, code)
+            held = code.held()
+            arrived = sorted(rng.sample(held, rng.randint(1, len(held))))
+            symbols = [codeword[t] for t in arrived]
+            rels = [rng.randint(0, 15) for _ in arrived]
+            resumed, fresh, _ = self.resume_against_fresh(code, codeword, word, rel, arrived, symbols, rels)
+            chosen = resumed.decision.candidate
+            parked_limit = algo.last_attempt(code)
+            if chosen is not None and 0 < chosen.m <= parked_limit:
+                found["replay" if resumed.old_body_replay else "end"] += 1
+            parked = algo.park(code, word, rel, algo.soft_pass(code, word, rel))
+            got = None if chosen is None else (chosen.m, chosen.gd)
+            found["literal"] += literal_decision(resumed.code, resumed, parked) != got
+            if all(found.values()):
+                break
+        say(f"resume: old attempt chosen at its last checkpoint {found['end']} times, with a body replay "
+            f"{found['replay']} times, {found['literal']} decisions need the old attempts")
+        self.assertTrue(all(found.values()), found)
 
 
 class ScheduleTest(unittest.TestCase):
