@@ -414,6 +414,9 @@ def resume_batch(seed, count, extended):
             lanes = algo.last_attempt(resumed.code) - algo.last_attempt(parked.code)
             totals["extra_max"] = max(totals["extra_max"], extra)
             totals["extra_by_lanes"][lanes] = max(totals["extra_by_lanes"].get(lanes, 0), extra)
+            before = algo.last_attempt(parked.code)
+            if extra > before + 2 * lanes:
+                mismatches.append(f"{code.describe()}: {extra} extra steps for {lanes} lanes after {before}")
             if len(resumed.parked.script) > 2 * code.check:
                 mismatches.append(f"{code.describe()}: {len(resumed.parked.script)} steps exceed 2(d-1)")
             chosen = resumed.decision.candidate
@@ -786,6 +789,36 @@ class ResumeTest(unittest.TestCase):
         self.assertEqual(resumed.start.tail[-5:], [56, 59, 53, 55, 58])
         self.assertEqual(resumed.code.held(), [55, 58])
 
+    def test_parked_old_attempt_accepted(self):
+        say("resume: one symbol brings a rejected old attempt under the limit")
+        rng = random.Random(SEED + 14)
+        for _ in range(50):
+            code = algo.Code(40, 7, rng.randrange(256), 1 << 3)
+            codeword = encode(code, [rng.randrange(256) for _ in range(code.k)])
+            word = list(codeword)
+            rel = [rng.randint(12, 15) for _ in range(code.n)]
+            for t in rng.sample(range(code.k), 3):
+                word[t] ^= rng.randint(1, 255)
+                rel[t] = 3
+            word[36], rel[36] = 0, 0
+
+            # Put the limit exactly at the true codeword's distance, so the first pass rejects it
+            first = algo.soft_pass(code, word, rel)
+            attempt = first.candidates[3]
+            self.assertTrue(attempt.valid and attempt.word == codeword)
+            code = algo.Code(code.n, code.check, code.first_root, code.punct, attempt.gd)
+            result = algo.soft_pass(code, word, rel)
+            if not algo.parks(code, result):
+                continue
+            resumed, _, _ = self.resume_against_fresh(code, codeword, word, rel, [36], [codeword[36]], [10])
+            chosen = resumed.decision.candidate
+            self.assertEqual([c.m for c in resumed.tail.checkpoints], [])
+            self.assertEqual((chosen.m, chosen.gd, chosen.word), (6, attempt.gd - 10, codeword))
+            parked = algo.park(code, word, rel, result)
+            self.assertNotEqual(literal_decision(resumed.code, resumed, parked), (6, attempt.gd - 10))
+            return
+        self.fail("no word parked")
+
     def test_old_attempts_scored_again(self):
         say("resume: old attempts win after a resume, with and without a body replay")
         rng = random.Random(SEED + 12)
@@ -854,6 +887,64 @@ class ScheduleTest(unittest.TestCase):
             if budget:
                 self.assertLessEqual(cycles, budget, stage)
         self.assertLessEqual(steps, 64)
+
+    def resume_words(self, rng, code):
+        """Parked RS(255,223) words with the last 8 check symbols held back, and the 8 symbols to resume."""
+        words = []
+        for shape in ["12 errors", "14 errors", "16 errors", "14 errors, 2 new wrong", "clean, 8 new wrong"]:
+            for _ in range(8):
+                codeword = encode(code, [rng.randrange(256) for _ in range(code.k)])
+                word = list(codeword)
+                if shape.startswith("clean"):
+                    rel = [rng.randint(6, 10) for _ in range(code.n)]
+                    wrong = []
+                else:
+                    rel = [rng.randint(12, 15) for _ in range(code.n)]
+                    wrong = rng.sample([t for t in range(code.n) if t not in code.held()], int(shape.split()[0]))
+                for t in wrong:
+                    word[t] ^= rng.randint(1, 255)
+                    rel[t] = rng.randint(0, 6)
+                for t in code.held():
+                    word[t], rel[t] = 0, 0
+                symbols = [codeword[t] for t in code.held()]
+                rels = [rng.randint(8, 15) for _ in symbols]
+                new_wrong = 8 if "8 new" in shape else 2 if "2 new" in shape else 0
+                for index in rng.sample(range(8), new_wrong):
+                    symbols[index] ^= rng.randint(1, 255)
+                    rels[index] = rng.randint(0, 4)
+                words.append((shape, word, rel, symbols, rels))
+        return words
+
+    def test_rs255_223_resume_budget(self):
+        say("schedule: RS(255,223), last 8 check symbols held back, resumed with all 8")
+        rng = random.Random(SEED + 13)
+        worst = {}
+        extra = {}
+        parked_words = 0
+        for accept in (algo.ACCEPT_FORNEY, algo.ACCEPT_ALWAYS):
+            code = algo.Code(255, 32, 0, 0xFF << 24, accept)
+            self.assertEqual(code.held(), list(range(247, 255)))
+            for shape, word, rel, symbols, rels in self.resume_words(rng, code):
+                result = algo.soft_pass(code, word, rel)
+                if accept == algo.ACCEPT_FORNEY:
+                    self.assertTrue(algo.parks(code, result), shape)
+                    parked_words += 1
+                parked = algo.park(code, word, rel, result)
+                resumed = algo.resume(parked, symbols, rels, 0xFF << 24)
+                self.assertEqual(algo.last_attempt(resumed.code), 32)
+                key = f"{shape}, {'parked' if accept == algo.ACCEPT_FORNEY else 'accept always'}"
+                extra[key] = max(extra.get(key, 0), len(resumed.tail.script))
+                for stage, cycles in resumed.cycles.items():
+                    worst[stage] = max(worst.get(stage, 0), cycles)
+                worst[key] = max(worst.get(key, 0), resumed.cycles["total"])
+        say(f"schedule: {parked_words} words failed their first pass at the reset limit")
+        for key, steps in extra.items():
+            say(f"  {key:40s} {steps:3d} extra steps, {worst[key]:4d} cycles")
+        for stage in ("context load", "sort", "tail row", "body rows", "old body replay", "replay and check", "total"):
+            if stage in worst:
+                say(f"  {stage:18s} {worst[stage]:4d} cycles")
+        self.assertLessEqual(max(extra.values()), 2 * 32 - 24)
+        self.assertLessEqual(worst["total"], 300)
 
 
 if __name__ == "__main__":
