@@ -364,7 +364,7 @@ def resume_batch(seed, count, extended):
     """Park random words and resume them in random batches until nothing is held back."""
     rng = random.Random(seed)
     totals = {"words": 0, "parked": 0, "resumes": 0, "attempts": 0, "old wins": 0, "old body replays": 0,
-              "literal differs": 0, "parked resumes": 0, "extra_max": 0, "extra_by_lanes": {}}
+              "literal differs": 0, "parked resumes": 0, "parked old wins": 0, "parked body replays": 0, "extra_max": 0, "extra_by_lanes": {}}
     mismatches = []
     for _ in range(count):
         code = punctured_code(rng, extended)
@@ -426,6 +426,8 @@ def resume_batch(seed, count, extended):
             got = None if chosen is None else (chosen.m, chosen.gd)
             if genuine:
                 totals["parked resumes"] += 1
+                totals["parked old wins"] += chosen is not None and 0 < chosen.m <= algo.last_attempt(parked.code)
+                totals["parked body replays"] += resumed.old_body_replay
                 totals["literal differs"] += literal_decision(resumed.code, resumed, parked) != got
             genuine = genuine and not resumed.decision.accepted
             parked = resumed.parked
@@ -436,7 +438,7 @@ def run_resume_sweep(name, words, extended, seed):
     count = (words + BATCH - 1) // BATCH
     batches = [(seed + index, min(BATCH, words - index * BATCH), extended) for index in range(count)]
     totals = {"words": 0, "parked": 0, "resumes": 0, "attempts": 0, "old wins": 0, "old body replays": 0,
-              "literal differs": 0, "parked resumes": 0, "extra_max": 0, "extra_by_lanes": {}}
+              "literal differs": 0, "parked resumes": 0, "parked old wins": 0, "parked body replays": 0, "extra_max": 0, "extra_by_lanes": {}}
     mismatches = []
     start = time.monotonic()
     with ProcessPoolExecutor(max_workers=WORKERS) as pool:
@@ -726,8 +728,9 @@ class ResumeTest(unittest.TestCase):
             f"first pass), {totals['attempts']} attempts against reedsolo")
         say(f"resume: old attempt chosen {totals['old wins']} times, {totals['old body replays']} of them with a "
             f"body replay")
-        say(f"resume: {totals['literal differs']} of {totals['parked resumes']} resumes of failed passes would "
-            f"decide differently without scoring old attempts again")
+        say(f"resume: {totals['parked resumes']} resumes of failed passes, old attempt chosen "
+            f"{totals['parked old wins']} times, {totals['parked body replays']} of them with a body replay, "
+            f"{totals['literal differs']} decisions would differ without scoring old attempts again")
         lanes = ", ".join(f"{k} lanes {v}" for k, v in sorted(totals["extra_by_lanes"].items()))
         say(f"resume: most extra steps {totals['extra_max']}, by lanes added: {lanes}")
 

@@ -282,9 +282,136 @@ RS(20,16) puncture example of the specification with GD 53) pass as well.
 
 ## Resume
 
-For a symbol y_j that arrives in held-back lane j, y_j T'(tau_j)/lambda_j is
-added to sigma_j, Lambda(tau_j) times that amount to Delta_j of each set and
-Lambda'(tau_j) times it to Delta'_j. The newly received lanes are put in
-their new order before the tail row continues from its saved state. These
-formulas follow from the definitions above, but the model does not run a
-resume yet, so check them before you build on them.
+A resume continues the pass that a context parked, so its result equals a
+fresh pass over the combined word in the resume order. `resume()` in the model
+runs it from the saved state, and `soft_pass_ordered()` gives the fresh pass
+that the test compares it with.
+
+### Parked state
+
+| Contents | Size |
+|---|---|
+| profile copy, with the check symbols still held back | as in a profile |
+| received word and reliabilities, held-back positions as 0 | 2n bytes |
+| tail order (the position of each lane) | d-1 bytes |
+| starting values: T, and sigma, T'(tau) and tau per lane | 33 + 3 x 32 bytes |
+| tail row: Lambda, Lambda', Delta, Delta' of both sets | 8 x 32 bytes |
+| control: low set, both orders, p_high, next attempt | 4 bytes |
+| step script | 64 words of 31 bits |
+| checkpoints | 17 entries of 21 bits |
+| body rows: Lambda, Lambda', K of both sets per position | 6 x 256 bytes |
+| distance of every attempt with a candidate, with a valid bit | 17 x 14 bits |
+
+The interface specification, section Contexts, keeps only the distance of the d-1 attempt. The
+model keeps one per attempt, for the reason given under Scoring.
+
+### New symbols
+
+For a symbol y_j that arrives in held-back lane j, the amount
+u_j = y_j T'(tau_j) w_j is added to sigma_j, Lambda(tau_j) u_j to Delta_j of
+each set and Lambda'(tau_j) u_j to Delta'_j. The head and with it the
+re-encoded codeword do not change, so sigma_j moves by exactly the new symbol's
+share and K(tau_j) stays as it is. w_j is formed from the position's exponent,
+so the update needs no division. The test confirms the formulas, because the
+tail row after the update and the extra steps equals a fresh pass's row in
+every value.
+
+### Lane order
+
+The held-back positions sit in the last h lanes of the tail, in increasing
+position. A resume puts the arrived symbols there sorted by reliability (most
+reliable first, ties by position) and the positions still held back behind
+them, again in increasing position. The lanes must be permuted, because an
+attempt takes its key equations in lane order and erases the last lanes, so
+without the permutation attempt m would keep the new symbols by position
+rather than in the resume order. For example, with 53, 55, 56, 58 and 59
+held back and 53, 56 and 59 arriving with reliabilities 4, 11 and 11, the
+last five lanes become 56, 59, 53, 55 and 58.
+
+The permutation is harmless to the saved state. Every lane value depends only
+on the lane's position and the steps taken, and no saved step or checkpoint
+refers to a held-back lane, because the first pass processed only the lanes
+below M, and M <= d-1-h. T, the script, the checkpoints and the body rows
+therefore stay valid, and the lanes below d-1-h keep their places. The
+permutation costs nothing in hardware if you apply it as the tail row is
+loaded from the context: lane i reads the saved lane that the sort names for
+it, with sigma, T'(tau) and tau.
+
+### Tail row
+
+The limit grows to M' = d-1-h' rounded down to an even number, where h' is
+the number still held back. The control resumes from the saved low set,
+orders, p_high and next attempt, and its first search repeats the one at which
+the first pass stopped, now over the lanes below M'. The first pass took every
+decision from the lanes below M, whose values the new symbols do not change,
+so a fresh pass takes the same steps up to that search. The script after a
+resume is the old script followed by the extra steps, word for word.
+
+The catch-up shifts that the first pass dropped are owed now. They are taken
+only when a new lane has a nonzero discrepancy, so a resume takes at most
+M + 2(M'-M) extra steps. For RS(255,223) with 8 held back that is 40. The
+most extra steps come from a received word that fits a locator of low degree,
+with the new symbols wrong.
+
+### Body rows
+
+Each row is loaded from the context, runs only the extra steps at two steps a
+cycle, reports its values at the new checkpoints and is stored back. Its 12
+state accesses (six loads and six stores of 256 bits) overlap the steps.
+
+### Scoring
+
+A new attempt gets its candidate as in a first pass. An old attempt without a
+candidate stays without one, because it erases the same positions and keeps
+the same received symbols. An old attempt with a candidate keeps its codeword,
+but its distance changes, because an arrived symbol now adds 15 - r or 15 + r
+where it added 15. This holds for every old attempt, not only the d-1
+attempt, so the resume scores every old candidate again:
+
+```
+GD' = GD + sum over arrived positions of (-r if Delta_low(tau_j) = 0 else +r)
+```
+
+Delta_low is taken at the attempt's checkpoint with the updated sigma. An
+arrived symbol agrees with the old candidate exactly when that discrepancy is
+zero, so no value is divided. bth_sel gets these discrepancies by replaying
+the old script from the updated starting values on its replay row, at two
+steps a cycle while the body rows run.
+
+Scoring the d-1 attempt alone, as the Bethel-RS Architecture describes it
+in the section Contexts and incremental redundancy, is not enough. If one
+symbol arrives for RS(40,33) with one check symbol held back, M stays 6 and no
+new attempt exists. With three errors in the head and the limit set at the
+true codeword's distance, the first pass parks, and the right symbol at
+reliability 10 brings attempt 6 under the limit. A fresh pass corrects the
+word, and a resume that scores only the d-1 attempt fails it
+(`test_parked_old_attempt_accepted`). In random words that really parked, the
+difference is rare, and the cases seen were ties with the d-1 attempt, where
+the fresh decision takes the larger m.
+
+When an old attempt wins, its tail values come from the same replay. Its body
+values are the values loaded from the context when its checkpoint is the last
+one of the old script, so bth_sel must take them as the rows are loaded.
+Otherwise the body rows replay the old script from the first-pass start up to
+that checkpoint. The model marks this case as `old_body_replay`, and its
+cycles lie outside the resume budget.
+
+### Step and cycle counts
+
+`test_rs255_223_resume_budget` parks RS(255,223) words with the last 8 check
+symbols held back and resumes them with all 8. Words with 12 to 16 errors
+park at the reset limit, and the same words parked with the limit open give
+the replay and check. The schedule adds the stages below to the conventions
+of the first pass.
+
+| Stage | Plan | Model | Schedule assumed |
+|---|---|---|---|
+| context load | 15 | 15 | 12 accesses of 256 bits, 3 of pipeline |
+| sort | 10 | 9 | bth_sort convention on 8 symbols |
+| tail row | 20 | 45 | 2 for the update, one step a cycle, 3 of pipeline |
+| body rows | 110 | 171 | 8 rows of max(12, steps/2 + 1) cycles, 3 of pipeline |
+| replay and check | 70 | 53 | as in a first pass |
+| total | about 230 | 277 | |
+
+RESULTS_TABLE
+
