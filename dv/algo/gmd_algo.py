@@ -787,7 +787,10 @@ def resume(parked, new_symbols, new_rel, mask):
     chosen = decision.candidate
     if chosen is not None and chosen.m in rescored:
         checkpoint = parked.checkpoints[chosen.m // 2]
-        if checkpoint.steps == first:
+        if checkpoint.degree == 0:
+            # A constant locator has no head root, so the body values are never read
+            values = body_start()[SET_A]
+        elif checkpoint.steps == first:
             values = parked.body[checkpoint.low]
         else:
             old_body_replay = True
