@@ -15,8 +15,10 @@ build/venv/bin/python dv/algo/test_gmd_algo.py
 ```
 
 It checks 2,400 random words of n 16 to 255 and 600 words of n = 256 by
-default and takes three to four minutes on four processes. The
-variables `BTH_ALGO_WORDS` and `BTH_ALGO_EXT_WORDS` change the word counts.
+default, parks a quarter as many punctured words of each kind and resumes them
+in batches, and takes about three minutes on four processes. The variables
+`BTH_ALGO_WORDS` and `BTH_ALGO_EXT_WORDS` change the word counts, and the
+resumed counts follow them.
 
 ## Notation
 
@@ -279,6 +281,11 @@ RS(20,16) puncture example of the specification with GD 53) pass as well.
   untouched for a resume.
 - bth_sort passes on only the tail list. The held-back positions take the last
   places in increasing position.
+- A resume continues the saved tail row and body rows rather than starting
+  again, and takes the dropped catch-ups only when a new lane needs them, so
+  its script is exactly a fresh pass's script.
+- A resume scores every old candidate again, not only the d-1 attempt, so its
+  decision equals a fresh pass's.
 
 ## Resume
 
@@ -302,8 +309,9 @@ that the test compares it with.
 | body rows: Lambda, Lambda', K of both sets per position | 6 x 256 bytes |
 | distance of every attempt with a candidate, with a valid bit | 17 x 14 bits |
 
-The interface specification, section Contexts, keeps only the distance of the d-1 attempt. The
-model keeps one per attempt, for the reason given under Scoring.
+The interface specification, section Contexts, keeps only the distance of the
+d-1 attempt. The model keeps one per attempt, for the reason given under
+Scoring.
 
 ### New symbols
 
@@ -385,9 +393,8 @@ new attempt exists. With three errors in the head and the limit set at the
 true codeword's distance, the first pass parks, and the right symbol at
 reliability 10 brings attempt 6 under the limit. A fresh pass corrects the
 word, and a resume that scores only the d-1 attempt fails it
-(`test_parked_old_attempt_accepted`). In random words that really parked, the
-difference is rare, and the cases seen were ties with the d-1 attempt, where
-the fresh decision takes the larger m.
+(`test_parked_old_attempt_accepted`). The difference is rare in random words
+that really parked.
 
 When an old attempt wins, its tail values come from the same replay. Its body
 values are the values loaded from the context when its checkpoint is the last
@@ -409,9 +416,32 @@ of the first pass.
 | context load | 15 | 15 | 12 accesses of 256 bits, 3 of pipeline |
 | sort | 10 | 9 | bth_sort convention on 8 symbols |
 | tail row | 20 | 45 | 2 for the update, one step a cycle, 3 of pipeline |
-| body rows | 110 | 171 | 8 rows of max(12, steps/2 + 1) cycles, 3 of pipeline |
+| body rows | 110 | 171 | 8 rows of max(12, steps/2 + 1) cycles, 3 of pipeline, old script replayed meanwhile |
 | replay and check | 70 | 53 | as in a first pass |
 | total | about 230 | 277 | |
 
-RESULTS_TABLE
+With the 8 symbols right, a resume of 12, 14 or 16 errors takes 0, 8 or 16
+extra steps and 128 to 197 cycles. The tail row and body rows reach the
+figures in the table only for the clean words whose 8 new symbols are all
+wrong, because 24 catch-ups are owed there. The old body replay did not occur
+in these words, and it would add up to 8 x 25 + 3 cycles.
+
+### Results
+
+| Check | Words | Resumes | Mismatches |
+|---|---|---|---|
+| every value, step and candidate against a fresh pass, n 16 to 255 | 600 | 1,218 | 0 |
+| every attempt and the decision against reedsolo in the resume order | 600 | 1,218 | 0 |
+| every value, step and candidate against a fresh pass, n = 256 | 150 | 299 | 0 |
+
+The words use six puncture patterns (random, the first or last few, every
+other, one and all check symbols) and three kinds of acceptance limit. Each
+word is resumed in batches of one, all or a random number of the symbols still
+held back, until none is left. Two thirds to three quarters of the words
+failed their first pass. The others are parked anyway, because the resume must equal a
+fresh pass whatever the first pass decided. In the resumes of words that
+really failed, no old attempt other than the d-1 attempt won, so the rule of
+the architecture would have given the same decisions there.
+`test_parked_old_attempt_accepted` and `test_old_attempts_scored_again` cover
+the cases in which it does not.
 
