@@ -360,11 +360,18 @@ def literal_decision(code, result, parked):
     return None if chosen is None else (chosen.m, chosen.gd)
 
 
+def resume_totals():
+    counters = ["words", "parked", "resumes", "attempts", "old wins", "old body replays", "literal differs",
+                "parked resumes", "parked old wins", "parked body replays", "extra_max"]
+    totals = dict.fromkeys(counters, 0)
+    totals["extra_by_lanes"] = {}
+    return totals
+
+
 def resume_batch(seed, count, extended):
     """Park random words and resume them in random batches until nothing is held back."""
     rng = random.Random(seed)
-    totals = {"words": 0, "parked": 0, "resumes": 0, "attempts": 0, "old wins": 0, "old body replays": 0,
-              "literal differs": 0, "parked resumes": 0, "parked old wins": 0, "parked body replays": 0, "extra_max": 0, "extra_by_lanes": {}}
+    totals = resume_totals()
     mismatches = []
     for _ in range(count):
         code = punctured_code(rng, extended)
@@ -437,8 +444,7 @@ def resume_batch(seed, count, extended):
 def run_resume_sweep(name, words, extended, seed):
     count = (words + BATCH - 1) // BATCH
     batches = [(seed + index, min(BATCH, words - index * BATCH), extended) for index in range(count)]
-    totals = {"words": 0, "parked": 0, "resumes": 0, "attempts": 0, "old wins": 0, "old body replays": 0,
-              "literal differs": 0, "parked resumes": 0, "parked old wins": 0, "parked body replays": 0, "extra_max": 0, "extra_by_lanes": {}}
+    totals = resume_totals()
     mismatches = []
     start = time.monotonic()
     with ProcessPoolExecutor(max_workers=WORKERS) as pool:
