@@ -16,6 +16,9 @@ module bth_hdd
     input  ws_row_data_t                i_rd_rsp_data,
     output logic                        o_free_valid,
     output ws_slot_t                    o_free_slot,
+    output logic                        o_soft_valid,
+    input  logic                        i_soft_ready,
+    output soft_req_t                   o_soft,
     output logic                        o_out_valid,
     input  logic                        i_out_ready,
     output out_beat_t                   o_out,
@@ -82,6 +85,9 @@ module bth_hdd
       .i_rd_rsp_data (i_rd_rsp_data),
       .o_free_valid  (o_free_valid),
       .o_free_slot   (o_free_slot),
+      .o_soft_valid  (o_soft_valid),
+      .i_soft_ready  (i_soft_ready),
+      .o_soft        (o_soft),
       .o_out_valid   (o_out_valid),
       .i_out_ready   (i_out_ready),
       .o_out         (o_out),
@@ -94,7 +100,7 @@ module bth_hdd
 `ifndef SYNTHESIS
   logic [WS_SLOTS-1:0] held_r;
 
-  // Slots taken with a record and not yet freed
+  // Slots taken with a record and not yet freed or handed on
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       held_r <= '0;
@@ -104,6 +110,9 @@ module bth_hdd
       end
       if (o_free_valid) begin
         held_r[o_free_slot] <= 1'b0;
+      end
+      if (o_soft_valid && i_soft_ready) begin
+        held_r[o_soft.slot] <= 1'b0;
       end
     end
   end
@@ -119,6 +128,12 @@ module bth_hdd
   endproperty
   a_slot_freed_once :
   assert property (p_slot_freed_once);
+
+  property p_soft_slot_held;
+    @(posedge i_clk) disable iff (!i_rst_n) o_soft_valid |-> held_r[o_soft.slot];
+  endproperty
+  a_soft_slot_held :
+  assert property (p_soft_slot_held);
 
   property p_rec_held;
     @(posedge i_clk) disable iff (!i_rst_n) (i_rec_valid && !o_rec_ready) |=> i_rec_valid;

@@ -8,10 +8,7 @@ module bth_hdd_bm
     input  logic      i_rst_n,
     input  logic      i_rec_valid,
     output logic      o_rec_ready,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Only the code fields of the job header are needed here
     input  synd_rec_t i_rec,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic      o_job_valid,
     input  logic      i_job_ready,
     output loc_job_t  o_job,
@@ -31,6 +28,8 @@ module bth_hdd_bm
 
   state_e                     state_r;
   hdd_word_t                  word_r;
+  job_hdr_t                   hdr_r;
+  logic                       soft_always_r;
   logic                       decode_r;
   result_e                    result_r;
   len_t                       erasures_r;
@@ -52,6 +51,8 @@ module bth_hdd_bm
   logic                       accept;
   logic                       all_held;
   logic                       run;
+  logic                       soft_always;
+  logic                       keep_synd;
   result_e                    early_result;
   chk_t                       cyclic_erasures;
 
@@ -61,11 +62,15 @@ module bth_hdd_bm
   assign all_held = mask_count(i_rec.hdr.profile.punct) == i_rec.hdr.profile.check;
   assign cyclic_erasures = chk_t'(i_rec.erasures - len_t'(i_rec.ext_erased));
 
+  // A word whose policy skips the hard decision goes to the soft path undecoded
   always_comb begin
     run = 1'b0;
+    soft_always = 1'b0;
     early_result = RES_FAILED;
     if (i_rec.in_err) begin
       early_result = RES_DATA_READ_ERR;
+    end else if (i_rec.hdr.profile.policy == POLICY_SOFT_ALWAYS) begin
+      soft_always = 1'b1;
     end else if (all_held) begin
       early_result = RES_FAILED;
     end else if (i_rec.zero) begin
@@ -164,10 +169,22 @@ module bth_hdd_bm
           check: i_rec.hdr.profile.check,
           first_root: i_rec.hdr.profile.first_root
       };
+      hdr_r <= i_rec.hdr;
+      soft_always_r <= soft_always;
       decode_r <= run;
       result_r <= early_result;
       erasures_r <= i_rec.erasures;
       ext_erased_r <= i_rec.ext_erased;
+    end
+  end
+
+  // Keep the syndromes of every word that is decoded or may go to the soft path
+  assign keep_synd = run || soft_always || ((early_result == RES_FAILED) &&
+      ((i_rec.hdr.profile.policy == POLICY_SOFT_ON_FAIL) || i_rec.hdr.park));
+
+  always_ff @(posedge i_clk) begin
+    if (accept && keep_synd) begin
+      synd_r <= i_rec.synd;
     end
   end
 
@@ -178,7 +195,6 @@ module bth_hdd_bm
       step_r <= '0;
       length_r <= cyclic_erasures;
       gamma_r <= sym_t'(1);
-      synd_r <= i_rec.synd;
       lambda_r <= i_rec.eras_loc;
       prev_r <= i_rec.eras_loc;
       eras_r <= i_rec.eras_loc;
@@ -231,6 +247,9 @@ module bth_hdd_bm
   assign o_job_valid = i_rst_n && (state_r == ST_DONE);
   assign o_job = '{
           word: word_r,
+          hdr: hdr_r,
+          soft_always: soft_always_r,
+          synd: synd_r,
           decode: decode_r,
           result: result_r,
           erasures: erasures_r,

@@ -50,6 +50,10 @@ module bth_hdd_chien
   ws_slot_t                     slot_r;
   chk_t                         check_r;
   logic                         decode_r;
+  logic                         soft_always_r;
+  logic                         soft_on_fail_r;
+  job_hdr_t                     hdr_r;
+  synd_t                        synd_r;
   result_e                      result_r;
   len_t                         erasures_r;
   logic                         ext_err_r;
@@ -91,6 +95,8 @@ module bth_hdd_chien
   sym_t       [    FIX_MAX-1:0] fix_val_r;
 
   logic                         accept;
+  logic                         soft_on_fail;
+  logic                         soft_capable;
   logic                         fetch;
   logic                         fetch_r;
   logic                         scanning;
@@ -98,7 +104,12 @@ module bth_hdd_chien
   sym_t                         neg_root;
 
   // Start the row reads of every word that may have data as it arrives
-  assign fetch = i_job.decode || (i_job.result == RES_OK);
+  assign fetch = !i_job.soft_always && (i_job.decode || (i_job.result == RES_OK));
+
+  // Words that go to the soft path when the hard decision fails
+  assign soft_on_fail = (i_job.hdr.profile.policy == POLICY_SOFT_ON_FAIL) || i_job.hdr.park;
+  assign soft_capable = i_job.soft_always ||
+      (soft_on_fail && (i_job.decode || (i_job.result == RES_FAILED)));
   assign o_job_ready = i_rst_n && (state_r == ST_IDLE) && (!fetch || i_read_ready);
   assign accept = i_job_valid && o_job_ready;
   assign o_read_valid = i_rst_n && i_job_valid && (state_r == ST_IDLE) && fetch;
@@ -151,6 +162,8 @@ module bth_hdd_chien
       slot_r <= i_job.word.slot;
       check_r <= i_job.word.check;
       decode_r <= i_job.decode;
+      soft_always_r <= i_job.soft_always;
+      soft_on_fail_r <= soft_on_fail;
       fetch_r <= fetch;
       result_r <= i_job.result;
       erasures_r <= i_job.erasures;
@@ -159,6 +172,14 @@ module bth_hdd_chien
       degree_r <= i_job.degree;
       data_count_r <= data_len(i_job.word.n, i_job.word.check);
       code_len_r <= cyclic_len(i_job.word.n, i_job.word.ext);
+    end
+  end
+
+  // Keep the header and syndromes only of words that may go to the soft path
+  always_ff @(posedge i_clk) begin
+    if (accept && soft_capable) begin
+      hdr_r  <= i_job.hdr;
+      synd_r <= i_job.synd;
     end
   end
 
@@ -329,6 +350,7 @@ module bth_hdd_chien
   logic [WEIGHT_W-1:0] weight;
   chk_t                errors;
   logic                fail;
+  logic                to_soft;
   logic [         7:0] erasures_byte;
 
   // Report 255 for a count of 256, which only an all-erased word reaches
@@ -339,6 +361,10 @@ module bth_hdd_chien
   assign fail = (roots_r != degree_r) || (roots_r != length_r) ||
       (weight > WEIGHT_W'(check_r)) || zero_value_r;
 
+  // Hand the word on when its policy asks for it or the hard decision fails
+  assign to_soft = soft_always_r ||
+      (soft_on_fail_r && (decode_r ? fail : (result_r == RES_FAILED)));
+
   always_comb begin
     o_fix = '0;
     o_fix.tag = tag_r;
@@ -347,7 +373,16 @@ module bth_hdd_chien
     o_fix.fetched = fetch_r;
     o_fix.fix_pos = fix_pos_r;
     o_fix.fix_val = fix_val_r;
-    if (decode_r) begin
+    o_fix.to_soft = to_soft;
+    o_fix.hdr = hdr_r;
+    o_fix.synd = synd_r;
+    if (to_soft) begin
+      o_fix.has_data = 1'b0;
+      o_fix.result = RES_FAILED;
+      o_fix.errors = '0;
+      o_fix.erasures = '0;
+      o_fix.fix_count = '0;
+    end else if (decode_r) begin
       o_fix.has_data = !fail;
       o_fix.result = fail ? RES_FAILED : RES_CORRECTED;
       o_fix.errors = fail ? '0 : 8'(errors);
@@ -380,6 +415,18 @@ module bth_hdd_chien
   endproperty
   a_no_data_after_failure :
   assert property (p_no_data_after_failure);
+
+  property p_soft_has_no_data;
+    @(posedge i_clk) disable iff (!i_rst_n) (o_fix_valid && o_fix.to_soft) |-> !o_fix.has_data;
+  endproperty
+  a_soft_has_no_data :
+  assert property (p_soft_has_no_data);
+
+  property p_soft_always_not_fetched;
+    @(posedge i_clk) disable iff (!i_rst_n) (o_fix_valid && soft_always_r) |-> !o_fix.fetched;
+  endproperty
+  a_soft_always_not_fetched :
+  assert property (p_soft_always_not_fetched);
 
   // A nonzero locator of degree 32 or less has at most 32 roots
   property p_list_fits;

@@ -22,6 +22,9 @@ module bth_hdd_out
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                        o_free_valid,
     output ws_slot_t                    o_free_slot,
+    output logic                        o_soft_valid,
+    input  logic                        i_soft_ready,
+    output soft_req_t                   o_soft,
     output logic                        o_out_valid,
     input  logic                        i_out_ready,
     output out_beat_t                   o_out,
@@ -29,18 +32,18 @@ module bth_hdd_out
     output logic                        o_busy
 );
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     WR_IDLE,
     WR_DATA,
     WR_DRAIN,
-    WR_OUTCOME
+    WR_OUTCOME,
+    WR_SOFT
   } write_state_e;
 
   localparam int unsigned ROW_DEPTH = 4;
   localparam int unsigned CREDIT_W = $clog2(ROW_DEPTH + 1);
   localparam int unsigned ROW_COUNT_W = WS_ROW_W + 1;
   localparam int unsigned ROW_DATA_W = WS_ROW_SYMS * SYM_W;
-  localparam int unsigned TRACK_W = WS_SLOT_W + 1;
   localparam int unsigned OUT_DEPTH = 2;
   localparam int unsigned JOB_DEPTH = 2;
   localparam int unsigned JOB_COUNT_W = $clog2(JOB_DEPTH + 1);
@@ -68,9 +71,7 @@ module bth_hdd_out
   logic                           issue;
   logic                           track_push_ready;
   logic                           track_valid;
-  logic         [    TRACK_W-1:0] track_data;
-  logic                           read_free;
-  logic         [   CREDIT_W-1:0] track_count;
+  logic         [   CREDIT_W-1:0] in_flight_r;
   logic         [JOB_COUNT_W-1:0] job_count;
   logic         [   CREDIT_W-1:0] row_count;
   logic                           row_push_ready;
@@ -90,7 +91,9 @@ module bth_hdd_out
   logic                           out_push_ready;
   logic                           data_push;
   logic                           outcome_push;
-  logic                           write_free;
+  logic                           soft_push;
+  logic                           accept_abort;
+  logic                           drained;
   logic                           last_data;
   logic                           row_end;
   logic                           fix_hit;
@@ -172,24 +175,19 @@ module bth_hdd_out
     end
   end
 
-  // Remember which request ends a word, to free its slot on the response
-  bth_fifo #(
-      .WIDTH(TRACK_W),
-      .DEPTH(ROW_DEPTH)
-  ) u_track_fifo (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_clear     (1'b0),
-      .i_push_valid(issue),
-      .o_push_ready(track_push_ready),
-      .i_push_data ({read_row_r == read_last_r, read_slot_r}),
-      .o_pop_valid (track_valid),
-      .i_pop_ready (i_rd_rsp_valid),
-      .o_pop_data  (track_data),
-      .o_count     (track_count)
-  );
+  // Count the requests in flight
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_flight_r <= '0;
+    end else if (issue && !i_rd_rsp_valid) begin
+      in_flight_r <= in_flight_r + CREDIT_W'(1);
+    end else if (i_rd_rsp_valid && !issue) begin
+      in_flight_r <= in_flight_r - CREDIT_W'(1);
+    end
+  end
 
-  assign read_free = i_rd_rsp_valid && track_data[WS_SLOT_W];
+  assign track_push_ready = in_flight_r != CREDIT_W'(ROW_DEPTH);
+  assign track_valid = in_flight_r != '0;
 
   bth_fifo #(
       .WIDTH(ROW_DATA_W),
@@ -207,10 +205,12 @@ module bth_hdd_out
       .o_count     (row_count)
   );
 
-  // Accept the next word as the previous outcome leaves
-  assign o_fix_ready = i_rst_n && ((state_r == WR_IDLE) || outcome_push);
+  // Accept the next word as the previous outcome or soft request leaves
+  assign o_fix_ready = i_rst_n && ((state_r == WR_IDLE) || outcome_push || soft_push);
   assign accept = i_fix_valid && o_fix_ready;
   assign abort_now = i_abort_tags[cur_r.tag];
+  assign accept_abort = i_abort_tags[i_fix.tag];
+  assign drained = (rows_left_r == '0) || (row_pop && rows_left_r == row_count_t'(1));
 
   // Correct the current symbol from the list, smallest position last in the list
   assign fix_index = left_r - fix_cnt_t'(1);
@@ -221,8 +221,13 @@ module bth_hdd_out
 
   // Emit data and outcome beats
   assign data_push = (state_r == WR_DATA) && !abort_now && row_valid && out_push_ready;
-  assign write_free = !cur_r.fetched;
-  assign outcome_push = (state_r == WR_OUTCOME) && out_push_ready && !(write_free && read_free);
+  assign outcome_push = (state_r == WR_OUTCOME) && out_push_ready;
+
+  // Offer a soft word only after its rows have drained, so that no read of its slot is left
+  // when the soft path frees it
+  assign soft_push = (state_r == WR_SOFT) && i_soft_ready;
+  assign o_soft_valid = i_rst_n && (state_r == WR_SOFT);
+  assign o_soft = '{hdr: cur_r.hdr, slot: cur_r.slot, synd: cur_r.synd};
 
   // Pop each row as its last symbol leaves, and drop the rows of a failed or aborted word
   assign row_pop = (data_push && row_end) || ((state_r == WR_DRAIN) && row_valid);
@@ -258,8 +263,12 @@ module bth_hdd_out
           end
         end
         WR_DRAIN: begin
-          if (rows_left_r == '0 || (row_pop && rows_left_r == row_count_t'(1))) begin
-            state_r <= WR_OUTCOME;
+          // An aborted soft word completes here instead
+          if (drained && cur_r.to_soft && !abort_now) begin
+            state_r <= WR_SOFT;
+          end else if (drained) begin
+            state_r   <= WR_OUTCOME;
+            aborted_r <= cur_r.to_soft;
           end
         end
         WR_OUTCOME: begin
@@ -268,11 +277,25 @@ module bth_hdd_out
             aborted_r <= 1'b0;
           end
         end
+        WR_SOFT: begin
+          if (soft_push) begin
+            state_r <= WR_IDLE;
+          end
+        end
         default: state_r <= WR_IDLE;
       endcase
       if (accept) begin
-        state_r   <= i_fix.has_data ? WR_DATA : (i_fix.fetched ? WR_DRAIN : WR_OUTCOME);
         aborted_r <= 1'b0;
+        if (i_fix.has_data) begin
+          state_r <= WR_DATA;
+        end else if (i_fix.fetched) begin
+          state_r <= WR_DRAIN;
+        end else if (i_fix.to_soft && !accept_abort) begin
+          state_r <= WR_SOFT;
+        end else begin
+          state_r   <= WR_OUTCOME;
+          aborted_r <= i_fix.to_soft;
+        end
       end
     end
   end
@@ -315,19 +338,18 @@ module bth_hdd_out
 
   assign o_out_valid = i_rst_n && out_pop_valid;
 
-  // Free each slot once, after its last row or with a word that reads nothing
+  // Free the slot with the outcome, after every row of the word has come back. A word handed
+  // to the soft path keeps its slot.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       free_valid_r <= 1'b0;
     end else begin
-      free_valid_r <= read_free || (outcome_push && write_free);
+      free_valid_r <= outcome_push;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (read_free) begin
-      free_slot_r <= track_data[WS_SLOT_W-1:0];
-    end else if (outcome_push && write_free) begin
+    if (outcome_push) begin
       free_slot_r <= cur_r.slot;
     end
   end
@@ -368,7 +390,7 @@ module bth_hdd_out
   assert property (p_credits_bounded);
 
   property p_credits_cover_rows;
-    @(posedge i_clk) disable iff (!i_rst_n) (32'(track_count) + 32'(row_count)) <= 32'(credits_r);
+    @(posedge i_clk) disable iff (!i_rst_n) (32'(in_flight_r) + 32'(row_count)) <= 32'(credits_r);
   endproperty
   a_credits_cover_rows :
   assert property (p_credits_cover_rows);
@@ -396,6 +418,26 @@ module bth_hdd_out
   endproperty
   a_idle_not_aborted :
   assert property (p_idle_not_aborted);
+
+  property p_soft_stable;
+    @(posedge i_clk) disable iff (!i_rst_n) (o_soft_valid && !i_soft_ready) |=> (o_soft_valid && $stable(
+        o_soft
+    ));
+  endproperty
+  a_soft_stable :
+  assert property (p_soft_stable);
+
+  property p_drain_fetched;
+    @(posedge i_clk) disable iff (!i_rst_n) (state_r == WR_DRAIN) |-> cur_r.fetched;
+  endproperty
+  a_drain_fetched :
+  assert property (p_drain_fetched);
+
+  property p_soft_after_rows;
+    @(posedge i_clk) disable iff (!i_rst_n) o_soft_valid |-> (rows_left_r == '0 && cur_r.to_soft);
+  endproperty
+  a_soft_after_rows :
+  assert property (p_soft_after_rows);
 
   property p_outcome_after_rows;
     @(posedge i_clk) disable iff (!i_rst_n) outcome_push |-> (rows_left_r == '0);

@@ -25,6 +25,10 @@ ABORT_NONE = 0
 ABORT_AT_HEADER = 1
 ABORT_AT_DATA = 2
 
+POLICY_HARD_ONLY = 0
+POLICY_SOFT_ON_FAIL = 1
+POLICY_SOFT_ALWAYS = 2
+
 SEED = 20261220
 
 
@@ -183,7 +187,8 @@ def confirm_no_codeword(code, word, erased):
 class Word:
     """One DECODE job: what is sent and what must come back."""
 
-    def __init__(self, name, code, received, rel, erased, err_at=-1, abort=ABORT_NONE):
+    def __init__(self, name, code, received, rel, erased, err_at=-1, abort=ABORT_NONE,
+                 policy=POLICY_HARD_ONLY, park=0):
         self.name = name
         self.code = code
         self.received = received
@@ -191,7 +196,23 @@ class Word:
         self.erased = erased
         self.err_at = err_at
         self.abort = abort
+        self.policy = policy
+        self.park = park
         self.result, self.errors, self.erasures, self.data = expect(code, received, erased, err_at >= 0)
+
+        # Words the hard path hands to the soft path, with the syndromes they carry
+        in_err = err_at >= 0
+        self.soft = not in_err and (
+            policy == POLICY_SOFT_ALWAYS
+            or (self.result == RES_FAILED and (policy == POLICY_SOFT_ON_FAIL or park))
+        )
+        self.synd = syndromes(code, received) if self.soft else []
+        if self.soft and abort == ABORT_AT_DATA:
+            self.abort = ABORT_NONE
+
+    def with_route(self, abort, policy, park):
+        return Word(self.name, self.code, self.received, self.rel, self.erased, self.err_at, abort,
+                    policy, park)
 
 
 CONFIRMED = {"checked": 0}
@@ -276,12 +297,15 @@ def random_word(rng, index):
         errors = rng.randint((room - erasures) // 2 + 1, max((room - erasures) // 2 + 1, code.check))
     in_err = rng.random() < 0.03
     word = make_word(rng, f"random_{index}", code, errors, erasures, in_err=in_err)
+    policy = rng.choices([POLICY_HARD_ONLY, POLICY_SOFT_ON_FAIL, POLICY_SOFT_ALWAYS], [60, 25, 15])[0]
+    park = 1 if rng.random() < 0.1 else 0
     pick = rng.random()
+    abort = ABORT_NONE
     if pick < 0.03:
-        word = Word(word.name, code, word.received, word.rel, word.erased, word.err_at, ABORT_AT_HEADER)
+        abort = ABORT_AT_HEADER
     elif pick < 0.06 and word.data:
-        word = Word(word.name, code, word.received, word.rel, word.erased, word.err_at, ABORT_AT_DATA)
-    return word
+        abort = ABORT_AT_DATA
+    return word.with_route(abort, policy, park)
 
 
 def single_syndrome_word(rng, code):
@@ -379,6 +403,21 @@ def directed_words(rng):
     words.append(make_word(rng, "abort", rs, 2, 0, abort=ABORT_AT_DATA))
     words.append(make_word(rng, "abort", Code(256, 6, 8), 1, 0, abort=ABORT_AT_DATA))
     words.append(make_word(rng, "abort", rs, 0, 0, in_err=True, abort=ABORT_AT_HEADER))
+
+    # Soft hand-off: failures under policy 1 or park, every word under policy 2
+    over = Code(255, 32, 0)
+    for policy, park in ((POLICY_SOFT_ON_FAIL, 0), (POLICY_HARD_ONLY, 1), (POLICY_SOFT_ALWAYS, 0)):
+        words.append(make_word(rng, "soft_fail", over, 20, 0).with_route(ABORT_NONE, policy, park))
+        words.append(make_word(rng, "soft_fixable", over, 3, 0).with_route(ABORT_NONE, policy, park))
+        words.append(make_word(rng, "soft_clean", Code(256, 8, 3), 0, 0).with_route(ABORT_NONE, policy, park))
+    words.append(make_word(rng, "soft_all_held", Code(64, 4, 9, 0b1111), 1, 0).with_route(
+        ABORT_NONE, POLICY_SOFT_ON_FAIL, 0))
+    words.append(make_word(rng, "soft_too_many", Code(100, 6, 1, 0, 8), 0, 7).with_route(
+        ABORT_NONE, POLICY_SOFT_ON_FAIL, 0))
+    words.append(make_word(rng, "soft_read_error", over, 20, 0, in_err=True).with_route(
+        ABORT_NONE, POLICY_SOFT_ALWAYS, 0))
+    words.append(make_word(rng, "soft_abort", over, 20, 0).with_route(ABORT_AT_HEADER, POLICY_SOFT_ON_FAIL, 0))
+    words.append(make_word(rng, "soft_abort", Code(40, 8, 0), 0, 0).with_route(ABORT_AT_HEADER, POLICY_SOFT_ALWAYS, 1))
     return words
 
 
@@ -405,24 +444,31 @@ def write_words(path, words, tag_base=0):
         tag = (tag_base + index) % 16
         lines.append(
             f"word {word.name} {tag} {code.n} {code.ext} {code.check} {code.first_root} "
-            f"{code.punct:08x} {code.thresh} {word.abort} {len(sent)}"
+            f"{code.punct:08x} {code.thresh} {word.abort} {word.policy} {word.park} {len(sent)}"
         )
         for position, t in enumerate(sent):
             err = 1 if position == word.err_at else 0
             lines.append(f"{word.received[t]:02x} {word.rel[t]:x} {err}")
-        lines.append(f"expect {word.result:02x} {word.errors} {word.erasures} {len(word.data)}")
-        for start in range(0, len(word.data), 32):
-            lines.append(" ".join(f"{value:02x}" for value in word.data[start : start + 32]))
+        if word.soft:
+            lines.append("soft " + " ".join(f"{value:02x}" for value in word.synd))
+        else:
+            lines.append(f"expect {word.result:02x} {word.errors} {word.erasures} {len(word.data)}")
+            for start in range(0, len(word.data), 32):
+                lines.append(" ".join(f"{value:02x}" for value in word.data[start : start + 32]))
     path.write_text("\n".join(lines) + "\n")
 
 
 def summary(name, words):
     results = {}
+    handed = 0
     for word in words:
+        if word.soft and word.abort == ABORT_NONE:
+            handed += 1
+            continue
         result = RES_ABORTED if word.abort != ABORT_NONE else word.result
         results[result] = results.get(result, 0) + 1
     text = ", ".join(f"{key:02x}:{value}" for key, value in sorted(results.items()))
-    print(f"gen: {name}: {len(words)} words (results {text})")
+    print(f"gen: {name}: {len(words)} words (results {text}, {handed} to the soft path)")
 
 
 def main():

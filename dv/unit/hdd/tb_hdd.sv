@@ -21,6 +21,10 @@ module tb_hdd;
     logic [31:0] punct;
     int thresh;
     int abort;
+    int policy;
+    int park;
+    bit handed;
+    byte unsigned synd[$];
     byte unsigned sent_sym[$];
     byte unsigned sent_rel[$];
     bit sent_err[$];
@@ -61,6 +65,9 @@ module tb_hdd;
   ws_row_data_t rsp_data;
   logic free_valid;
   ws_slot_t free_slot;
+  logic soft_valid;
+  logic soft_ready;
+  soft_req_t soft_req;
   logic out_valid;
   logic out_ready;
   out_beat_t out_beat;
@@ -76,6 +83,8 @@ module tb_hdd;
   int send_index;
   int beat_index;
   int expect_index;
+  int soft_index;
+  int checked_soft;
   int data_seen;
   int cycle;
   int mismatches;
@@ -91,6 +100,7 @@ module tb_hdd;
   int wr_pct;
   int rd_pct;
   int out_pct;
+  int soft_pct;
   int latency_min;
   int latency_max;
 
@@ -136,6 +146,9 @@ module tb_hdd;
       .i_rd_rsp_data (rsp_data),
       .o_free_valid  (free_valid),
       .o_free_slot   (free_slot),
+      .o_soft_valid  (soft_valid),
+      .i_soft_ready  (soft_ready),
+      .o_soft        (soft_req),
       .o_out_valid   (out_valid),
       .i_out_ready   (out_ready),
       .o_out         (out_beat),
@@ -185,10 +198,11 @@ module tb_hdd;
       word.full_sym.delete();
       word.full_rel.delete();
       word.data.delete();
+      word.synd.delete();
       word.hdr_cycle = -1;
       if ($fscanf(
               fd,
-              "%s %d %d %d %d %d %h %d %d %d",
+              "%s %d %d %d %d %d %h %d %d %d %d %d",
               word.name,
               word.tag,
               word.n,
@@ -198,8 +212,10 @@ module tb_hdd;
               word.punct,
               word.thresh,
               word.abort,
+              word.policy,
+              word.park,
               count
-          ) != 10) begin
+          ) != 12) begin
         $fatal(1, "FAIL: bad word line %0d in %s", words.size(), name);
       end
       for (int i = 0; i < count; i++) begin
@@ -210,14 +226,28 @@ module tb_hdd;
         word.sent_rel.push_back(rel_value);
         word.sent_err.push_back(err_value != 0);
       end
-      if ($fscanf(
-              fd, "%s %h %d %d %d", token, word.result, word.errors, word.erasures, count
-          ) != 5 || token != "expect") begin
-        $fatal(1, "FAIL: bad expect line in word %0d of %s", words.size(), name);
-      end
-      for (int i = 0; i < count; i++) begin
-        void'($fscanf(fd, "%h", value));
-        word.data.push_back(value);
+      void'($fscanf(fd, "%s", token));
+      word.handed = token == "soft";
+      if (word.handed) begin
+        word.result = -1;
+        word.errors = 0;
+        word.erasures = 0;
+        for (int j = 0; j < word.check; j++) begin
+          if ($fscanf(fd, "%h", value) != 1) begin
+            $fatal(1, "FAIL: short syndrome list in word %0d of %s", words.size(), name);
+          end
+          word.synd.push_back(value);
+        end
+      end else begin
+        if (token != "expect" || $fscanf(
+                fd, "%h %d %d %d", word.result, word.errors, word.erasures, count
+            ) != 4) begin
+          $fatal(1, "FAIL: bad expect line in word %0d of %s", words.size(), name);
+        end
+        for (int i = 0; i < count; i++) begin
+          void'($fscanf(fd, "%h", value));
+          word.data.push_back(value);
+        end
       end
 
       // Expand to every position, held-back ones as zero
@@ -255,8 +285,9 @@ module tb_hdd;
     hdr.profile.check = chk_t'(words[index].check);
     hdr.profile.first_root = sym_t'(words[index].first_root);
     hdr.profile.punct = words[index].punct;
-    hdr.profile.policy = POLICY_HARD_ONLY;
+    hdr.profile.policy = policy_e'(words[index].policy);
     hdr.profile.erase_thresh = rel_t'(words[index].thresh);
+    hdr.park = words[index].park[0];
     return hdr;
   endfunction
 
@@ -431,8 +462,77 @@ module tb_hdd;
     rd_ready <= chance(rd_pct);
   endtask
 
+  // Words that leave on the soft stream skip the output stream, unless an abort at the header
+  // completes them in the hard path
+  function automatic bit leaves_soft(int index);
+    return words[index].handed && words[index].abort != 1;
+  endfunction
+
+  function automatic void skip_soft_outputs();
+    while (expect_index < words.size() && leaves_soft(expect_index)) begin
+      expect_index++;
+    end
+  endfunction
+
+  function automatic void skip_hard_outputs();
+    while (soft_index < words.size() && !leaves_soft(soft_index)) begin
+      soft_index++;
+    end
+  endfunction
+
+  // Soft request checker, which then stands in for the soft path and frees the slot
+  task automatic check_soft();
+    skip_hard_outputs();
+    if (soft_valid && soft_ready) begin
+      if (soft_index >= words.size()) begin
+        fail("soft request with no word expected");
+      end else begin
+        int slot;
+        int index;
+        index = soft_index;
+        slot  = int'(soft_req.slot);
+        if (int'(soft_req.hdr.tag) != words[index].tag ||
+            int'(soft_req.hdr.profile.n) != words[index].n ||
+            int'(soft_req.hdr.profile.check) != words[index].check ||
+            int'(soft_req.hdr.profile.policy) != words[index].policy ||
+            int'(soft_req.hdr.park) != words[index].park ||
+            soft_req.hdr.op != OP_DECODE) begin
+          fail($sformatf("%s (word %0d): soft request header differs", words[index].name, index));
+        end
+        if (slot >= SLOT_COUNT || !slot_used[slot] || !slot_done[slot] || slot_word[slot] != index) begin
+          fail($sformatf("%s (word %0d): soft request names slot %0d", words[index].name, index, slot));
+        end
+        for (int j = 0; j < words[index].check; j++) begin
+          if (soft_req.synd[j] != words[index].synd[j]) begin
+            fail($sformatf(
+                 "%s (word %0d): S_%0d is %02x, expected %02x",
+                 words[index].name,
+                 index,
+                 j,
+                 soft_req.synd[j],
+                 words[index].synd[j]
+                 ));
+          end
+        end
+        foreach (reads[i]) begin
+          if (reads[i].slot == slot) begin
+            fail($sformatf("slot %0d handed on with a read outstanding", slot));
+          end
+        end
+        if (slot < SLOT_COUNT) begin
+          slot_used[slot] = 1'b0;
+        end
+        soft_index++;
+        checked_soft++;
+        skip_hard_outputs();
+      end
+    end
+    soft_ready <= chance(soft_pct);
+  endtask
+
   // Output checker
   task automatic check_output();
+    skip_soft_outputs();
     if (out_valid && out_ready) begin
       if (expect_index >= words.size()) begin
         fail("output beat with no word expected");
@@ -513,6 +613,7 @@ module tb_hdd;
           data_seen = 0;
           expect_index++;
           checked_words++;
+          skip_soft_outputs();
         end
       end
     end
@@ -522,7 +623,7 @@ module tb_hdd;
   // Clear the models while reset is held, and check that nothing moves
   task automatic hold_reset();
     if (in_ready || alloc_valid || wr_valid || rec_valid || rec_ready || rd_valid || free_valid ||
-        out_valid) begin
+        out_valid || soft_valid) begin
       fail("a port is active during reset");
     end
     in_valid <= 1'b0;
@@ -533,6 +634,7 @@ module tb_hdd;
     rsp_valid <= 1'b0;
     rsp_data <= '0;
     out_ready <= 1'b0;
+    soft_ready <= 1'b0;
     abort_tags <= '0;
     reads.delete();
     last_due = 0;
@@ -552,6 +654,7 @@ module tb_hdd;
     rsp_valid = 1'b0;
     rsp_data = '0;
     out_ready = 1'b0;
+    soft_ready = 1'b0;
     abort_tags = '0;
     running = 0;
     cycle = 0;
@@ -564,6 +667,7 @@ module tb_hdd;
         model_store();
         drive_input();
         check_output();
+        check_soft();
       end
     end
   end
@@ -574,6 +678,7 @@ module tb_hdd;
     wr_pct = ready;
     rd_pct = ready;
     out_pct = ready;
+    soft_pct = ready;
     latency_min = latency_low;
     latency_max = latency_high;
   endtask
@@ -593,6 +698,7 @@ module tb_hdd;
     send_index = 0;
     beat_index = -1;
     expect_index = 0;
+    soft_index = 0;
     data_seen = 0;
     first_hdr_cycle = -1;
     last_beat_cycle = -1;
@@ -600,11 +706,11 @@ module tb_hdd;
     start = cycle;
     progress = cycle;
     running = 1;
-    while (expect_index < words.size()) begin
+    while (expect_index < words.size() || soft_index < words.size()) begin
       int seen_before;
-      seen_before = expect_index;
+      seen_before = expect_index + soft_index;
       @(negedge clk);
-      if (expect_index != seen_before) begin
+      if (expect_index + soft_index != seen_before) begin
         progress = cycle;
       end
       if (cycle - progress > WATCHDOG_CYCLES) begin
@@ -680,6 +786,7 @@ module tb_hdd;
     mismatches = 0;
     checked_words = 0;
     checked_symbols = 0;
+    checked_soft = 0;
     last_due = 0;
     apply_reset();
 
@@ -710,7 +817,8 @@ module tb_hdd;
     if (mismatches != 0) begin
       $fatal(1, "FAIL: %0d mismatches", mismatches);
     end
-    $display("tb_hdd: %0d outcomes and %0d data symbols checked", checked_words, checked_symbols);
+    $display("tb_hdd: %0d outcomes, %0d soft requests and %0d data symbols checked", checked_words,
+             checked_soft, checked_symbols);
     $display("PASS");
     $finish;
   end
