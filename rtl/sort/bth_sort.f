@@ -1,1 +1,2 @@
 rtl/sort/bth_sort.sv
+rtl/sort/bth_sort_queue.sv
