@@ -22,9 +22,6 @@ module bth_gmd
     input  logic                        i_end_ready,
     output gmd_end_t                    o_end,
     output gmd_start_t                  o_start_row,
-    input  logic                        i_script_rd_enable,
-    input  step_idx_t                   i_script_rd_index,
-    output step_t        [         1:0] o_script_rd_steps,
     input  logic         [NUM_TAGS-1:0] i_abort_tags,
     output logic                        o_busy
 );
@@ -170,10 +167,7 @@ module bth_gmd
       .o_body_steps     (body_steps),
       .i_body_cp_index  (body_cp_index),
       .o_body_cp        (body_cp),
-      .o_body_next_steps(body_next_cp_steps),
-      .i_rd_enable      (i_script_rd_enable),
-      .i_rd_index       (i_script_rd_index),
-      .o_rd_steps       (o_script_rd_steps)
+      .o_body_next_steps(body_next_cp_steps)
   );
 
   // Body rows

@@ -14,15 +14,11 @@ module bth_gmd_script
     output step_t       [1:0] o_body_steps,
     input  cp_idx_t           i_body_cp_index,
     output checkpoint_t       o_body_cp,
-    output step_count_t       o_body_next_steps,
-    input  logic              i_rd_enable,
-    input  step_idx_t         i_rd_index,
-    output step_t       [1:0] o_rd_steps
+    output step_count_t       o_body_next_steps
 );
 
-  step_t             script_r   [STEP_MAX];
-  checkpoint_t       cp_r       [  CP_MAX];
-  step_t       [1:0] rd_steps_r;
+  step_t       script_r[STEP_MAX];
+  checkpoint_t cp_r    [  CP_MAX];
 
   // Write one step and one checkpoint a cycle, the checkpoint at m/2
   always_ff @(posedge i_clk) begin
@@ -59,16 +55,6 @@ module bth_gmd_script
       o_body_next_steps = cp_r[body_next_cp].steps;
     end
   end
-
-  // Replay read port for bth_sel, one cycle of latency
-  always_ff @(posedge i_clk) begin
-    if (i_rd_enable) begin
-      rd_steps_r[0] <= script_r[i_rd_index];
-      rd_steps_r[1] <= script_r[i_rd_index+step_idx_t'(1)];
-    end
-  end
-
-  assign o_rd_steps = rd_steps_r;
 
 `ifndef SYNTHESIS
   property p_cp_in_table;

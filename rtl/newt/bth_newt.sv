@@ -9,7 +9,9 @@ module bth_newt
     output logic                    o_req_ready,
     input  soft_req_t               i_req,
     input  pos_t      [CHK_MAX-1:0] i_tail,
+    input  rel_t      [CHK_MAX-1:0] i_tail_rel,
     input  chk_t                    i_tail_count,
+    input  rel_sum_t                i_rel_sum,
     output logic                    o_rec_valid,
     input  logic                    i_rec_ready,
     output tail_rec_t               o_rec,
@@ -48,6 +50,8 @@ module bth_newt
   lane_mask_t active;
   lane_mask_t active_r;
   pos_t [CHK_MAX-1:0] tail_r;
+  rel_t [CHK_MAX-1:0] tail_rel_r;
+  rel_sum_t rel_sum_r;
   sym_t [CHK_MAX-1:0] synd_r;
   sym_t offset_r;
 
@@ -139,12 +143,14 @@ module bth_newt
       hdr_r <= i_req.hdr;
       slot_r <= i_req.slot;
       synd_r <= i_req.synd;
+      rel_sum_r <= i_rel_sum;
       held_r <= mask_count(i_req.hdr.profile.punct);
       count_r <= i_tail_count;
       active_r <= active;
       offset_r <= sym_t'(len_t'(N_MAX) - cyclic_len(i_req.hdr.profile.n, i_req.hdr.profile.ext));
       for (int lane = 0; lane < CHK_MAX; lane++) begin
         tail_r[lane] <= active[lane] ? i_tail[lane] : '0;
+        tail_rel_r[lane] <= active[lane] ? i_tail_rel[lane] : '0;
       end
     end
   end
@@ -270,6 +276,9 @@ module bth_newt
   assign o_rec.hdr = hdr_r;
   assign o_rec.slot = slot_r;
   assign o_rec.held = held_r;
+  assign o_rec.synd = synd_r;
+  assign o_rec.rel_sum = rel_sum_r;
+  assign o_rec.tail_rel = tail_rel_r;
   assign o_rec.tail = tail_r;
   assign o_rec.tau = tau_r;
   assign o_rec.sigma = sigma_r;
@@ -282,7 +291,11 @@ module bth_newt
   logic roots_found;
   logic deriv_nonzero;
   logic tail_in_code;
-  logic [$bits(i_req)+$bits(i_tail)+$bits(i_tail_count)-1:0] req_payload;
+  localparam int unsigned PAYLOAD_W = $bits(
+      soft_req_t
+  ) + CHK_MAX * (POS_W + REL_W) + CHK_W + REL_SUM_W;
+
+  logic [PAYLOAD_W-1:0] req_payload;
 
   // Check every lane of the finished record and of the request
   always_comb begin
@@ -304,7 +317,7 @@ module bth_newt
 
   assign rec_held = o_rec_valid && !i_rec_ready;
   assign req_held = i_req_valid && !o_req_ready;
-  assign req_payload = {i_req, i_tail, i_tail_count};
+  assign req_payload = {i_req, i_tail, i_tail_rel, i_tail_count, i_rel_sum};
 
   property p_rec_stable;
     @(posedge i_clk) disable iff (!i_rst_n) rec_held |=> o_rec_valid && $stable(

@@ -17,7 +17,9 @@ module bth_sort
     input  logic                       i_tail_ready,
     output soft_req_t                  o_tail_req,
     output pos_t         [CHK_MAX-1:0] o_tail,
+    output rel_t         [CHK_MAX-1:0] o_tail_rel,
     output chk_t                       o_tail_count,
+    output rel_sum_t                   o_rel_sum,
     output logic                       o_busy
 );
 
@@ -73,6 +75,7 @@ module bth_sort
   logic [WS_ROW_SYMS-1:0] s1_tail_r;
   logic [WS_ROW_SYMS-1:0][CHK_IDX_W-1:0] s1_index_r;
   pos_t [WS_ROW_SYMS-1:0] s1_pos_r;
+  rel_t [WS_ROW_SYMS-1:0] s1_rel_r;
 
   // Next free place of every reliability and of the held-back positions
   place_t [BINS-1:0] bin_place_r;
@@ -81,6 +84,9 @@ module bth_sort
   place_t held_place_nxt;
 
   pos_t [CHK_MAX-1:0] tail_r;
+  rel_t [CHK_MAX-1:0] tail_rel_r;
+  rel_sum_t rel_sum_r;
+  rel_sum_t row_rel_sum;
 
   // Lane flags of the arriving row
   logic [WS_ROW_SYMS-1:0] rsp_received;
@@ -105,7 +111,9 @@ module bth_sort
   assign o_tail_valid = i_rst_n && (state_r == ST_DONE);
   assign o_tail_req = req_r;
   assign o_tail = tail_r;
+  assign o_tail_rel = tail_rel_r;
   assign o_tail_count = req_r.hdr.profile.check;
+  assign o_rel_sum = rel_sum_r;
 
   assign o_rd_valid = i_rst_n && (state_r == ST_RUN) && !rd_done_r;
   assign o_rd.slot = req_r.slot;
@@ -140,8 +148,12 @@ module bth_sort
       end
     end
     held_add = '0;
+    row_rel_sum = '0;
     for (int lane = 0; lane < WS_ROW_SYMS; lane++) begin
       held_add = held_add + lane_count_t'(s0_held_r[lane]);
+      if (s0_received_r[lane]) begin
+        row_rel_sum = row_rel_sum + rel_sum_t'(s0_rel_r[lane]);
+      end
     end
   end
 
@@ -275,18 +287,28 @@ module bth_sort
         s1_tail_r[lane]  <= lane_tail[lane];
         s1_index_r[lane] <= lane_place[lane][CHK_IDX_W-1:0];
         s1_pos_r[lane]   <= s0_row_pos_r + pos_t'(lane);
+        s1_rel_r[lane]   <= s0_received_r[lane] ? s0_rel_r[lane] : '0;
       end
     end
 
-    // Write the tail places of the row
+    // Write the tail places of the row with their reliabilities, zero for held-back positions
     if (state_r == ST_SETUP) begin
       tail_r <= '0;
+      tail_rel_r <= '0;
     end else if (s1_valid_r) begin
       for (int lane = 0; lane < WS_ROW_SYMS; lane++) begin
         if (s1_tail_r[lane]) begin
           tail_r[s1_index_r[lane]] <= s1_pos_r[lane];
+          tail_rel_r[s1_index_r[lane]] <= s1_rel_r[lane];
         end
       end
+    end
+
+    // Add up the received reliabilities in the first pass
+    if (state_r == ST_SETUP) begin
+      rel_sum_r <= '0;
+    end else if (s0_valid_r && !s0_second_r) begin
+      rel_sum_r <= rel_sum_r + row_rel_sum;
     end
   end
 
@@ -296,7 +318,11 @@ module bth_sort
   logic [CHK_MAX-1:0] row_writes;
   logic rd_held;
   logic tail_held;
-  logic [$bits(o_tail_req)+$bits(o_tail)+$bits(o_tail_count)-1:0] tail_payload;
+  localparam int unsigned PAYLOAD_W = $bits(
+      soft_req_t
+  ) + CHK_MAX * (POS_W + REL_W) + CHK_W + REL_SUM_W;
+
+  logic [PAYLOAD_W-1:0] tail_payload;
 
   // Mark the tail places of a row
   always_comb begin
@@ -323,7 +349,7 @@ module bth_sort
 
   assign rd_held = o_rd_valid && !i_rd_ready;
   assign tail_held = o_tail_valid && !i_tail_ready;
-  assign tail_payload = {o_tail_req, o_tail, o_tail_count};
+  assign tail_payload = {o_tail_req, o_tail, o_tail_rel, o_tail_count, o_rel_sum};
 
   property p_req_profile;
     @(posedge i_clk) disable iff (!i_rst_n)

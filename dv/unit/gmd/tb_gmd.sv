@@ -75,9 +75,6 @@ module tb_gmd;
   logic end_ready;
   gmd_end_t end_beat;
   gmd_start_t start_row;
-  logic script_rd_enable;
-  step_idx_t script_rd_index;
-  step_t [1:0] script_rd_steps;
   logic [NUM_TAGS-1:0] abort_tags;
   logic busy;
 
@@ -100,9 +97,6 @@ module tb_gmd;
       .i_end_ready       (end_ready),
       .o_end             (end_beat),
       .o_start_row       (start_row),
-      .i_script_rd_enable(script_rd_enable),
-      .i_script_rd_index (script_rd_index),
-      .o_script_rd_steps (script_rd_steps),
       .i_abort_tags      (abort_tags),
       .o_busy            (busy)
   );
@@ -404,7 +398,11 @@ module tb_gmd;
     r.hdr.ctx = ctx_t'(p.ctx);
     r.slot = ws_slot_t'(p.slot);
     r.held = chk_t'(p.held);
+    // The syndromes and reliabilities only pass through, so any fixed pattern of the pass will do
+    r.rel_sum = rel_sum_t'(p.n * 13 + p.check);
     for (int j = 0; j < LANES; j++) begin
+      r.synd[j] = sym_t'(p.tau[j] ^ p.sigma[j] ^ 8'(j));
+      r.tail_rel[j] = rel_t'(int'(p.tail[j]) + j);
       r.tail[j] = p.tail[j];
       r.tau[j] = p.tau[j];
       r.sigma[j] = p.sigma[j];
@@ -476,6 +474,7 @@ module tb_gmd;
     end
     hdr_seen++;
     if (hdr.hdr != r.hdr || hdr.slot != r.slot || hdr.held != r.held || hdr.tail != r.tail ||
+        hdr.synd != r.synd || hdr.rel_sum != r.rel_sum || hdr.tail_rel != r.tail_rel ||
         hdr.m_max != attempt_t'(current.m_max)) begin
       fail($sformatf(
            "%s: pass header differs, m_max %0d expected %0d", current.name, hdr.m_max, current.m_max
@@ -784,23 +783,17 @@ module tb_gmd;
     end
   endfunction
 
-  // Read the script through the replay port, two steps a read
+  // Compare the stored step script, which no port reads out
   task automatic check_script(gmd_pass p);
-    for (int index = 0; index < p.steps; index += 2) begin
-      script_rd_enable = 1'b1;
-      script_rd_index  = step_idx_t'(index);
-      @(negedge clk);
-      script_rd_enable = 1'b0;
-      for (int k = 0; k < 2 && index + k < p.steps; k++) begin
-        if (32'(script_rd_steps[k]) != p.script[index+k]) begin
-          fail($sformatf(
-               "%s: script step %0d is %08x, expected %08x",
-               p.name,
-               index + k,
-               32'(script_rd_steps[k]),
-               p.script[index+k]
-               ));
-        end
+    for (int index = 0; index < p.steps; index++) begin
+      if (32'(u_dut.u_script.script_r[index]) != p.script[index]) begin
+        fail($sformatf(
+             "%s: script step %0d is %08x, expected %08x",
+             p.name,
+             index,
+             32'(u_dut.u_script.script_r[index]),
+             p.script[index]
+             ));
       end
     end
   endtask
@@ -971,7 +964,6 @@ module tb_gmd;
     rst_n = 1'b0;
     rec_valid = 1'b0;
     end_ready = 1'b0;
-    script_rd_enable = 1'b0;
     repeat (RESET_CYCLES) begin
       @(negedge clk);
       if (hdr_valid || tail_valid || body_valid || end_valid || rec_ready) begin
@@ -1058,7 +1050,6 @@ module tb_gmd;
     have_current = 1'b0;
     abort_tags = '0;
     rec = '0;
-    script_rd_index = '0;
     hold_ready = 1'b1;
     ready_pct = 100;
     set_name = "setup";

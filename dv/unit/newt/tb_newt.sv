@@ -27,6 +27,8 @@ module tb_newt;
     sym_t poly[COEFS];
     soft_req_t req;
     pos_t [CHK_MAX-1:0] tail_in;
+    rel_t [CHK_MAX-1:0] tail_rel_in;
+    rel_sum_t rel_sum;
     int request_cycle;
     int accept_cycle;
     int done_cycle;
@@ -38,7 +40,9 @@ module tb_newt;
   logic req_ready;
   soft_req_t req;
   pos_t [CHK_MAX-1:0] tail;
+  rel_t [CHK_MAX-1:0] tail_rel;
   chk_t tail_count;
+  rel_sum_t rel_sum;
   logic rec_valid;
   logic rec_ready;
   tail_rec_t rec;
@@ -70,7 +74,9 @@ module tb_newt;
       .o_req_ready (req_ready),
       .i_req       (req),
       .i_tail      (tail),
+      .i_tail_rel  (tail_rel),
       .i_tail_count(tail_count),
+      .i_rel_sum   (rel_sum),
       .o_rec_valid (rec_valid),
       .i_rec_ready (rec_ready),
       .o_rec       (rec),
@@ -207,6 +213,10 @@ module tb_newt;
 
       job.req = make_req(job);
       job.tail_in = make_tail(job);
+      for (int i = 0; i < int'(CHK_MAX); i++) begin
+        job.tail_rel_in[i] = rel_t'($urandom);
+      end
+      job.rel_sum = rel_sum_t'($urandom);
       job.request_cycle = -1;
       job.accept_cycle = -1;
       job.done_cycle = -1;
@@ -237,12 +247,16 @@ module tb_newt;
       req_valid <= 1'b0;
       req <= '0;
       tail <= '0;
+      tail_rel <= '0;
       tail_count <= '0;
+      rel_sum <= '0;
     end else begin
       req_valid <= 1'b1;
       req <= jobs[send_index].req;
       tail <= jobs[send_index].tail_in;
+      tail_rel <= jobs[send_index].tail_rel_in;
       tail_count <= chk_t'(jobs[send_index].check);
+      rel_sum <= jobs[send_index].rel_sum;
     end
   endtask
 
@@ -274,7 +288,12 @@ module tb_newt;
         if (int'(rec.held) != job.held) begin
           fail($sformatf("%s: held %0d, expected %0d", job.name, rec.held, job.held));
         end
+        // The syndromes and reliabilities pass through, with lanes past d-1 cleared
+        compare(job.name, "rel_sum", 0, int'(rec.rel_sum), int'(job.rel_sum));
         for (int i = 0; i < int'(CHK_MAX); i++) begin
+          compare(job.name, "synd", i, int'(rec.synd[i]), int'(job.synd[i]));
+          compare(job.name, "tail_rel", i, int'(rec.tail_rel[i]),
+                  (i < job.check) ? int'(job.tail_rel_in[i]) : 0);
           compare(job.name, "tail", i, int'(rec.tail[i]), job.tail[i]);
           compare(job.name, "tau", i, int'(rec.tau[i]), int'(job.tau[i]));
           compare(job.name, "sigma", i, int'(rec.sigma[i]), int'(job.sigma[i]));
@@ -298,6 +317,8 @@ module tb_newt;
     req_valid <= 1'b0;
     req <= '0;
     tail <= '0;
+    tail_rel <= '0;
+    rel_sum <= '0;
     tail_count <= '0;
     rec_ready <= 1'b0;
   endtask
@@ -306,6 +327,8 @@ module tb_newt;
     req_valid = 1'b0;
     req = '0;
     tail = '0;
+    tail_rel = '0;
+    rel_sum = '0;
     tail_count = '0;
     rec_ready = 1'b0;
     running = 0;

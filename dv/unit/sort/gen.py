@@ -30,6 +30,12 @@ class Word:
                 self.store[t] = rel[t]
         self.tail = expected_tail(n, check, self.held, self.store)
 
+        # Reliabilities of the tail lanes and of the whole word, held-back positions excluded
+        held_set = set(self.held)
+        self.tail_rel = [0 if t in held_set else self.store[t] for t in self.tail]
+        self.tail_rel += [0] * (32 - len(self.tail_rel))
+        self.rel_sum = sum(self.store[t] for t in range(n) if t not in held_set)
+
 
 def expected_tail(n, check, held, rel):
     """Last d-1 places of the order: most reliable first, ties by position, held-back last."""
@@ -108,6 +114,7 @@ def write_set(path, words):
             handle.write(f"word {word.name} {word.tag} {word.slot} {word.n} {word.check} {word.punct:08x}\n")
             handle.write(" ".join(f"{value:x}" for value in word.store) + "\n")
             handle.write(f"expect {len(word.tail)} " + " ".join(str(t) for t in word.tail) + "\n")
+            handle.write(f"rel {word.rel_sum} " + " ".join(f"{value:x}" for value in word.tail_rel) + "\n")
     print(f"gen: {len(words)} words written to {path}")
 
 

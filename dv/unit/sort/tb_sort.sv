@@ -18,6 +18,8 @@ module tb_sort;
     logic [31:0] punct;
     byte unsigned store[N_MAX];
     int tail[$];
+    int tail_rel[CHK_MAX];
+    int rel_sum;
     soft_req_t req;
     int accept_cycle;
     int done_cycle;
@@ -42,7 +44,9 @@ module tb_sort;
   logic tail_ready;
   soft_req_t tail_req;
   pos_t [CHK_MAX-1:0] tail;
+  rel_t [CHK_MAX-1:0] tail_rel;
   chk_t tail_count;
+  rel_sum_t rel_sum;
   logic busy;
 
   // Set being run and its progress
@@ -83,7 +87,9 @@ module tb_sort;
       .i_tail_ready  (tail_ready),
       .o_tail_req    (tail_req),
       .o_tail        (tail),
+      .o_tail_rel    (tail_rel),
       .o_tail_count  (tail_count),
+      .o_rel_sum     (rel_sum),
       .o_busy        (busy)
   );
 
@@ -175,6 +181,14 @@ module tb_sort;
           $fatal(1, "FAIL: short tail in word %0d of %s", words.size(), name);
         end
         word.tail.push_back(value);
+      end
+      if ($fscanf(fd, "%s %d", token, word.rel_sum) != 2 || token != "rel") begin
+        $fatal(1, "FAIL: bad reliability line in word %0d of %s", words.size(), name);
+      end
+      for (int i = 0; i < int'(CHK_MAX); i++) begin
+        if ($fscanf(fd, "%h", word.tail_rel[i]) != 1) begin
+          $fatal(1, "FAIL: short tail reliabilities in word %0d of %s", words.size(), name);
+        end
       end
       word.req = make_req(word);
       word.accept_cycle = -1;
@@ -293,6 +307,20 @@ module tb_sort;
                  ));
           end
           checked_places++;
+        end
+        if (int'(rel_sum) != word.rel_sum) begin
+          fail($sformatf("%s: reliability sum %0d, expected %0d", word.name, rel_sum, word.rel_sum));
+        end
+        for (int i = 0; i < int'(CHK_MAX); i++) begin
+          if (int'(tail_rel[i]) != word.tail_rel[i]) begin
+            fail($sformatf(
+                 "%s: reliability of tail lane %0d is %0d, expected %0d",
+                 word.name,
+                 i,
+                 tail_rel[i],
+                 word.tail_rel[i]
+                 ));
+          end
         end
         expect_index++;
         checked_words++;
