@@ -4,6 +4,7 @@ module bth_ctx
   import bth_pkg::*;
 #(
     parameter int unsigned NUM_READERS  = WS_READERS,
+    parameter int unsigned NUM_FREES    = 2,
     parameter int unsigned NUM_CONTEXTS = NUM_CTX
 ) (
     input  logic                              i_clk,
@@ -11,8 +12,8 @@ module bth_ctx
     input  logic                              i_alloc_valid,
     output logic                              o_alloc_ready,
     output ws_slot_t                          o_alloc_slot,
-    input  logic                              i_free_valid,
-    input  ws_slot_t                          i_free_slot,
+    input  logic           [   NUM_FREES-1:0] i_free_valid,
+    input  ws_slot_t       [   NUM_FREES-1:0] i_free_slot,
     input  logic                              i_wr_valid,
     output logic                              o_wr_ready,
     input  ws_wr_t                            i_wr,
@@ -38,6 +39,7 @@ module bth_ctx
 
   bth_ctx_store #(
       .NUM_READERS (NUM_READERS),
+      .NUM_FREES   (NUM_FREES),
       .NUM_CONTEXTS(NUM_CONTEXTS)
   ) u_store (
       .i_clk         (i_clk),

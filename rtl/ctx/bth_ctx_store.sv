@@ -4,6 +4,7 @@ module bth_ctx_store
   import bth_pkg::*;
 #(
     parameter int unsigned NUM_READERS  = WS_READERS,
+    parameter int unsigned NUM_FREES    = 2,
     parameter int unsigned NUM_CONTEXTS = NUM_CTX
 ) (
     input  logic                           i_clk,
@@ -11,8 +12,8 @@ module bth_ctx_store
     input  logic                           i_alloc_valid,
     output logic                           o_alloc_ready,
     output ws_slot_t                       o_alloc_slot,
-    input  logic                           i_free_valid,
-    input  ws_slot_t                       i_free_slot,
+    input  logic         [  NUM_FREES-1:0] i_free_valid,
+    input  ws_slot_t     [  NUM_FREES-1:0] i_free_slot,
     input  logic                           i_wr_valid,
     output logic                           o_wr_ready,
     input  ws_wr_t                         i_wr,
@@ -36,7 +37,7 @@ module bth_ctx_store
   logic [STREAM_SLOTS-1:0] slot_busy_r;
   logic [STREAM_SLOTS-1:0] slot_busy_nxt;
   logic alloc_fire;
-  logic free_hit;
+  logic [NUM_FREES-1:0] free_hit;
 
   // Row assembly
   logic wr_fire;
@@ -78,13 +79,21 @@ module bth_ctx_store
 
   assign o_alloc_ready = i_rst_n && !(&slot_busy_r);
   assign alloc_fire = i_alloc_valid && o_alloc_ready;
-  assign free_hit = i_free_valid && (32'(i_free_slot) < STREAM_SLOTS);
+
+  // Take frees from every port in the same cycle
+  always_comb begin
+    for (int f = 0; f < NUM_FREES; f++) begin
+      free_hit[f] = i_free_valid[f] && (32'(i_free_slot[f]) < STREAM_SLOTS);
+    end
+  end
 
   always_comb begin
     slot_busy_nxt = slot_busy_r;
     for (int s = 0; s < STREAM_SLOTS; s++) begin
-      if (free_hit && (i_free_slot == ws_slot_t'(s))) begin
-        slot_busy_nxt[s] = 1'b0;
+      for (int f = 0; f < NUM_FREES; f++) begin
+        if (free_hit[f] && (i_free_slot[f] == ws_slot_t'(s))) begin
+          slot_busy_nxt[s] = 1'b0;
+        end
       end
       if (alloc_fire && (o_alloc_slot == ws_slot_t'(s))) begin
         slot_busy_nxt[s] = 1'b1;
@@ -246,12 +255,23 @@ module bth_ctx_store
   a_alloc_once :
   assert property (p_alloc_once);
 
-  property p_free_allocated;
-    @(posedge i_clk) disable iff (!i_rst_n)
-    i_free_valid |-> (free_hit && slot_busy_any[i_free_slot]);
-  endproperty
-  a_free_allocated :
-  assert property (p_free_allocated);
+  for (genvar f = 0; f < NUM_FREES; f++) begin : g_free_sva
+    property p_free_allocated;
+      @(posedge i_clk) disable iff (!i_rst_n)
+      i_free_valid[f] |-> (free_hit[f] && slot_busy_any[i_free_slot[f]]);
+    endproperty
+    a_free_allocated :
+    assert property (p_free_allocated);
+
+    for (genvar other = f + 1; other < NUM_FREES; other++) begin : g_pair
+      property p_free_distinct;
+        @(posedge i_clk) disable iff (!i_rst_n)
+        (i_free_valid[f] && i_free_valid[other]) |-> (i_free_slot[f] != i_free_slot[other]);
+      endproperty
+      a_free_distinct :
+      assert property (p_free_distinct);
+    end
+  end
 
   property p_write_slot;
     @(posedge i_clk) disable iff (!i_rst_n) wr_fire |-> slot_in_use(
@@ -316,7 +336,9 @@ module bth_ctx_store
   assert property (p_one_grant);
 
   property p_row_write_follows_row;
-    @(posedge i_clk) disable iff (!i_rst_n) row_write_r |-> $past(row_done);
+    @(posedge i_clk) disable iff (!i_rst_n) row_write_r |-> $past(
+        row_done
+    );
   endproperty
   a_row_write_follows_row :
   assert property (p_row_write_follows_row);

@@ -3,7 +3,8 @@
 // Helpers take int arguments and use only their low bits
 /* verilator lint_off UNUSEDSIGNAL */
 module tb_ctx #(
-    parameter int unsigned READERS = 3
+    parameter int unsigned READERS = 3,
+    parameter int unsigned FREES   = 2
 );
   import bth_pkg::*;
 
@@ -62,8 +63,8 @@ module tb_ctx #(
   logic alloc_valid;
   logic alloc_ready;
   ws_slot_t alloc_slot;
-  logic free_valid;
-  ws_slot_t free_slot;
+  logic [FREES-1:0] free_valid;
+  ws_slot_t [FREES-1:0] free_slot;
   logic wr_valid;
   logic wr_ready;
   ws_wr_t wr;
@@ -120,7 +121,8 @@ module tb_ctx #(
   int parks;
 
   bth_ctx #(
-      .NUM_READERS(READERS)
+      .NUM_READERS(READERS),
+      .NUM_FREES  (FREES)
   ) u_dut (
       .i_clk            (clk),
       .i_rst_n          (rst_n),
@@ -703,8 +705,10 @@ module tb_ctx #(
             slot_busy[int'(alloc_slot)] = 1'b1;
           end
         end
-        if (free_valid) begin
-          slot_busy[int'(free_slot)] = 1'b0;
+        for (int f = 0; f < FREES; f++) begin
+          if (free_valid[f]) begin
+            slot_busy[int'(free_slot[f])] = 1'b0;
+          end
         end
         if (!wr_ready) begin
           fail("write not ready");
@@ -872,15 +876,17 @@ module tb_ctx #(
     end
   endtask
 
-  // Return freed slots one per cycle
+  // Return freed slots on a random choice of ports, up to one per port and cycle
   initial
     forever begin
       @(negedge clk);
-      if (to_free.size() != 0) begin
-        free_valid = 1'b1;
-        free_slot  = ws_slot_t'(to_free.pop_front());
-      end else begin
-        free_valid = 1'b0;
+      for (int f = 0; f < FREES; f++) begin
+        if (to_free.size() != 0 && (f == 0 || $urandom % 2 == 0)) begin
+          free_valid[f] = 1'b1;
+          free_slot[f]  = ws_slot_t'(to_free.pop_front());
+        end else begin
+          free_valid[f] = 1'b0;
+        end
       end
     end
 
@@ -907,7 +913,7 @@ module tb_ctx #(
       join_none
     end
     wait fork;
-    while (to_free.size() != 0 || free_valid) begin
+    while (to_free.size() != 0 || free_valid != '0) begin
       @(negedge clk);
     end
   endtask
@@ -930,7 +936,7 @@ module tb_ctx #(
         ctx_slot_used[word.slot-STREAM_SLOTS] = 1'b0;
       end
     end
-    while (to_free.size() != 0 || free_valid) begin
+    while (to_free.size() != 0 || free_valid != '0) begin
       @(negedge clk);
     end
 
@@ -961,7 +967,7 @@ module tb_ctx #(
     for (int s = 0; s < STREAM_SLOTS; s++) begin
       to_free.push_back(s);
     end
-    while (to_free.size() != 0 || free_valid) begin
+    while (to_free.size() != 0 || free_valid != '0) begin
       @(negedge clk);
     end
   endtask
@@ -1026,7 +1032,7 @@ module tb_ctx #(
     claim_and_check(CLAIM_FREE, 1, 0, '0, 1'b1, RES_OK, tag);
     free_tag(tag);
     to_free.push_back(0);
-    while (to_free.size() != 0 || free_valid) begin
+    while (to_free.size() != 0 || free_valid != '0) begin
       @(negedge clk);
     end
   endtask
@@ -1044,7 +1050,7 @@ module tb_ctx #(
     writer_gaps = 1'b0;
     rst_n = 1'b0;
     alloc_valid = 1'b0;
-    free_valid = 1'b0;
+    free_valid = '0;
     wr_valid = 1'b0;
     wr = '0;
     for (int r = 0; r < READERS; r++) begin
