@@ -1,0 +1,6 @@
+rtl/gmd/bth_gmd_pkg.sv
+rtl/sel/bth_sel_pkg.sv
+rtl/sel/bth_sel_rows.sv
+rtl/sel/bth_sel_score.sv
+rtl/sel/bth_sel_fix.sv
+rtl/sel/bth_sel.sv

@@ -1,0 +1,580 @@
+// Soft decision selection
+
+module bth_sel
+  import bth_pkg::*;
+  import bth_gmd_pkg::*;
+  import bth_sel_pkg::*;
+(
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_hdr_valid,
+    output logic                        o_hdr_ready,
+    input  gmd_hdr_t                    i_hdr,
+    input  logic                        i_tail_valid,
+    output logic                        o_tail_ready,
+    input  gmd_tail_cp_t                i_tail,
+    input  logic                        i_body_valid,
+    output logic                        o_body_ready,
+    input  gmd_body_cp_t                i_body,
+    input  logic                        i_end_valid,
+    output logic                        o_end_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The step and checkpoint counts of the end beat are not needed here
+    input  gmd_end_t                    i_end,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  gmd_start_t                  i_start_row,
+    output logic                        o_rd_valid,
+    input  logic                        i_rd_ready,
+    output ws_rd_req_t                  o_rd,
+    input  logic                        i_rd_rsp_valid,
+    input  ws_row_data_t                i_rd_rsp_data,
+    output logic                        o_free_valid,
+    output ws_slot_t                    o_free_slot,
+    output logic                        o_out_valid,
+    input  logic                        i_out_ready,
+    output out_beat_t                   o_out,
+    input  logic         [NUM_TAGS-1:0] i_abort_tags,
+    output logic                        o_busy
+);
+
+  typedef enum logic [3:0] {
+    ST_IDLE,
+    ST_PASS,
+    ST_SCORE,
+    ST_CHOOSE,
+    ST_FIX,
+    ST_RELEASE,
+    ST_WRITE,
+    ST_OUTCOME,
+    ST_DRAIN
+  } state_e;
+
+  localparam int unsigned SCORE_STAGES = 3;
+  localparam int unsigned SCORE_CNT_W = $clog2(SCORE_STAGES + 1);
+  localparam int unsigned OUT_DEPTH = 2;
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned ROW_SYM_W = $clog2(WS_ROW_SYMS);
+
+  state_e state_r;
+  result_e result_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Queue, opcode and context fields of the job header are not needed here
+  gmd_hdr_t hdr_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic aborted_r;
+  logic end_taken_r;
+  logic abort_now;
+  logic take_hdr;
+  logic take_end;
+
+  assign o_hdr_ready = i_rst_n && (state_r == ST_IDLE);
+  assign take_hdr = i_hdr_valid && o_hdr_ready;
+  assign abort_now = i_abort_tags[hdr_r.hdr.tag];
+
+  always_ff @(posedge i_clk) begin
+    if (take_hdr) begin
+      hdr_r <= i_hdr;
+    end
+  end
+
+  // Pass constants
+  len_t cyclic_n;
+  len_t data_n;
+  dist_t base_r;
+  dist_t limit_r;
+  logic always_r;
+  sym_t location_base_r;
+  ws_row_t data_last_r;
+
+  assign cyclic_n = cyclic_len(hdr_r.hdr.profile.n, hdr_r.hdr.profile.ext);
+  assign data_n   = data_len(hdr_r.hdr.profile.n, hdr_r.hdr.profile.check);
+
+  always_ff @(posedge i_clk) begin
+    base_r <= (dist_t'(hdr_r.hdr.profile.n) << REL_W) - dist_t'(hdr_r.hdr.profile.n) -
+        dist_t'(hdr_r.rel_sum);
+    limit_r <= (hdr_r.hdr.profile.accept == '0) ?
+        dist_t'(REL_MAX) * (dist_t'(hdr_r.hdr.profile.check) + dist_t'(1)) :
+        dist_t'(hdr_r.hdr.profile.accept);
+    always_r <= hdr_r.hdr.profile.accept == gd_t'(GD_ALWAYS);
+    location_base_r <= bth_gf_pkg::gf_alpha_pow(sym_t'(len_t'(N_MAX) - cyclic_n));
+    data_last_r <= ws_row_t'((data_n - len_t'(1)) >> ROW_SYM_W);
+  end
+
+  // Word store rows: reliabilities during the pass, symbols for the write-out
+  logic         rows_start;
+  ws_row_t      rows_last;
+  logic         rows_stop;
+  logic         row_valid;
+  logic         row_pop;
+  ws_row_data_t row;
+  logic         rows_idle;
+  logic         score_row_pop;
+  logic         write_row_pop;
+
+  assign rows_start = take_hdr || ((state_r == ST_RELEASE) && take_end && (result_r == RES_CORRECTED_SOFT));
+  // Fetch whole body rows of reliabilities, four word store rows each
+  assign rows_last = take_hdr ? (ws_row_t'((i_hdr.hdr.profile.n - len_t'(1)) >> ROW_SYM_W) |
+      ws_row_t'(WS_ROWS_PER_BODY_ROW - 1)) : data_last_r;
+  assign rows_stop = !((state_r == ST_PASS) || (state_r == ST_WRITE)) || abort_now;
+  assign row_pop = (state_r == ST_PASS) ? score_row_pop :
+      (state_r == ST_WRITE) ? write_row_pop : 1'b1;
+
+  bth_sel_rows u_rows (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_start       (rows_start),
+      .i_slot        (take_hdr ? i_hdr.slot : hdr_r.slot),
+      .i_last        (rows_last),
+      .i_stop        (rows_stop && !rows_start),
+      .o_rd_valid    (o_rd_valid),
+      .i_rd_ready    (i_rd_ready),
+      .o_rd          (o_rd),
+      .i_rd_rsp_valid(i_rd_rsp_valid),
+      .i_rd_rsp_data (i_rd_rsp_data),
+      .o_row_valid   (row_valid),
+      .i_row_pop     (row_pop),
+      .o_row         (row),
+      .o_idle        (rows_idle)
+  );
+
+  // Scoring
+  logic        score_active;
+  logic        score_tail_ready;
+  logic        score_body_ready;
+  logic        score_idle;
+  score_vec_t  score;
+  logic        table_wr_enable;
+  table_addr_t table_wr_addr;
+  table_row_t  table_wr_data;
+  logic        queue_wr_enable;
+  queue_addr_t queue_wr_addr;
+  root_t       queue_wr_data;
+
+  assign score_active = state_r == ST_PASS;
+
+  bth_sel_score u_score (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_clear          (take_hdr),
+      .i_active         (score_active),
+      .i_check          (hdr_r.hdr.profile.check),
+      .i_tail_rel       (hdr_r.tail_rel),
+      .i_tail_valid     (i_tail_valid),
+      .o_tail_ready     (score_tail_ready),
+      .i_tail           (i_tail),
+      .i_body_valid     (i_body_valid),
+      .o_body_ready     (score_body_ready),
+      .i_body           (i_body),
+      .i_row_valid      (row_valid),
+      .o_row_pop        (score_row_pop),
+      .i_row            (row),
+      .o_table_wr_enable(table_wr_enable),
+      .o_table_wr_addr  (table_wr_addr),
+      .o_table_wr_data  (table_wr_data),
+      .o_queue_wr_enable(queue_wr_enable),
+      .o_queue_wr_addr  (queue_wr_addr),
+      .o_queue_wr_data  (queue_wr_data),
+      .o_score          (score),
+      .o_idle           (score_idle)
+  );
+
+  // Sink the rest of an aborted pass
+  assign o_tail_ready = (i_rst_n && (state_r == ST_DRAIN)) || score_tail_ready;
+  assign o_body_ready = (i_rst_n && (state_r == ST_DRAIN)) || score_body_ready;
+
+  // Candidate table and head-root queue
+  logic        table_rd_enable;
+  table_addr_t table_rd_addr;
+  table_row_t  table_rd_data;
+  logic        queue_rd_enable;
+  queue_addr_t queue_rd_addr;
+  root_t       queue_rd_data;
+
+  bth_ram_tp #(
+      .DEPTH(TABLE_DEPTH),
+      .WIDTH($bits(table_row_t))
+  ) u_table (
+      .i_clk      (i_clk),
+      .i_wr_enable(table_wr_enable),
+      .i_wr_addr  (table_wr_addr),
+      .i_wr_data  (table_wr_data),
+      .i_rd_enable(table_rd_enable),
+      .i_rd_addr  (table_rd_addr),
+      .o_rd_data  (table_rd_data)
+  );
+
+  bth_ram_tp #(
+      .DEPTH(QUEUE_DEPTH),
+      .WIDTH($bits(root_t))
+  ) u_queue (
+      .i_clk      (i_clk),
+      .i_wr_enable(queue_wr_enable),
+      .i_wr_addr  (queue_wr_addr),
+      .i_wr_data  (queue_wr_data),
+      .i_rd_enable(queue_rd_enable),
+      .i_rd_addr  (queue_rd_addr),
+      .o_rd_data  (queue_rd_data)
+  );
+
+  // Distances and acceptance, three register stages behind the scores
+  rel_sum_t [CAND_MAX-1:0] sum_r;
+  logic     [CAND_MAX-1:0] valid_r;
+  dist_t    [CAND_MAX-1:0] dist_r;
+  logic     [CAND_MAX-1:0] accepted_r;
+  tally_t   [CAND_MAX-1:0] fixes_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < int'(CAND_MAX); c++) begin
+      sum_r[c] <= score[c].tail_sum + score[c].head_sum;
+      valid_r[c] <= score[c].seen && score[c].has_locator && !score[c].over &&
+          (tally_t'(score[c].tail_roots) + tally_t'(score[c].head_roots) == tally_t'(score[c].degree));
+      fixes_r[c] <= tally_t'(score[c].tail_roots) + tally_t'(score[c].erased) +
+          tally_t'(score[c].head_roots);
+      dist_r[c] <= base_r + (dist_t'(sum_r[c]) << 1);
+      accepted_r[c] <= valid_r[c] && (always_r || (dist_r[c] < limit_r));
+    end
+  end
+
+  // Choose: scan m downward, keep the lowest distance, the d-1 attempt last
+  cand_mask_t                   left_r;
+  cand_idx_t                    scan_r;
+  logic                         found_r;
+  cand_idx_t                    best_r;
+  dist_t                        best_dist_r;
+  logic       [SCORE_CNT_W-1:0] wait_r;
+  logic                         scan_end;
+  logic                         scan_take;
+  logic                         fix_start;
+  logic                         fix_done;
+  logic                         fix_pass;
+  logic                         fix_idle;
+  fix_count_t                   fix_count;
+  fix_list_t                    fix_list;
+
+  assign scan_end = scan_r == '0;
+  assign scan_take = left_r[scan_r] && accepted_r[scan_r] &&
+      (scan_end ? !found_r : (!found_r || (dist_r[scan_r] < best_dist_r)));
+  assign fix_start = (state_r == ST_CHOOSE) && scan_end && (found_r || scan_take) &&
+      !abort_now && (fixes_r[scan_take ? scan_r : best_r] <= tally_t'(FIX_MAX));
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_SCORE) begin
+      left_r <= '1;
+    end else if ((state_r == ST_CHOOSE) && scan_end && (found_r || scan_take)) begin
+      left_r[scan_take?scan_r : best_r] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if ((state_r == ST_SCORE) || ((state_r == ST_CHOOSE) && scan_end)) begin
+      scan_r  <= cand_idx_t'(CAND_MAX - 1);
+      found_r <= 1'b0;
+    end else if (state_r == ST_CHOOSE) begin
+      scan_r <= scan_r - cand_idx_t'(1);
+      if (scan_take) begin
+        found_r <= 1'b1;
+        best_r <= scan_r;
+        best_dist_r <= dist_r[scan_r];
+      end
+    end
+    if ((state_r == ST_CHOOSE) && scan_end && scan_take) begin
+      best_r <= scan_r;
+      best_dist_r <= dist_r[scan_r];
+    end
+  end
+
+  // Values and check of the chosen candidate
+  bth_sel_fix u_fix (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_start          (fix_start),
+      .i_cand           (scan_take ? scan_r : best_r),
+      .i_changed        (score[scan_take?scan_r : best_r].changed),
+      .i_head_roots     (score[scan_take?scan_r : best_r].head_roots),
+      .i_check          (hdr_r.hdr.profile.check),
+      .i_ext            (hdr_r.hdr.profile.ext),
+      .i_cyclic_n       (cyclic_n),
+      .i_first_root     (hdr_r.hdr.profile.first_root),
+      .i_location_base  (location_base_r),
+      .i_synd           (hdr_r.synd),
+      .i_tail           (hdr_r.tail),
+      .i_start_row      (i_start_row),
+      .o_table_rd_enable(table_rd_enable),
+      .o_table_rd_addr  (table_rd_addr),
+      .i_table_rd_data  (table_rd_data),
+      .o_queue_rd_enable(queue_rd_enable),
+      .o_queue_rd_addr  (queue_rd_addr),
+      .i_queue_rd_data  (queue_rd_data),
+      .o_done           (fix_done),
+      .o_pass           (fix_pass),
+      .o_idle           (fix_idle),
+      .o_count          (fix_count),
+      .o_list           (fix_list)
+  );
+
+  // Release the end beat once the starting row is no longer read
+  assign o_end_ready = i_rst_n && (((state_r == ST_RELEASE) && !abort_now && rows_idle && !row_valid) ||
+      ((state_r == ST_DRAIN) && !end_taken_r));
+  assign take_end = i_end_valid && o_end_ready;
+
+  // Write-out
+  len_t                        pos_r;
+  logic                        out_push_ready;
+  logic                        data_push;
+  logic                        outcome_push;
+  logic                        last_data;
+  sym_t                        fix_value;
+  sym_t                        data_sym;
+  outcome_t                    outcome;
+  out_beat_t                   out_beat;
+  logic                        out_pop_valid;
+  logic      [OUT_COUNT_W-1:0] out_count;
+
+  always_comb begin
+    fix_value = '0;
+    for (int f = 0; f < int'(FIX_MAX); f++) begin
+      if ((fix_count_t'(f) < fix_count) && (fix_list[f].pos == pos_t'(pos_r))) begin
+        fix_value = fix_value | fix_list[f].value;
+      end
+    end
+  end
+
+  assign last_data = pos_r == data_n - len_t'(1);
+  assign data_sym = row.sym[pos_r[ROW_SYM_W-1:0]] ^ fix_value;
+  assign data_push = (state_r == ST_WRITE) && !abort_now && row_valid && out_push_ready;
+  assign write_row_pop = data_push && ((pos_r[ROW_SYM_W-1:0] == '1) || last_data);
+  assign outcome_push = (state_r == ST_OUTCOME) && out_push_ready && rows_idle && !row_valid;
+
+  always_comb begin
+    outcome = outcome_of(RES_ABORTED, '0);
+    if (!aborted_r && !abort_now) begin
+      outcome.result = result_r;
+      outcome.soft_path = 1'b1;
+      if (result_r == RES_CORRECTED_SOFT) begin
+        outcome.errors = 8'(score[best_r].degree);
+        outcome.erasures = 8'(hdr_r.hdr.profile.check) - 8'({best_r, 1'b0});
+        outcome.gd = gd_t'(best_dist_r);
+      end
+    end
+  end
+
+  assign out_beat = outcome_push ? out_outcome_beat(
+      hdr_r.hdr.tag, outcome
+  ) : out_data_beat(
+      hdr_r.hdr.tag, data_sym
+  );
+
+  bth_fifo #(
+      .WIDTH($bits(out_beat_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (1'b0),
+      .i_push_valid(data_push || outcome_push),
+      .o_push_ready(out_push_ready),
+      .i_push_data (out_beat),
+      .o_pop_valid (out_pop_valid),
+      .i_pop_ready (i_out_ready),
+      .o_pop_data  (o_out),
+      .o_count     (out_count)
+  );
+
+  assign o_out_valid = i_rst_n && out_pop_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (rows_start) begin
+      pos_r <= '0;
+    end else if (data_push) begin
+      pos_r <= pos_r + len_t'(1);
+    end
+  end
+
+  // Sequence the pass
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= ST_IDLE;
+      aborted_r <= 1'b0;
+      end_taken_r <= 1'b0;
+      wait_r <= '0;
+      result_r <= RES_FAILED;
+    end else begin
+      unique case (state_r)
+        ST_IDLE: begin
+          if (take_hdr) begin
+            aborted_r <= i_abort_tags[i_hdr.hdr.tag];
+            end_taken_r <= 1'b0;
+            state_r <= i_abort_tags[i_hdr.hdr.tag] ? ST_DRAIN : ST_PASS;
+          end
+        end
+        ST_PASS: begin
+          if (abort_now) begin
+            aborted_r <= 1'b1;
+            state_r   <= ST_DRAIN;
+          end else if (i_end_valid && score_idle) begin
+            if (i_end.aborted) begin
+              aborted_r <= 1'b1;
+              state_r   <= ST_DRAIN;
+            end else begin
+              wait_r  <= '0;
+              state_r <= ST_SCORE;
+            end
+          end
+        end
+        ST_SCORE: begin
+          wait_r <= wait_r + SCORE_CNT_W'(1);
+          if (abort_now) begin
+            aborted_r <= 1'b1;
+            state_r   <= ST_DRAIN;
+          end else if (wait_r == SCORE_CNT_W'(SCORE_STAGES)) begin
+            state_r <= ST_CHOOSE;
+          end
+        end
+        ST_CHOOSE: begin
+          if (abort_now) begin
+            aborted_r <= 1'b1;
+            state_r   <= ST_DRAIN;
+          end else if (fix_start) begin
+            state_r <= ST_FIX;
+          end else if (scan_end && !found_r && !scan_take) begin
+            result_r <= RES_FAILED;
+            state_r  <= ST_RELEASE;
+          end
+        end
+        ST_FIX: begin
+          if (abort_now) begin
+            aborted_r <= 1'b1;
+            state_r   <= ST_DRAIN;
+          end else if (fix_done) begin
+            if (fix_pass) begin
+              result_r <= RES_CORRECTED_SOFT;
+              state_r  <= ST_RELEASE;
+            end else begin
+              state_r <= ST_CHOOSE;
+            end
+          end
+        end
+        ST_RELEASE: begin
+          if (abort_now) begin
+            aborted_r <= 1'b1;
+            state_r   <= ST_DRAIN;
+          end else if (take_end) begin
+            end_taken_r <= 1'b1;
+            state_r <= (result_r == RES_CORRECTED_SOFT) ? ST_WRITE : ST_OUTCOME;
+          end
+        end
+        ST_WRITE: begin
+          if (abort_now) begin
+            aborted_r <= 1'b1;
+            state_r   <= ST_DRAIN;
+          end else if (data_push && last_data) begin
+            state_r <= ST_OUTCOME;
+          end
+        end
+        ST_OUTCOME: begin
+          if (outcome_push) begin
+            state_r <= ST_IDLE;
+          end
+        end
+        ST_DRAIN: begin
+          if (take_end) begin
+            end_taken_r <= 1'b1;
+          end
+          if ((end_taken_r || take_end) && score_idle && fix_idle && rows_idle && !row_valid) begin
+            state_r <= ST_OUTCOME;
+          end
+        end
+        default: state_r <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // Free the slot once, with the outcome
+  logic free_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_valid_r <= 1'b0;
+    end else begin
+      free_valid_r <= outcome_push;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (outcome_push) begin
+      o_free_slot <= hdr_r.slot;
+    end
+  end
+
+  assign o_free_valid = i_rst_n && free_valid_r;
+  assign o_busy = (state_r != ST_IDLE) || (out_count != '0) || free_valid_r;
+
+`ifndef SYNTHESIS
+  property p_out_stable;
+    @(posedge i_clk) disable iff (!i_rst_n) (o_out_valid && !i_out_ready) |=> (o_out_valid && $stable(
+        o_out
+    ));
+  endproperty
+  a_out_stable :
+  assert property (p_out_stable);
+
+  property p_data_after_check;
+    @(posedge i_clk) disable iff (!i_rst_n) data_push |-> (result_r == RES_CORRECTED_SOFT) && !aborted_r;
+  endproperty
+  a_data_after_check :
+  assert property (p_data_after_check);
+
+  property p_one_pass;
+    @(posedge i_clk) disable iff (!i_rst_n) take_hdr |-> (score_idle && fix_idle && rows_idle);
+  endproperty
+  a_one_pass :
+  assert property (p_one_pass);
+
+  property p_end_last;
+    @(posedge i_clk) disable iff (!i_rst_n) take_end |-> !i_tail_valid && !i_body_valid;
+  endproperty
+  a_end_last :
+  assert property (p_end_last);
+
+  property p_no_beats_after_end;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    end_taken_r && (state_r != ST_IDLE) |-> !(i_tail_valid && o_tail_ready) && !(i_body_valid && o_body_ready);
+  endproperty
+  a_no_beats_after_end :
+  assert property (p_no_beats_after_end);
+
+  property p_free_once;
+    @(posedge i_clk) disable iff (!i_rst_n) free_valid_r |=> !free_valid_r;
+  endproperty
+  a_free_once :
+  assert property (p_free_once);
+
+  property p_free_after_reads;
+    @(posedge i_clk) disable iff (!i_rst_n) outcome_push |-> rows_idle;
+  endproperty
+  a_free_after_reads :
+  assert property (p_free_after_reads);
+
+  property p_outcome_once;
+    @(posedge i_clk) disable iff (!i_rst_n) outcome_push |=> (state_r == ST_IDLE);
+  endproperty
+  a_outcome_once :
+  assert property (p_outcome_once);
+
+  property p_start_row_held;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (state_r inside {ST_PASS, ST_SCORE, ST_CHOOSE, ST_FIX}) |=> $stable(
+        i_start_row
+    );
+  endproperty
+  a_start_row_held :
+  assert property (p_start_row_held);
+
+  property p_write_in_order;
+    @(posedge i_clk) disable iff (!i_rst_n) data_push |-> pos_r < data_n;
+  endproperty
+  a_write_in_order :
+  assert property (p_write_in_order);
+`endif
+
+endmodule

@@ -1,0 +1,532 @@
+// Values and syndrome check of the chosen candidate
+
+module bth_sel_fix
+  import bth_pkg::*;
+  import bth_gmd_pkg::*;
+  import bth_sel_pkg::*;
+(
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_start,
+    input  cand_idx_t                 i_cand,
+    input  chk_mask_t                 i_changed,
+    input  root_count_t               i_head_roots,
+    input  chk_t                      i_check,
+    input  logic                      i_ext,
+    input  len_t                      i_cyclic_n,
+    input  sym_t                      i_first_root,
+    input  sym_t                      i_location_base,
+    input  sym_t        [CHK_MAX-1:0] i_synd,
+    input  pos_t        [CHK_MAX-1:0] i_tail,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The tail locations and sigma are not needed once the checkpoints are scored
+    input  gmd_start_t                i_start_row,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                      o_table_rd_enable,
+    output table_addr_t               o_table_rd_addr,
+    input  table_row_t                i_table_rd_data,
+    output logic                      o_queue_rd_enable,
+    output queue_addr_t               o_queue_rd_addr,
+    input  root_t                     i_queue_rd_data,
+    output logic                      o_done,
+    output logic                      o_pass,
+    output logic                      o_idle,
+    output fix_count_t                o_count,
+    output fix_list_t                 o_list
+);
+
+  localparam int unsigned SLICE_LANE_W = $clog2(TABLE_LANES);
+  localparam int unsigned VALUE_STAGES = 5;
+  localparam pos_t EXT_POS = pos_t'(N_MAX - 1);
+
+  typedef enum logic [1:0] {
+    TAIL_IDLE,
+    TAIL_READ,
+    TAIL_LOAD,
+    TAIL_ISSUE
+  } tail_state_e;
+
+  typedef enum logic [1:0] {
+    HEAD_IDLE,
+    HEAD_LOAD,
+    HEAD_HORNER,
+    HEAD_ISSUE
+  } head_state_e;
+
+  typedef logic [TABLE_ROW_W-1:0] table_row_idx_t;
+  typedef logic [TABLE_LANES-1:0] slice_mask_t;
+
+  function automatic logic [SLICE_LANE_W-1:0] first_set(slice_mask_t mask);
+    logic [SLICE_LANE_W-1:0] index;
+    index = '0;
+    for (int i = TABLE_LANES - 1; i >= 0; i--) begin
+      if (mask[i]) begin
+        index = SLICE_LANE_W'(i);
+      end
+    end
+    return index;
+  endfunction
+
+  // Pass constants
+  cand_idx_t             cand_r;
+  chk_mask_t             changed_r;
+  root_count_t           head_count_r;
+  pos_t                  last_pos_r;
+  sym_t                  scale_exp_r;
+  sym_t                  shift_exp_r;
+  logic        [SYM_W:0] scale_sum;
+
+  assign scale_sum = {1'b0, i_first_root} + (SYM_W + 1)'(i_check) - (SYM_W + 1)'(1);
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      cand_r <= i_cand;
+      changed_r <= i_changed;
+      head_count_r <= i_head_roots;
+      last_pos_r <= pos_t'(i_cyclic_n - len_t'(1));
+      scale_exp_r <= (scale_sum >= (SYM_W + 1)'(FIELD_ORDER)) ?
+          sym_t'(scale_sum - (SYM_W + 1)'(FIELD_ORDER)) : sym_t'(scale_sum);
+      shift_exp_r <= sym_t'(i_check) - sym_t'(1);
+    end
+  end
+
+  // Tail corrections, one table row of eight lanes at a time
+  tail_state_e                       tail_state_r;
+  table_row_idx_t                    tail_slice_r;
+  slice_mask_t                       tail_left_r;
+  table_row_t                        tail_row_r;
+  slice_mask_t                       slice_changed;
+  logic                              tail_issue;
+  logic                              tail_slice_end;
+  logic                              tail_done;
+  logic           [SLICE_LANE_W-1:0] tail_pick;
+  logic           [      LANE_W-1:0] tail_lane;
+
+  assign slice_changed = changed_r[{tail_slice_r, SLICE_LANE_W'(0)}+:TABLE_LANES];
+  assign tail_slice_end = tail_slice_r == table_row_idx_t'(TABLE_ROWS - 1);
+  assign tail_issue = tail_state_r == TAIL_ISSUE;
+  assign tail_pick = first_set(tail_left_r);
+  assign tail_lane = {tail_slice_r, tail_pick};
+  assign tail_done = tail_state_r == TAIL_IDLE;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tail_state_r <= TAIL_IDLE;
+      tail_slice_r <= '0;
+    end else if (i_start) begin
+      tail_state_r <= TAIL_READ;
+      tail_slice_r <= '0;
+    end else begin
+      unique case (tail_state_r)
+        TAIL_IDLE: ;
+        TAIL_READ: begin
+          if (slice_changed != '0) begin
+            tail_state_r <= TAIL_LOAD;
+          end else if (tail_slice_end) begin
+            tail_state_r <= TAIL_IDLE;
+          end else begin
+            tail_slice_r <= tail_slice_r + table_row_idx_t'(1);
+          end
+        end
+        TAIL_LOAD: tail_state_r <= TAIL_ISSUE;
+        TAIL_ISSUE: begin
+          if ((tail_left_r & (tail_left_r - slice_mask_t'(1))) == '0) begin
+            tail_state_r <= tail_slice_end ? TAIL_IDLE : TAIL_READ;
+            tail_slice_r <= tail_slice_r + table_row_idx_t'(1);
+          end
+        end
+        default:   tail_state_r <= TAIL_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (tail_state_r == TAIL_LOAD) begin
+      tail_row_r  <= i_table_rd_data;
+      tail_left_r <= slice_changed;
+    end else if (tail_issue) begin
+      tail_left_r <= tail_left_r & (tail_left_r - slice_mask_t'(1));
+    end
+  end
+
+  assign o_table_rd_enable = i_rst_n && (tail_state_r == TAIL_READ) && (slice_changed != '0);
+  assign o_table_rd_addr   = table_addr_t'({cand_r, tail_slice_r});
+
+  // Head roots, loaded from the queue and evaluated in T(x) on parallel lanes
+  head_state_e                  head_state_r;
+  root_count_t                  load_index_r;
+  logic                         load_valid_r;
+  logic        [ROOT_IDX_W-1:0] load_lane_r;
+  chk_t                         coef_r;
+  root_count_t                  issue_index_r;
+  pos_t        [ ROOTS_MAX-1:0] head_pos_r;
+  sym_t        [ ROOTS_MAX-1:0] head_z_r;
+  sym_t        [ ROOTS_MAX-1:0] head_k_r;
+  sym_t        [ ROOTS_MAX-1:0] head_dlambda_r;
+  sym_t        [ ROOTS_MAX-1:0] head_t_r;
+  logic                         load_read;
+  logic                         head_issue;
+  logic                         head_done;
+  logic        [ROOT_IDX_W-1:0] issue_lane;
+
+  assign load_read = (head_state_r == HEAD_LOAD) && (load_index_r != head_count_r);
+  assign head_issue = (head_state_r == HEAD_ISSUE) && tail_done;
+  assign head_done = head_state_r == HEAD_IDLE;
+  assign issue_lane = issue_index_r[ROOT_IDX_W-1:0];
+
+  assign o_queue_rd_enable = i_rst_n && load_read;
+  assign o_queue_rd_addr = queue_addr_t'({cand_r - cand_idx_t'(1), load_index_r[ROOT_IDX_W-1:0]});
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_state_r <= HEAD_IDLE;
+      load_index_r <= '0;
+      load_valid_r <= 1'b0;
+      coef_r <= '0;
+      issue_index_r <= '0;
+    end else if (i_start) begin
+      head_state_r <= (i_head_roots == '0) ? HEAD_IDLE : HEAD_LOAD;
+      load_index_r <= '0;
+      load_valid_r <= 1'b0;
+      coef_r <= i_check;
+      issue_index_r <= '0;
+    end else begin
+      load_valid_r <= load_read;
+      if (load_read) begin
+        load_index_r <= load_index_r + root_count_t'(1);
+      end
+      unique case (head_state_r)
+        HEAD_IDLE: ;
+        HEAD_LOAD: begin
+          if (!load_read && !load_valid_r) begin
+            head_state_r <= HEAD_HORNER;
+          end
+        end
+        HEAD_HORNER: begin
+          coef_r <= coef_r - chk_t'(1);
+          if (coef_r == chk_t'(1)) begin
+            head_state_r <= HEAD_ISSUE;
+          end
+        end
+        HEAD_ISSUE: begin
+          if (head_issue) begin
+            issue_index_r <= issue_index_r + root_count_t'(1);
+            if (issue_index_r + root_count_t'(1) == head_count_r) begin
+              head_state_r <= HEAD_IDLE;
+            end
+          end
+        end
+        default:   head_state_r <= HEAD_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load_read) begin
+      load_lane_r <= load_index_r[ROOT_IDX_W-1:0];
+    end
+  end
+
+  // Load a lane with its location, z = 0 for the extension symbol
+  always_ff @(posedge i_clk) begin
+    if (load_valid_r) begin
+      head_pos_r[load_lane_r] <= i_queue_rd_data.pos;
+      head_z_r[load_lane_r] <= (i_ext && (i_queue_rd_data.pos == EXT_POS)) ? '0 :
+          bth_gf_pkg::gf_mul(
+          i_queue_rd_data.power, i_location_base
+      );
+      head_k_r[load_lane_r] <= i_queue_rd_data.k;
+      head_dlambda_r[load_lane_r] <= i_queue_rd_data.dlambda;
+    end
+  end
+
+  // Horner steps over the coefficients of T, top first
+  sym_t coef_next;
+
+  assign coef_next = i_start_row.poly[coef_r-chk_t'(1)];
+
+  always_ff @(posedge i_clk) begin
+    if (head_state_r == HEAD_LOAD) begin
+      head_t_r <= {ROOTS_MAX{i_start_row.poly[coef_r]}};
+    end else if (head_state_r == HEAD_HORNER) begin
+      for (int h = 0; h < int'(ROOTS_MAX); h++) begin
+        head_t_r[h] <= bth_gf_pkg::gf_mul(head_t_r[h], head_z_r[h]) ^ coef_next;
+      end
+    end
+  end
+
+  // Issue one correction a cycle, the tail ones first
+  fix_item_t item;
+  logic      item_valid;
+
+  always_comb begin
+    item_valid = tail_issue || head_issue;
+    if (tail_issue) begin
+      item = '{
+          pos: i_tail[tail_lane],
+          ext: i_ext && (i_tail[tail_lane] == EXT_POS),
+          num: tail_row_r[tail_pick].num,
+          first: i_start_row.deriv[tail_lane],
+          second: tail_row_r[tail_pick].den
+      };
+    end else begin
+      item = '{
+          pos: head_pos_r[issue_lane],
+          ext: i_ext && (head_pos_r[issue_lane] == EXT_POS),
+          num: head_k_r[issue_lane],
+          first: head_t_r[issue_lane],
+          second: head_dlambda_r[issue_lane]
+      };
+    end
+  end
+
+  // Value pipeline: e = num lambda / (first second), and e X^b = num X^-(d-2) / (first second)
+  logic [VALUE_STAGES-1:0] stage_valid_r;
+  fix_item_t item_r;
+  pos_t pos_2_r;
+  logic ext_2_r;
+  sym_t num_2_r;
+  sym_t den_2_r;
+  pos_t power_2_r;
+  pos_t pos_3_r;
+  logic ext_3_r;
+  sym_t num_3_r;
+  sym_t inv_3_r;
+  sym_t x_3_r;
+  logic [2*SYM_W-1:0] scale_3_r;
+  logic [2*SYM_W-1:0] shift_3_r;
+  pos_t pos_4_r;
+  logic ext_4_r;
+  sym_t quot_4_r;
+  sym_t x_4_r;
+  sym_t scale_4_r;
+  sym_t shift_4_r;
+  pos_t pos_5_r;
+  sym_t quot_5_r;
+  sym_t x_5_r;
+  sym_t lambda_5_r;
+  sym_t step_5_r;
+  logic ext_5_r;
+  sym_t den;
+  sym_t inv;
+  sym_t quot;
+  sym_t value;
+  sym_t first_term;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_valid_r <= '0;
+    end else begin
+      stage_valid_r <= {stage_valid_r[VALUE_STAGES-2:0], item_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (item_valid) begin
+      item_r <= item;
+    end
+  end
+
+  bth_gf_mul u_den_mul (
+      .i_a      (item_r.first),
+      .i_b      (item_r.second),
+      .o_product(den)
+  );
+
+  always_ff @(posedge i_clk) begin
+    pos_2_r   <= item_r.pos;
+    ext_2_r   <= item_r.ext;
+    num_2_r   <= item_r.num;
+    den_2_r   <= den;
+    power_2_r <= last_pos_r - item_r.pos;
+  end
+
+  bth_gf_inv u_den_inv (
+      .i_a      (den_2_r),
+      .o_inverse(inv)
+  );
+
+  always_ff @(posedge i_clk) begin
+    pos_3_r <= pos_2_r;
+    ext_3_r <= ext_2_r;
+    num_3_r <= num_2_r;
+    inv_3_r <= inv;
+    x_3_r <= bth_gf_pkg::gf_alpha_pow(power_2_r);
+    scale_3_r <= (2 * SYM_W)'(power_2_r) * (2 * SYM_W)'(scale_exp_r);
+    shift_3_r <= (2 * SYM_W)'(power_2_r) * (2 * SYM_W)'(shift_exp_r);
+  end
+
+  bth_gf_mul u_quot_mul (
+      .i_a      (num_3_r),
+      .i_b      (inv_3_r),
+      .o_product(quot)
+  );
+
+  always_ff @(posedge i_clk) begin
+    pos_4_r <= pos_3_r;
+    ext_4_r <= ext_3_r;
+    quot_4_r <= quot;
+    x_4_r <= x_3_r;
+    scale_4_r <= exp_fold(scale_3_r);
+    shift_4_r <= exp_fold(shift_3_r);
+  end
+
+  // Negated exponents: alpha^255 is 1, so the complement of 0 and of 255 both give 1
+  always_ff @(posedge i_clk) begin
+    pos_5_r <= pos_4_r;
+    ext_5_r <= ext_4_r;
+    quot_5_r <= quot_4_r;
+    x_5_r <= ext_4_r ? sym_t'(1) : x_4_r;
+    lambda_5_r <= ext_4_r ? sym_t'(1) : bth_gf_pkg::gf_alpha_pow(~scale_4_r);
+    step_5_r <= ext_4_r ? sym_t'(1) : bth_gf_pkg::gf_alpha_pow(~shift_4_r);
+  end
+
+  bth_gf_mul u_value_mul (
+      .i_a      (quot_5_r),
+      .i_b      (lambda_5_r),
+      .o_product(value)
+  );
+
+  bth_gf_mul u_term_mul (
+      .i_a      (quot_5_r),
+      .i_b      (step_5_r),
+      .o_product(first_term)
+  );
+
+  // Correction list
+  fix_count_t count_r;
+  fix_list_t  list_r;
+  logic       fix_valid;
+
+  assign fix_valid = stage_valid_r[VALUE_STAGES-1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r <= '0;
+    end else if (i_start) begin
+      count_r <= '0;
+    end else if (fix_valid) begin
+      count_r <= count_r + fix_count_t'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fix_valid) begin
+      list_r[count_r[FIX_W-2:0]] <= '{pos: pos_5_r, value: value};
+    end
+  end
+
+  // Check lanes, lane j adds e X^(b+j) and passes e X^(b+j+1) on
+  logic [  LANES-1:0] lane_valid_r;
+  sym_t [  LANES-1:0] lane_term_r;
+  sym_t [  LANES-1:0] lane_x_r;
+  logic [  LANES-1:0] lane_ext_r;
+  sym_t [CHK_MAX-1:0] synd_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lane_valid_r <= '0;
+    end else begin
+      lane_valid_r <= {lane_valid_r[LANES-2:0], fix_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    lane_term_r[0] <= first_term;
+    lane_x_r[0] <= x_5_r;
+    lane_ext_r[0] <= ext_5_r;
+    for (int j = 1; j < int'(LANES); j++) begin
+      lane_term_r[j] <= bth_gf_pkg::gf_mul(lane_term_r[j-1], lane_x_r[j-1]);
+      lane_x_r[j] <= lane_x_r[j-1];
+      lane_ext_r[j] <= lane_ext_r[j-1];
+    end
+  end
+
+  // The extension symbol adds to the last syndrome only
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      synd_r <= i_synd;
+    end else begin
+      for (int j = 0; j < int'(CHK_MAX); j++) begin
+        if (lane_valid_r[j] && (chk_t'(j) < i_check) &&
+            (!lane_ext_r[j] || (chk_t'(j) == i_check - chk_t'(1)))) begin
+          synd_r[j] <= synd_r[j] ^ lane_term_r[j];
+        end
+      end
+    end
+  end
+
+  // Finish when every correction has left the last lane
+  logic busy_r;
+  logic drained;
+  logic synd_zero;
+
+  assign drained = tail_done && head_done && (stage_valid_r == '0) && !item_valid &&
+      (lane_valid_r == '0);
+
+  always_comb begin
+    synd_zero = 1'b1;
+    for (int j = 0; j < int'(CHK_MAX); j++) begin
+      if ((chk_t'(j) < i_check) && (synd_r[j] != '0)) begin
+        synd_zero = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r <= 1'b0;
+      o_done <= 1'b0;
+    end else begin
+      o_done <= busy_r && !i_start && drained;
+      if (i_start) begin
+        busy_r <= 1'b1;
+      end else if (drained) begin
+        busy_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (busy_r && drained) begin
+      o_pass <= synd_zero;
+    end
+  end
+
+  assign o_idle = !busy_r && tail_done && head_done && (stage_valid_r == '0) && (lane_valid_r == '0);
+  assign o_count = count_r;
+  assign o_list = list_r;
+
+`ifndef SYNTHESIS
+  property p_start_idle;
+    @(posedge i_clk) disable iff (!i_rst_n) i_start |-> (!busy_r && tail_done && head_done);
+  endproperty
+  a_start_idle :
+  assert property (p_start_idle);
+
+  property p_one_item;
+    @(posedge i_clk) disable iff (!i_rst_n) !(tail_issue && head_issue);
+  endproperty
+  a_one_item :
+  assert property (p_one_item);
+
+  property p_list_bounded;
+    @(posedge i_clk) disable iff (!i_rst_n) fix_valid |-> (count_r < fix_count_t'(FIX_MAX));
+  endproperty
+  a_list_bounded :
+  assert property (p_list_bounded);
+
+  property p_heads_bounded;
+    @(posedge i_clk) disable iff (!i_rst_n) i_start |-> (i_head_roots <= root_count_t'(ROOTS_MAX));
+  endproperty
+  a_heads_bounded :
+  assert property (p_heads_bounded);
+
+  property p_tail_pick_set;
+    @(posedge i_clk) disable iff (!i_rst_n) tail_issue |-> (tail_left_r != '0);
+  endproperty
+  a_tail_pick_set :
+  assert property (p_tail_pick_set);
+`endif
+
+endmodule

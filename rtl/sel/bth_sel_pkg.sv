@@ -1,0 +1,94 @@
+// Selection types
+
+package bth_sel_pkg;
+
+  import bth_pkg::*;
+  import bth_gmd_pkg::*;
+
+  // Candidates and their stores
+  localparam int unsigned CAND_MAX = CP_MAX;
+  localparam int unsigned CAND_W = $clog2(CAND_MAX);
+  localparam int unsigned DEGREE_W = ORDER_W - 1;
+  localparam int unsigned ROOTS_MAX = CHK_MAX / 2;
+  localparam int unsigned ROOT_IDX_W = $clog2(ROOTS_MAX);
+  localparam int unsigned ROOT_CNT_W = ROOT_IDX_W + 1;
+  localparam int unsigned TABLE_ROWS = 4;
+  localparam int unsigned TABLE_ROW_W = $clog2(TABLE_ROWS);
+  localparam int unsigned TABLE_LANES = LANES / TABLE_ROWS;
+  localparam int unsigned TABLE_DEPTH = CAND_MAX * TABLE_ROWS;
+  localparam int unsigned TABLE_ADDR_W = $clog2(TABLE_DEPTH);
+  localparam int unsigned QUEUE_DEPTH = (CAND_MAX - 1) * ROOTS_MAX;
+  localparam int unsigned QUEUE_ADDR_W = $clog2(QUEUE_DEPTH);
+  localparam int unsigned FIX_MAX = CHK_MAX;
+  localparam int unsigned FIX_W = $clog2(FIX_MAX + 1);
+  localparam int unsigned TALLY_W = FIX_W + 1;
+  localparam int unsigned DIST_W = GD_W + 1;
+  localparam int unsigned WS_ROWS_PER_BODY_ROW = LANES / WS_ROW_SYMS;
+
+  typedef logic [CAND_W-1:0] cand_idx_t;
+  typedef logic [CAND_MAX-1:0] cand_mask_t;
+  typedef logic [DEGREE_W-1:0] degree_t;
+  typedef logic [ROOT_CNT_W-1:0] root_count_t;
+  typedef logic [FIX_W-1:0] fix_count_t;
+  typedef logic [TALLY_W-1:0] tally_t;
+  typedef logic [DIST_W-1:0] dist_t;
+  typedef logic [TABLE_ADDR_W-1:0] table_addr_t;
+  typedef logic [QUEUE_ADDR_W-1:0] queue_addr_t;
+
+  // Candidate table lane, the numerator and denominator of its value
+  typedef struct packed {
+    sym_t num;
+    sym_t den;
+  } lane_pair_t;
+
+  typedef lane_pair_t [TABLE_LANES-1:0] table_row_t;
+
+  // Head-root queue entry, with alpha to the position for the location
+  typedef struct packed {
+    pos_t pos;
+    sym_t power;
+    sym_t k;
+    sym_t dlambda;
+  } root_t;
+
+  // Score of one candidate
+  typedef struct packed {
+    logic        seen;
+    logic        has_locator;
+    logic        over;
+    degree_t     degree;
+    fix_count_t  tail_roots;
+    fix_count_t  erased;
+    root_count_t head_roots;
+    chk_mask_t   changed;
+    rel_sum_t    tail_sum;
+    rel_sum_t    head_sum;
+  } score_t;
+
+  typedef score_t [CAND_MAX-1:0] score_vec_t;
+
+  // Correction on its way to a value
+  typedef struct packed {
+    pos_t pos;
+    logic ext;
+    sym_t num;
+    sym_t first;
+    sym_t second;
+  } fix_item_t;
+
+  // Corrected position and the value added to it
+  typedef struct packed {
+    pos_t pos;
+    sym_t value;
+  } fix_t;
+
+  typedef fix_t [FIX_MAX-1:0] fix_list_t;
+
+  // Exponent modulo 255 of a product of two exponents, by end-around-carry folds
+  function automatic sym_t exp_fold(logic [2*SYM_W-1:0] product);
+    logic [SYM_W:0] sum;
+    sum = {1'b0, product[2*SYM_W-1:SYM_W]} + {1'b0, product[SYM_W-1:0]};
+    return sum[SYM_W-1:0] + sym_t'(sum[SYM_W]);
+  endfunction
+
+endpackage

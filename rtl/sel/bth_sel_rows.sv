@@ -1,0 +1,144 @@
+// Word store row reader
+
+module bth_sel_rows
+  import bth_pkg::*;
+(
+    input  logic         i_clk,
+    input  logic         i_rst_n,
+    input  logic         i_start,
+    input  ws_slot_t     i_slot,
+    input  ws_row_t      i_last,
+    input  logic         i_stop,
+    output logic         o_rd_valid,
+    input  logic         i_rd_ready,
+    output ws_rd_req_t   o_rd,
+    input  logic         i_rd_rsp_valid,
+    input  ws_row_data_t i_rd_rsp_data,
+    output logic         o_row_valid,
+    input  logic         i_row_pop,
+    output ws_row_data_t o_row,
+    output logic         o_idle
+);
+
+  localparam int unsigned ROW_DEPTH = 4;
+  localparam int unsigned CREDIT_W = $clog2(ROW_DEPTH + 1);
+
+  logic                      busy_r;
+  ws_slot_t                  slot_r;
+  ws_row_t                   row_r;
+  ws_row_t                   last_r;
+  logic                      rd_valid_r;
+  ws_rd_req_t                rd_req_r;
+  logic       [CREDIT_W-1:0] credits_r;
+  logic                      issue;
+  logic                      pop;
+  logic                      push_ready;
+  logic       [CREDIT_W-1:0] row_count;
+
+  // Issue one request a cycle while buffer space is reserved
+  assign issue = busy_r && !i_stop && (!rd_valid_r || i_rd_ready) &&
+      (credits_r < CREDIT_W'(ROW_DEPTH));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r <= 1'b0;
+      rd_valid_r <= 1'b0;
+    end else begin
+      if (i_start) begin
+        busy_r <= 1'b1;
+      end else if (i_stop || (issue && (row_r == last_r))) begin
+        busy_r <= 1'b0;
+      end
+      if (issue) begin
+        rd_valid_r <= 1'b1;
+      end else if (i_rd_ready) begin
+        rd_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      slot_r <= i_slot;
+      row_r  <= '0;
+      last_r <= i_last;
+    end else if (issue) begin
+      row_r <= row_r + ws_row_t'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      rd_req_r <= '{slot: slot_r, row: row_r};
+    end
+  end
+
+  assign o_rd_valid = i_rst_n && rd_valid_r;
+  assign o_rd = rd_req_r;
+
+  // Count requests until their rows leave the buffer
+  assign pop = o_row_valid && i_row_pop;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      credits_r <= '0;
+    end else if (issue && !pop) begin
+      credits_r <= credits_r + CREDIT_W'(1);
+    end else if (pop && !issue) begin
+      credits_r <= credits_r - CREDIT_W'(1);
+    end
+  end
+
+  bth_fifo #(
+      .WIDTH($bits(ws_row_data_t)),
+      .DEPTH(ROW_DEPTH)
+  ) u_row_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (1'b0),
+      .i_push_valid(i_rd_rsp_valid),
+      .o_push_ready(push_ready),
+      .i_push_data (i_rd_rsp_data),
+      .o_pop_valid (o_row_valid),
+      .i_pop_ready (i_row_pop),
+      .o_pop_data  (o_row),
+      .o_count     (row_count)
+  );
+
+  assign o_idle = !busy_r && !rd_valid_r && (credits_r == '0);
+
+`ifndef SYNTHESIS
+  property p_rd_stable;
+    @(posedge i_clk) disable iff (!i_rst_n) (o_rd_valid && !i_rd_ready) |=> (o_rd_valid && $stable(
+        o_rd
+    ));
+  endproperty
+  a_rd_stable :
+  assert property (p_rd_stable);
+
+  property p_response_expected;
+    @(posedge i_clk) disable iff (!i_rst_n) i_rd_rsp_valid |-> ((credits_r != '0) && push_ready);
+  endproperty
+  a_response_expected :
+  assert property (p_response_expected);
+
+  property p_credits_bounded;
+    @(posedge i_clk) disable iff (!i_rst_n) credits_r <= CREDIT_W'(ROW_DEPTH);
+  endproperty
+  a_credits_bounded :
+  assert property (p_credits_bounded);
+
+  property p_rows_covered;
+    @(posedge i_clk) disable iff (!i_rst_n) row_count <= credits_r;
+  endproperty
+  a_rows_covered :
+  assert property (p_rows_covered);
+
+  property p_start_idle;
+    @(posedge i_clk) disable iff (!i_rst_n) i_start |-> o_idle;
+  endproperty
+  a_start_idle :
+  assert property (p_start_idle);
+`endif
+
+endmodule

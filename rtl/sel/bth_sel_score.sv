@@ -1,0 +1,370 @@
+// Candidate scoring as the checkpoints pass
+
+module bth_sel_score
+  import bth_pkg::*;
+  import bth_gmd_pkg::*;
+  import bth_sel_pkg::*;
+(
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_clear,
+    input  logic                       i_active,
+    input  chk_t                       i_check,
+    input  rel_t         [CHK_MAX-1:0] i_tail_rel,
+    input  logic                       i_tail_valid,
+    output logic                       o_tail_ready,
+    input  gmd_tail_cp_t               i_tail,
+    input  logic                       i_body_valid,
+    output logic                       o_body_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Roots come as a mask, so the locator values of the body are not read
+    input  gmd_body_cp_t               i_body,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                       i_row_valid,
+    output logic                       o_row_pop,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the reliabilities of a row are scored
+    input  ws_row_data_t               i_row,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                       o_table_wr_enable,
+    output table_addr_t                o_table_wr_addr,
+    output table_row_t                 o_table_wr_data,
+    output logic                       o_queue_wr_enable,
+    output queue_addr_t                o_queue_wr_addr,
+    output root_t                      o_queue_wr_data,
+    output score_vec_t                 o_score,
+    output logic                       o_idle
+);
+
+  localparam int unsigned SLICE_W = TABLE_LANES * SYM_W;
+  localparam int unsigned SLICE_REL_W = TABLE_LANES * REL_W;
+  localparam int unsigned SLICE_SUM_W = REL_W + $clog2(TABLE_LANES);
+  localparam int unsigned SLICE_CNT_W = $clog2(TABLE_LANES + 1);
+  localparam int unsigned FILL_W = WS_ROW_W + 1;
+  localparam int unsigned SLICE_LANE_W = $clog2(TABLE_LANES);
+
+  typedef logic [TABLE_ROW_W-1:0] table_row_idx_t;
+  typedef logic [TABLE_LANES-1:0] slice_mask_t;
+  typedef logic [SLICE_SUM_W-1:0] slice_sum_t;
+  typedef logic [SLICE_CNT_W-1:0] slice_count_t;
+  typedef logic [FILL_W-1:0] fill_t;
+
+  function automatic slice_count_t popcount(slice_mask_t mask);
+    slice_count_t count;
+    count = '0;
+    for (int l = 0; l < int'(TABLE_LANES); l++) begin
+      count = count + slice_count_t'(mask[l]);
+    end
+    return count;
+  endfunction
+
+  function automatic logic [LANE_W-1:0] first_set(logic [LANES-1:0] mask);
+    logic [LANE_W-1:0] index;
+    index = '0;
+    for (int i = LANES - 1; i >= 0; i--) begin
+      if (mask[i]) begin
+        index = LANE_W'(i);
+      end
+    end
+    return index;
+  endfunction
+
+  score_vec_t                   score_r;
+
+  // Tail checkpoint, written to the table one slice of eight lanes a cycle
+  logic                         tail_busy_r;
+  table_row_idx_t               tail_slice_r;
+  cand_idx_t                    tail_cand_r;
+  attempt_t                     tail_m_r;
+  lane_vec_t                    lambda_r;
+  lane_vec_t                    dlambda_r;
+  lane_vec_t                    delta_r;
+  lane_vec_t                    ddelta_r;
+  rel_t           [CHK_MAX-1:0] rel_r;
+  logic                         take_tail;
+  cand_idx_t                    take_cand;
+  logic                         tail_last;
+  slice_mask_t                  slice_root;
+  slice_mask_t                  slice_changed;
+  slice_sum_t                   slice_sum;
+  table_row_t                   slice_row;
+
+  assign tail_last = tail_slice_r == table_row_idx_t'(TABLE_ROWS - 1);
+  assign o_tail_ready = i_rst_n && i_active && (!tail_busy_r || tail_last);
+  assign take_tail = i_tail_valid && o_tail_ready;
+  assign take_cand = cand_idx_t'(i_tail.cp.m >> 1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tail_busy_r  <= 1'b0;
+      tail_slice_r <= '0;
+    end else if (take_tail) begin
+      tail_busy_r  <= 1'b1;
+      tail_slice_r <= '0;
+    end else if (tail_busy_r) begin
+      tail_busy_r  <= !tail_last;
+      tail_slice_r <= tail_slice_r + table_row_idx_t'(1);
+    end
+  end
+
+  // Load the beat, then shift the next slice down to lane 0
+  always_ff @(posedge i_clk) begin
+    if (take_tail) begin
+      tail_cand_r <= take_cand;
+      tail_m_r <= i_tail.cp.m;
+      lambda_r <= i_tail.lambda;
+      dlambda_r <= i_tail.dlambda;
+      delta_r <= i_tail.delta;
+      ddelta_r <= i_tail.ddelta;
+      rel_r <= i_tail_rel;
+    end else if (tail_busy_r) begin
+      lambda_r <= lane_vec_t'(lambda_r >> SLICE_W);
+      dlambda_r <= lane_vec_t'(dlambda_r >> SLICE_W);
+      delta_r <= lane_vec_t'(delta_r >> SLICE_W);
+      ddelta_r <= lane_vec_t'(ddelta_r >> SLICE_W);
+      rel_r <= (CHK_MAX * REL_W)'(rel_r >> SLICE_REL_W);
+    end
+  end
+
+  // Classify the slice: tail roots below m, changed erasures from m up
+  always_comb begin
+    slice_sum = '0;
+    for (int l = 0; l < int'(TABLE_LANES); l++) begin
+      logic [CHK_W-1:0] lane;
+      logic kept;
+      lane = CHK_W'({tail_slice_r, SLICE_LANE_W'(l)});
+      kept = lane < CHK_W'(tail_m_r);
+      slice_root[l] = kept && (lambda_r[l] == '0);
+      slice_changed[l] = !kept && (lane < i_check) && (delta_r[l] != '0);
+      slice_row[l] = kept ?
+      '{num: ddelta_r[l], den: dlambda_r[l]}
+      :
+      '{num: delta_r[l], den: lambda_r[l]};
+      if (slice_root[l] || slice_changed[l]) begin
+        slice_sum = slice_sum + slice_sum_t'(rel_r[l]);
+      end
+    end
+  end
+
+  assign o_table_wr_enable = i_rst_n && tail_busy_r;
+  assign o_table_wr_addr   = table_addr_t'({tail_cand_r, tail_slice_r});
+  assign o_table_wr_data   = slice_row;
+
+  // Register the slice tallies, added to the score the next cycle
+  logic           tally_valid_r;
+  cand_idx_t      tally_cand_r;
+  table_row_idx_t tally_slice_r;
+  slice_mask_t    tally_root_r;
+  slice_mask_t    tally_changed_r;
+  slice_sum_t     tally_sum_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tally_valid_r <= 1'b0;
+    end else begin
+      tally_valid_r <= tail_busy_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (tail_busy_r) begin
+      tally_cand_r <= tail_cand_r;
+      tally_slice_r <= tail_slice_r;
+      tally_root_r <= slice_root;
+      tally_changed_r <= slice_changed;
+      tally_sum_r <= slice_sum;
+    end
+  end
+
+  // Reliability rows of the body, two body rows deep
+  rel_t      [1:0][LANES-1:0] body_rel_r;
+  fill_t                      fill_r;
+  body_row_t                  cur_row_r;
+  logic                       fill_room;
+
+  assign fill_room = (fill_r >> 2) <= (fill_t'(cur_row_r) + fill_t'(1));
+  assign o_row_pop = i_active && fill_room;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_r <= '0;
+    end else if (i_clear) begin
+      fill_r <= '0;
+    end else if (i_row_valid && o_row_pop) begin
+      fill_r <= fill_r + fill_t'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_row_valid && o_row_pop) begin
+      for (int s = 0; s < int'(WS_ROW_SYMS); s++) begin
+        body_rel_r[fill_r[2]][{fill_r[1:0], SLICE_LANE_W'(s)}] <= i_row.rel[s];
+      end
+    end
+  end
+
+  // Body beat, one head root a cycle
+  logic                   body_busy_r;
+  cand_idx_t              body_cand_r;
+  logic      [ LANES-1:0] left_r;
+  lane_vec_t              k_r;
+  lane_vec_t              body_dlambda_r;
+  logic                   last_pick;
+  logic                   take_body;
+  logic                   rel_ready;
+  logic                   pick;
+  logic      [LANE_W-1:0] pick_lane;
+
+  assign rel_ready = fill_r > fill_t'({i_body.row, 2'b11});
+  assign last_pick = (left_r & (left_r - LANES'(1))) == '0;
+  assign o_body_ready = i_rst_n && i_active && (!body_busy_r || last_pick) && rel_ready;
+  assign take_body = i_body_valid && o_body_ready;
+  assign pick = body_busy_r && (left_r != '0);
+  assign pick_lane = first_set(left_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      body_busy_r <= 1'b0;
+      cur_row_r   <= '0;
+    end else if (i_clear) begin
+      body_busy_r <= 1'b0;
+      cur_row_r   <= '0;
+    end else if (take_body) begin
+      body_busy_r <= 1'b1;
+      cur_row_r   <= i_body.row;
+    end else if (last_pick) begin
+      body_busy_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take_body) begin
+      body_cand_r <= cand_idx_t'(i_body.cp.m >> 1);
+      left_r <= i_body.roots;
+      k_r <= i_body.k;
+      body_dlambda_r <= i_body.dlambda;
+    end else if (pick) begin
+      left_r <= left_r & (left_r - LANES'(1));
+    end
+  end
+
+  // Queue the root, with alpha to its position
+  logic      root_valid_r;
+  cand_idx_t root_cand_r;
+  pos_t      root_pos_r;
+  sym_t      root_k_r;
+  sym_t      root_dlambda_r;
+  rel_t      root_rel_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      root_valid_r <= 1'b0;
+    end else begin
+      root_valid_r <= pick;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pick) begin
+      root_cand_r <= body_cand_r;
+      root_pos_r <= pos_t'({cur_row_r, pick_lane});
+      root_k_r <= k_r[pick_lane];
+      root_dlambda_r <= body_dlambda_r[pick_lane];
+      root_rel_r <= body_rel_r[cur_row_r[0]][pick_lane];
+    end
+  end
+
+  root_count_t root_count;
+  logic root_room;
+
+  assign root_count = score_r[root_cand_r].head_roots;
+  assign root_room = (root_cand_r != '0) && (root_count < root_count_t'(ROOTS_MAX));
+  assign o_queue_wr_enable = i_rst_n && root_valid_r && root_room;
+  assign o_queue_wr_addr = queue_addr_t'({
+    root_cand_r - cand_idx_t'(1), root_count[ROOT_IDX_W-1:0]
+  });
+  assign o_queue_wr_data = '{
+          pos: root_pos_r,
+          power: bth_gf_pkg::gf_alpha_pow(root_pos_r),
+          k: root_k_r,
+          dlambda: root_dlambda_r
+      };
+
+  // Scores
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      score_r <= '0;
+    end else if (i_clear) begin
+      score_r <= '0;
+    end else begin
+      if (take_tail) begin
+        score_r[take_cand].seen <= 1'b1;
+        score_r[take_cand].has_locator <= !i_tail.cp.order[0];
+        score_r[take_cand].degree <= degree_t'(i_tail.cp.order >> 1);
+      end
+      if (tally_valid_r) begin
+        score_r[tally_cand_r].tail_roots <= score_r[tally_cand_r].tail_roots +
+            fix_count_t'(popcount(
+            tally_root_r
+        ));
+        score_r[tally_cand_r].erased <= score_r[tally_cand_r].erased + fix_count_t'(popcount(
+            tally_changed_r
+        ));
+        score_r[tally_cand_r].changed[{
+          tally_slice_r, SLICE_LANE_W'(0)
+        }+:TABLE_LANES] <= tally_root_r | tally_changed_r;
+        score_r[tally_cand_r].tail_sum <= score_r[tally_cand_r].tail_sum + rel_sum_t'(tally_sum_r);
+      end
+      if (root_valid_r) begin
+        if (root_room) begin
+          score_r[root_cand_r].head_roots <= root_count + root_count_t'(1);
+        end else begin
+          score_r[root_cand_r].over <= 1'b1;
+        end
+        score_r[root_cand_r].head_sum <= score_r[root_cand_r].head_sum + rel_sum_t'(root_rel_r);
+      end
+    end
+  end
+
+  assign o_score = score_r;
+  assign o_idle  = !tail_busy_r && !tally_valid_r && !body_busy_r && !root_valid_r;
+
+`ifndef SYNTHESIS
+  property p_tail_in_range;
+    @(posedge i_clk) disable iff (!i_rst_n) take_tail |-> (i_tail.cp.m <= attempt_t'(i_check));
+  endproperty
+  a_tail_in_range :
+  assert property (p_tail_in_range);
+
+  property p_tail_m_even;
+    @(posedge i_clk) disable iff (!i_rst_n) take_tail |-> !i_tail.cp.m[0];
+  endproperty
+  a_tail_m_even :
+  assert property (p_tail_m_even);
+
+  property p_body_after_tail;
+    @(posedge i_clk) disable iff (!i_rst_n) take_body |-> score_r[cand_idx_t'(i_body.cp.m>>1)].seen;
+  endproperty
+  a_body_after_tail :
+  assert property (p_body_after_tail);
+
+  property p_rows_in_order;
+    @(posedge i_clk) disable iff (!i_rst_n) take_body |-> (i_body.row >= cur_row_r);
+  endproperty
+  a_rows_in_order :
+  assert property (p_rows_in_order);
+
+  property p_no_clear_busy;
+    @(posedge i_clk) disable iff (!i_rst_n) i_clear |-> o_idle;
+  endproperty
+  a_no_clear_busy :
+  assert property (p_no_clear_busy);
+
+  property p_roots_bounded;
+    @(posedge i_clk) disable iff (!i_rst_n) o_queue_wr_enable |-> (root_count < root_count_t'(ROOTS_MAX));
+  endproperty
+  a_roots_bounded :
+  assert property (p_roots_bounded);
+`endif
+
+endmodule
