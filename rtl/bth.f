@@ -9,4 +9,8 @@ rtl/pkg/bth_gf_pkg.sv
 -f rtl/ctx/bth_ctx.f
 -f rtl/syn/bth_syn.f
 -f rtl/hdd/bth_hdd.f
+-f rtl/sort/bth_sort.f
+-f rtl/newt/bth_newt.f
+-f rtl/gmd/bth_gmd.f
+-f rtl/sel/bth_sel.f
 rtl/top/bth_top.sv

@@ -2,10 +2,11 @@
 
 module bth_top
   import bth_pkg::*;
+  import bth_gmd_pkg::*;
 (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  logic                  i_test_mode,
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_test_mode,
 
     // APB4 completer
     input  logic                  i_psel,
@@ -40,10 +41,10 @@ module bth_top
     output logic                  o_wlast,
 
     // AXI4 manager, write response
-    input  logic                  i_bvalid,
-    output logic                  o_bready,
-    input  logic [  AXI_ID_W-1:0] i_bid,
-    input  logic [           1:0] i_bresp,
+    input  logic                i_bvalid,
+    output logic                o_bready,
+    input  logic [AXI_ID_W-1:0] i_bid,
+    input  logic [         1:0] i_bresp,
 
     // AXI4 manager, read address
     output logic                  o_arvalid,
@@ -67,14 +68,23 @@ module bth_top
     input  logic                  i_rlast,
 
     // Interrupt
-    output logic                  o_irq,
+    output logic o_irq,
 
     // AMBA Q-Channel
-    input  logic                  i_qreqn,
-    output logic                  o_qacceptn,
-    output logic                  o_qdeny,
-    output logic                  o_qactive
+    input  logic i_qreqn,
+    output logic o_qacceptn,
+    output logic o_qdeny,
+    output logic o_qactive
 );
+
+  // Word store readers and free ports
+  localparam int unsigned READERS = 3;
+  localparam int unsigned READER_HDD = 0;
+  localparam int unsigned READER_SORT = 1;
+  localparam int unsigned READER_SEL = 2;
+  localparam int unsigned FREES = 2;
+  localparam int unsigned FREE_HDD = 0;
+  localparam int unsigned FREE_SEL = 1;
 
   // Clock gating of the core
   logic core_clk_enable;
@@ -85,6 +95,17 @@ module bth_top
       .i_enable    (core_clk_enable),
       .i_force_open(i_test_mode || !i_rst_n),
       .o_gclk      (core_clk)
+  );
+
+  // Clock gating of the soft engine, fed by the core clock
+  logic soft_clk_enable;
+  logic soft_clk;
+
+  bth_clock_gate u_soft_gate (
+      .i_clk       (core_clk),
+      .i_enable    (soft_clk_enable),
+      .i_force_open(i_test_mode || !i_rst_n),
+      .o_gclk      (soft_clk)
   );
 
   // Registers to queues
@@ -145,11 +166,10 @@ module bth_top
   logic                              dec_in_valid;
   logic                              dec_in_ready;
   in_beat_t                          dec_in;
-  // The resume stream and the soft output have no consumer or producer until contexts can park
+  // The resume stream has no consumer until contexts can park
   /* verilator lint_off UNUSEDSIGNAL */
   logic                              res_in_valid;
   in_beat_t                          res_in;
-  logic                              sel_out_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                              res_in_ready;
 
@@ -160,6 +180,9 @@ module bth_top
   logic                              hdd_out_valid;
   logic                              hdd_out_ready;
   out_beat_t                         hdd_out;
+  logic                              sel_out_valid;
+  logic                              sel_out_ready;
+  out_beat_t                         sel_out;
   logic                              dma_busy;
   logic                              enc_busy;
 
@@ -167,15 +190,15 @@ module bth_top
   logic                              ws_alloc_valid;
   logic                              ws_alloc_ready;
   ws_slot_t                          ws_alloc_slot;
-  logic                              ws_free_valid;
-  ws_slot_t                          ws_free_slot;
+  logic           [       FREES-1:0] ws_free_valid;
+  ws_slot_t       [       FREES-1:0] ws_free_slot;
   logic                              ws_wr_valid;
   logic                              ws_wr_ready;
   ws_wr_t                            ws_wr;
-  logic           [  WS_READERS-1:0] ws_rd_valid;
-  logic           [  WS_READERS-1:0] ws_rd_ready;
-  ws_rd_req_t     [  WS_READERS-1:0] ws_rd;
-  logic           [  WS_READERS-1:0] ws_rd_rsp_valid;
+  logic           [     READERS-1:0] ws_rd_valid;
+  logic           [     READERS-1:0] ws_rd_ready;
+  ws_rd_req_t     [     READERS-1:0] ws_rd;
+  logic           [     READERS-1:0] ws_rd_rsp_valid;
   ws_row_data_t                      ws_rd_rsp_data;
 
   // Hard path
@@ -185,7 +208,51 @@ module bth_top
   logic                              syn_busy;
   logic                              hdd_busy;
 
-  assign core_busy = cmdq_busy || dma_busy || enc_busy || syn_busy || hdd_busy;
+  // Soft queue and soft engine
+  logic                              soft_valid;
+  logic                              soft_ready;
+  soft_req_t                         soft_word;
+  logic                              sort_req_valid;
+  logic                              sort_req_ready;
+  soft_req_t                         sort_req;
+  logic                              sort_tail_valid;
+  logic                              sort_tail_ready;
+  soft_req_t                         sort_tail_req;
+  pos_t           [     CHK_MAX-1:0] sort_tail;
+  rel_t           [     CHK_MAX-1:0] sort_tail_rel;
+  chk_t                              sort_tail_count;
+  rel_sum_t                          sort_rel_sum;
+  logic                              tail_rec_valid;
+  logic                              tail_rec_ready;
+  tail_rec_t                         tail_rec;
+  logic                              gmd_hdr_valid;
+  logic                              gmd_hdr_ready;
+  gmd_hdr_t                          gmd_hdr;
+  logic                              gmd_tail_valid;
+  logic                              gmd_tail_ready;
+  gmd_tail_cp_t                      gmd_tail;
+  logic                              gmd_body_valid;
+  logic                              gmd_body_ready;
+  gmd_body_cp_t                      gmd_body;
+  logic                              gmd_end_valid;
+  logic                              gmd_end_ready;
+  gmd_end_t                          gmd_end;
+  gmd_start_t                        gmd_start_row;
+  logic                              soft_queue_busy;
+  logic                              sort_busy;
+  logic                              newt_busy;
+  logic                              gmd_busy;
+  logic                              sel_busy;
+
+  assign core_busy = cmdq_busy || dma_busy || enc_busy || syn_busy || hdd_busy ||
+      soft_queue_busy || sort_busy || newt_busy || gmd_busy || sel_busy;
+
+  // Run the soft engine while a word waits or any unit of it works. The engine's own outputs
+  // toward the core clock and its read responses also hold the clock open, so that a stopped
+  // engine never holds a valid, a free pulse or an unanswered read.
+  assign soft_clk_enable = soft_queue_busy || sort_busy || newt_busy || gmd_busy || sel_busy ||
+      sel_out_valid || ws_free_valid[FREE_SEL] || ws_rd_valid[READER_SORT] ||
+      ws_rd_valid[READER_SEL] || ws_rd_rsp_valid[READER_SORT] || ws_rd_rsp_valid[READER_SEL];
 
   // Registers and Q-Channel
   bth_regs u_regs (
@@ -337,9 +404,9 @@ module bth_top
       .i_hdd_out_valid (hdd_out_valid),
       .o_hdd_out_ready (hdd_out_ready),
       .i_hdd_out       (hdd_out),
-      .i_sel_out_valid (1'b0),
+      .i_sel_out_valid (sel_out_valid),
       .o_sel_out_ready (sel_out_ready),
-      .i_sel_out       ('0),
+      .i_sel_out       (sel_out),
       .i_stat_wr_valid (stat_wr_valid),
       .o_stat_wr_ready (stat_wr_ready),
       .i_stat_wr       (stat_wr),
@@ -367,7 +434,10 @@ module bth_top
   );
 
   // Word store and contexts
-  bth_ctx u_ctx (
+  bth_ctx #(
+      .NUM_READERS(READERS),
+      .NUM_FREES  (FREES)
+  ) u_ctx (
       .i_clk            (core_clk),
       .i_rst_n          (i_rst_n),
       .i_alloc_valid    (ws_alloc_valid),
@@ -425,13 +495,16 @@ module bth_top
       .i_rec_valid   (synd_valid),
       .o_rec_ready   (synd_ready),
       .i_rec         (synd),
-      .o_rd_valid    (ws_rd_valid[0]),
-      .i_rd_ready    (ws_rd_ready[0]),
-      .o_rd          (ws_rd[0]),
-      .i_rd_rsp_valid(ws_rd_rsp_valid[0]),
+      .o_rd_valid    (ws_rd_valid[READER_HDD]),
+      .i_rd_ready    (ws_rd_ready[READER_HDD]),
+      .o_rd          (ws_rd[READER_HDD]),
+      .i_rd_rsp_valid(ws_rd_rsp_valid[READER_HDD]),
       .i_rd_rsp_data (ws_rd_rsp_data),
-      .o_free_valid  (ws_free_valid),
-      .o_free_slot   (ws_free_slot),
+      .o_free_valid  (ws_free_valid[FREE_HDD]),
+      .o_free_slot   (ws_free_slot[FREE_HDD]),
+      .o_soft_valid  (soft_valid),
+      .i_soft_ready  (soft_ready),
+      .o_soft        (soft_word),
       .o_out_valid   (hdd_out_valid),
       .i_out_ready   (hdd_out_ready),
       .o_out         (hdd_out),
@@ -439,7 +512,148 @@ module bth_top
       .o_busy        (hdd_busy)
   );
 
+  // Soft queue, on the core clock because it starts the soft engine
+  bth_sort_queue u_soft_queue (
+      .i_clk      (core_clk),
+      .i_rst_n    (i_rst_n),
+      .i_in_valid (soft_valid),
+      .o_in_ready (soft_ready),
+      .i_in       (soft_word),
+      .o_out_valid(sort_req_valid),
+      .i_out_ready(sort_req_ready),
+      .o_out      (sort_req),
+      .o_busy     (soft_queue_busy)
+  );
+
+  // Reliability sort
+  bth_sort u_sort (
+      .i_clk         (soft_clk),
+      .i_rst_n       (i_rst_n),
+      .i_req_valid   (sort_req_valid),
+      .o_req_ready   (sort_req_ready),
+      .i_req         (sort_req),
+      .o_rd_valid    (ws_rd_valid[READER_SORT]),
+      .i_rd_ready    (ws_rd_ready[READER_SORT]),
+      .o_rd          (ws_rd[READER_SORT]),
+      .i_rd_rsp_valid(ws_rd_rsp_valid[READER_SORT]),
+      .i_rd_rsp_data (ws_rd_rsp_data),
+      .o_tail_valid  (sort_tail_valid),
+      .i_tail_ready  (sort_tail_ready),
+      .o_tail_req    (sort_tail_req),
+      .o_tail        (sort_tail),
+      .o_tail_rel    (sort_tail_rel),
+      .o_tail_count  (sort_tail_count),
+      .o_rel_sum     (sort_rel_sum),
+      .o_busy        (sort_busy)
+  );
+
+  // Erasure decoder
+  bth_newt u_newt (
+      .i_clk       (soft_clk),
+      .i_rst_n     (i_rst_n),
+      .i_req_valid (sort_tail_valid),
+      .o_req_ready (sort_tail_ready),
+      .i_req       (sort_tail_req),
+      .i_tail      (sort_tail),
+      .i_tail_rel  (sort_tail_rel),
+      .i_tail_count(sort_tail_count),
+      .i_rel_sum   (sort_rel_sum),
+      .o_rec_valid (tail_rec_valid),
+      .i_rec_ready (tail_rec_ready),
+      .o_rec       (tail_rec),
+      .o_busy      (newt_busy)
+  );
+
+  // Modified Berlekamp-Massey passes
+  bth_gmd u_gmd (
+      .i_clk       (soft_clk),
+      .i_rst_n     (i_rst_n),
+      .i_rec_valid (tail_rec_valid),
+      .o_rec_ready (tail_rec_ready),
+      .i_rec       (tail_rec),
+      .o_hdr_valid (gmd_hdr_valid),
+      .i_hdr_ready (gmd_hdr_ready),
+      .o_hdr       (gmd_hdr),
+      .o_tail_valid(gmd_tail_valid),
+      .i_tail_ready(gmd_tail_ready),
+      .o_tail      (gmd_tail),
+      .o_body_valid(gmd_body_valid),
+      .i_body_ready(gmd_body_ready),
+      .o_body      (gmd_body),
+      .o_end_valid (gmd_end_valid),
+      .i_end_ready (gmd_end_ready),
+      .o_end       (gmd_end),
+      .o_start_row (gmd_start_row),
+      .i_abort_tags(abort_tags),
+      .o_busy      (gmd_busy)
+  );
+
+  // Soft decision and write-out
+  bth_sel u_sel (
+      .i_clk         (soft_clk),
+      .i_rst_n       (i_rst_n),
+      .i_hdr_valid   (gmd_hdr_valid),
+      .o_hdr_ready   (gmd_hdr_ready),
+      .i_hdr         (gmd_hdr),
+      .i_tail_valid  (gmd_tail_valid),
+      .o_tail_ready  (gmd_tail_ready),
+      .i_tail        (gmd_tail),
+      .i_body_valid  (gmd_body_valid),
+      .o_body_ready  (gmd_body_ready),
+      .i_body        (gmd_body),
+      .i_end_valid   (gmd_end_valid),
+      .o_end_ready   (gmd_end_ready),
+      .i_end         (gmd_end),
+      .i_start_row   (gmd_start_row),
+      .o_rd_valid    (ws_rd_valid[READER_SEL]),
+      .i_rd_ready    (ws_rd_ready[READER_SEL]),
+      .o_rd          (ws_rd[READER_SEL]),
+      .i_rd_rsp_valid(ws_rd_rsp_valid[READER_SEL]),
+      .i_rd_rsp_data (ws_rd_rsp_data),
+      .o_free_valid  (ws_free_valid[FREE_SEL]),
+      .o_free_slot   (ws_free_slot[FREE_SEL]),
+      .o_out_valid   (sel_out_valid),
+      .i_out_ready   (sel_out_ready),
+      .o_out         (sel_out),
+      .i_abort_tags  (abort_tags),
+      .o_busy        (sel_busy)
+  );
+
   // Resume input has no consumer until contexts can park
   assign res_in_ready = 1'b0;
+
+`ifndef SYNTHESIS
+  logic soft_stopped_r;
+
+  // The soft engine's handshakes toward the core clock hold while its clock is stopped
+  always_ff @(posedge core_clk) begin
+    if (!i_rst_n) begin
+      soft_stopped_r <= 1'b0;
+    end else begin
+      soft_stopped_r <= !soft_clk_enable && !i_test_mode;
+    end
+  end
+
+  property p_soft_stopped_stable;
+    @(posedge core_clk) disable iff (!i_rst_n) soft_stopped_r |-> $stable(
+        {
+          sort_req_ready,
+          ws_rd_valid[READER_SORT],
+          ws_rd[READER_SORT],
+          ws_rd_valid[READER_SEL],
+          ws_rd[READER_SEL],
+          ws_free_valid[FREE_SEL],
+          sel_out_valid,
+          sel_out,
+          sort_busy,
+          newt_busy,
+          gmd_busy,
+          sel_busy
+        }
+    );
+  endproperty
+  a_soft_stopped_stable :
+  assert property (p_soft_stopped_stable);
+`endif
 
 endmodule
