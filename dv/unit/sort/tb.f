@@ -1,2 +1,3 @@
 dv/unit/sort/tb_sort.vlt
+dv/unit/sort/tb_sort_queue.sv
 dv/unit/sort/tb_sort.sv

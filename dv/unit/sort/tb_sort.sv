@@ -93,6 +93,18 @@ module tb_sort;
       .o_busy        (busy)
   );
 
+  // Soft queue ahead of the sort, checked on its own
+  logic queue_start;
+  logic queue_done;
+  int queue_mismatches;
+
+  tb_sort_queue u_queue_check (
+      .clk       (clk),
+      .start     (queue_start),
+      .done      (queue_done),
+      .mismatches(queue_mismatches)
+  );
+
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
@@ -446,6 +458,7 @@ module tb_sort;
     checked_words = 0;
     checked_places = 0;
     last_due = 0;
+    queue_start = 1'b1;
     apply_reset();
 
     $display("tb_sort: directed cases, random stalls");
@@ -467,6 +480,8 @@ module tb_sort;
     run_set("timing", 0);
     report_timing();
 
+    wait (queue_done);
+    mismatches += queue_mismatches;
     if (mismatches != 0) begin
       $fatal(1, "FAIL: %0d mismatches", mismatches);
     end
