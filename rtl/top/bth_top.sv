@@ -4,9 +4,9 @@ module bth_top
   import bth_pkg::*;
   import bth_gmd_pkg::*;
 (
-    input logic i_clk,
-    input logic i_rst_n,
-    input logic i_test_mode,
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  logic                  i_test_mode,
 
     // APB4 completer
     input  logic                  i_psel,
@@ -41,10 +41,10 @@ module bth_top
     output logic                  o_wlast,
 
     // AXI4 manager, write response
-    input  logic                i_bvalid,
-    output logic                o_bready,
-    input  logic [AXI_ID_W-1:0] i_bid,
-    input  logic [         1:0] i_bresp,
+    input  logic                  i_bvalid,
+    output logic                  o_bready,
+    input  logic [  AXI_ID_W-1:0] i_bid,
+    input  logic [           1:0] i_bresp,
 
     // AXI4 manager, read address
     output logic                  o_arvalid,
@@ -68,13 +68,13 @@ module bth_top
     input  logic                  i_rlast,
 
     // Interrupt
-    output logic o_irq,
+    output logic                  o_irq,
 
     // AMBA Q-Channel
-    input  logic i_qreqn,
-    output logic o_qacceptn,
-    output logic o_qdeny,
-    output logic o_qactive
+    input  logic                  i_qreqn,
+    output logic                  o_qacceptn,
+    output logic                  o_qdeny,
+    output logic                  o_qactive
 );
 
   // Word store readers and free ports
