@@ -1,0 +1,511 @@
+#!/usr/bin/env python3
+"""Soft decision unit test vectors from the algorithm model."""
+
+import argparse
+import pathlib
+import random
+import sys
+
+import reedsolo
+
+REPO = pathlib.Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(REPO / "dv" / "algo"))
+import gmd_algo as algo  # noqa: E402
+
+reedsolo.init_tables(prim=algo.PRIM, generator=2, c_exp=8)
+
+SEED = 20261221
+LANES = algo.LANES
+RANDOM_PASSES = 200
+
+RES_CORRECTED_SOFT = 0x02
+RES_FAILED = 0x03
+
+
+def say(text):
+    print(f"gen-sel: {text}", flush=True)
+
+
+def fail(text):
+    sys.exit(f"gen-sel: FAIL: {text}")
+
+
+# ---------------------------------------------------------------- codes and words
+
+def encode(code, data):
+    """Systematic codeword in position order, extended for n = 256."""
+    if not code.ext:
+        word = list(reedsolo.rs_encode_msg(bytearray(data), code.check, fcr=code.first_root))
+    else:
+        cyclic = list(reedsolo.rs_encode_msg(bytearray(data), code.check - 1, fcr=code.first_root))
+        last = reedsolo.gf_pow(2, (code.first_root + code.check - 1) % 255)
+        word = cyclic + [reedsolo.gf_poly_eval(bytearray(cyclic), last)]
+    if any(algo.syndromes(code, word)):
+        fail("encoder gave a word with a nonzero syndrome")
+    return word
+
+
+def codeword(code, rng):
+    return encode(code, [rng.randrange(256) for _ in range(code.k)])
+
+
+def corrupt(word, positions, rng):
+    for t in positions:
+        word[t] ^= rng.randrange(1, 256)
+
+
+def least_reliable(code, rel, count):
+    """Received positions of the lowest reliability, the least reliable first."""
+    order = algo.newton_order(code, rel)
+    received = order[:code.n - len(code.held())]
+    return list(reversed(received))[:count]
+
+
+def channel_rel(code, rng, wrong, uniform=False, noise=0.15):
+    """Reliabilities of a word: mostly 15 with low values at the errors, or uniform."""
+    if uniform:
+        return [rng.randrange(16) for _ in range(code.n)]
+    rel = [15 if rng.random() >= noise else rng.randint(5, 14) for _ in range(code.n)]
+    for t in wrong:
+        rel[t] = rng.randint(0, 4)
+    return rel
+
+
+def with_accept(code, accept):
+    return algo.Code(code.n, code.check, code.first_root, code.punct, accept)
+
+
+def random_accept(rng):
+    return rng.choice([algo.ACCEPT_FORNEY, algo.ACCEPT_ALWAYS, rng.randint(1, 900)])
+
+
+def random_code(rng):
+    n = rng.choice([16, 17, 31, 32, 33, 64, 100, 200, 224, 225, 255, 256, rng.randint(16, 256)])
+    check = rng.randint(2, min(32, n - 1))
+    punct = 0
+    if rng.random() < 0.35:
+        punct = rng.getrandbits(check)
+        if rng.random() < 0.6:
+            punct &= rng.getrandbits(check)
+    return algo.Code(n, check, rng.randrange(256), punct, random_accept(rng))
+
+
+def hexes(values, width=2):
+    return " ".join(f"{int(v):0{width}x}" for v in values)
+
+
+def padded(values, length):
+    return list(values) + [0] * (length - len(values))
+
+
+# ---------------------------------------------------------------- reference decoders
+
+def reedsolo_decode(word, check, first_root, erased):
+    """reedsolo errors-and-erasures result within 2e+s <= d-1, else None."""
+    try:
+        data, parity, _ = reedsolo.rs_correct_msg(bytearray(word), check, fcr=first_root,
+                                                  erase_pos=sorted(erased))
+    except reedsolo.ReedSolomonError:
+        return None
+    corrected = list(data) + list(parity)
+    errors = sum(1 for t in range(len(word)) if corrected[t] != word[t] and t not in erased)
+    if 2 * errors + len(erased) > check:
+        return None
+    return corrected
+
+
+def extended_decode(code, word, erased):
+    """Bounded-distance result for n = 256 from reedsolo on the cyclic part.
+
+    A codeword whose extension symbol differs from the received one, or is erased, is a
+    codeword of the cyclic code with d-2 roots. One whose extension agrees lies in the coset
+    of the code with d-1 roots that a scaled generator of the d-2 roots selects.
+    """
+    check = code.check
+    last_root = reedsolo.gf_pow(2, (code.first_root + check - 1) % 255)
+    cyclic_erased = {t for t in erased if t != algo.EXT_POSITION}
+    found = []
+    cyclic = reedsolo_decode(word[:255], check - 1, code.first_root, cyclic_erased)
+    if cyclic is not None:
+        found.append(cyclic + [reedsolo.gf_poly_eval(bytearray(cyclic), last_root)])
+    if algo.EXT_POSITION not in erased:
+        generator = list(reedsolo.rs_generator_poly(check - 1, fcr=code.first_root))
+        offset = [0] * (255 - len(generator)) + generator
+        value = reedsolo.gf_poly_eval(bytearray(offset), last_root)
+        scale = reedsolo.gf_div(word[255], value) if word[255] else 0
+        offset = [reedsolo.gf_mul(scale, v) for v in offset]
+        shifted = reedsolo_decode([a ^ b for a, b in zip(word[:255], offset)], check, code.first_root,
+                                  cyclic_erased)
+        if shifted is not None:
+            found.append([a ^ b for a, b in zip(shifted, offset)] + [word[255]])
+    within = []
+    for corrected in found:
+        errors = sum(1 for t in range(256) if corrected[t] != word[t] and t not in erased)
+        if 2 * errors + len(erased) <= check and corrected not in within:
+            within.append(corrected)
+    if len(within) > 1:
+        fail("two codewords within reach of one attempt")
+    return within[0] if within else None
+
+
+# ---------------------------------------------------------------- one pass
+
+class Stats:
+
+    def __init__(self):
+        self.passes = 0
+        self.attempts = 0
+        self.reference_valid = 0
+        self.decisions = 0
+        self.corrected = 0
+        self.failed = 0
+        self.sent_found = 0
+        self.ambiguous = 0
+        self.mismatches = []
+
+
+STATS = Stats()
+
+
+class Pass:
+    """One soft pass with its inputs and the expected output of bth_sel."""
+
+    def __init__(self, name, code, word, rel, rng, sent=None):
+        word = list(word)
+        rel = list(rel)
+        for t in code.held():
+            word[t] = 0
+            rel[t] = 0
+        self.name = name
+        self.code = code
+        self.word = word
+        self.rel = rel
+        self.sent = sent
+        self.result = algo.soft_pass(code, word, rel)
+        self.tag = rng.randrange(16)
+        self.queue = rng.randrange(4)
+        self.policy = rng.choice([1, 2])
+        self.thresh = rng.randrange(16)
+        self.park = rng.randrange(2)
+        self.ctx = rng.randrange(16)
+
+    @property
+    def chosen(self):
+        return self.result.decision.candidate
+
+    def accepted(self, candidate):
+        code = self.code
+        return candidate.valid and (code.accept == algo.ACCEPT_ALWAYS or candidate.gd < code.accept_limit())
+
+    def check_reference(self):
+        """Every attempt against reedsolo, and the decision rebuilt from reedsolo's attempts."""
+        code = self.code
+        word = self.word
+        order = algo.newton_order(code, self.rel)
+        STATS.passes += 1
+        entries = []
+        for candidate in self.result.candidates:
+            erased = set(order[code.n - candidate.erasures:]) if candidate.erasures else set()
+            if code.ext:
+                expected = extended_decode(code, word, erased)
+            else:
+                expected = reedsolo_decode(word, code.check, code.first_root, erased)
+            STATS.attempts += 1
+            where = f"{self.name} {code.describe()} m={candidate.m}"
+            if expected is None:
+                if candidate.valid:
+                    STATS.mismatches.append(f"{where}: model has a candidate, reedsolo none")
+                continue
+            STATS.reference_valid += 1
+            if not candidate.valid:
+                STATS.mismatches.append(f"{where}: reedsolo decodes, model says {candidate.reason}")
+                continue
+            if candidate.word != expected:
+                STATS.mismatches.append(f"{where}: model and reedsolo codewords differ")
+            changed = sum(1 for t in range(code.n) if expected[t] != word[t] and t not in erased)
+            if candidate.degree != changed:
+                STATS.mismatches.append(f"{where}: {candidate.degree} errors, reedsolo {changed}")
+            gd = algo.generalized_distance(code, expected, word, self.rel)
+            if gd != self.distance(candidate):
+                STATS.mismatches.append(f"{where}: distance {gd}, unit formula {self.distance(candidate)}")
+            entries.append((gd, candidate.m, candidate.erasures, expected))
+
+        # Decision rules applied to the reedsolo attempts
+        limit = code.accept_limit()
+        accepted = [e for e in entries if code.accept == algo.ACCEPT_ALWAYS or e[0] < limit]
+        checked = [e for e in accepted if e[2] < code.check]
+        fallback = [e for e in accepted if e[2] == code.check]
+        if checked:
+            best = min(checked, key=lambda e: (e[0], -e[1]))
+        else:
+            best = fallback[0] if fallback else None
+        STATS.decisions += 1
+        got = None if self.chosen is None else (self.chosen.m, self.chosen.gd)
+        want = None if best is None else (best[1], best[0])
+        if got != want:
+            STATS.mismatches.append(f"{self.name} {code.describe()}: decision {got}, reedsolo rules {want}")
+        if self.chosen is None:
+            STATS.failed += 1
+        else:
+            STATS.corrected += 1
+            if self.sent is not None and self.chosen.word == self.sent:
+                STATS.sent_found += 1
+        distinct = len({tuple(e[3]) for e in accepted})
+        if distinct > 1:
+            STATS.ambiguous += 1
+            say(f"{self.name}: {len(accepted)} accepted attempts give {distinct} different codewords")
+
+    def distance(self, candidate):
+        """GD as the unit forms it, from the reliability sum and the changed positions."""
+        code = self.code
+        rel_sum = sum(self.rel)
+        changed = set(candidate.errors) | {t for t, v in candidate.erased_values.items() if v}
+        return algo.REL_MAX * code.n - rel_sum + 2 * sum(self.rel[t] for t in changed)
+
+    def write(self, out):
+        code = self.code
+        result = self.result
+        start = result.start
+        run = result.tail
+        rows = (code.n + LANES - 1) // LANES
+        tail_set = set(start.tail)
+        synd = algo.syndromes(code, self.word)
+        tail_rel = [self.rel[t] for t in start.tail]
+
+        out.append(f"pass {self.name}")
+        out.append(f"code {code.n} {code.ext} {code.check} {code.first_root} {code.punct:08x} "
+                   f"{len(code.held())} {algo.last_attempt(code)} {len(run.script)} {len(run.checkpoints)} "
+                   f"{rows} {code.accept}")
+        out.append(f"job {self.tag} {self.queue} {self.policy} {self.thresh} {self.park} {self.ctx}")
+        out.append("synd " + hexes(padded(synd, LANES)))
+        out.append(f"relsum {sum(self.rel)}")
+        out.append("tailrel " + hexes(padded(tail_rel, LANES), 1))
+        out.append("tail " + hexes(padded(start.tail, LANES)))
+        out.append("tau " + hexes(start.locations))
+        out.append("sigma " + hexes(start.sigma))
+        out.append("deriv " + hexes(start.derivative))
+        out.append("poly " + hexes(padded(start.locator, LANES + 1)))
+        for checkpoint in run.checkpoints:
+            values = run.values[checkpoint.m]
+            out.append(f"tv {checkpoint.m} {checkpoint.steps} {checkpoint.low} {checkpoint.order} "
+                       + " ".join(hexes(v) for v in values))
+        for row in range(rows):
+            for checkpoint in run.checkpoints:
+                body = result.body[checkpoint.m]
+                lanes = range(row * LANES, (row + 1) * LANES)
+                roots = 0
+                for lane, t in enumerate(lanes):
+                    head = t < code.n and t not in tail_set
+                    if head and checkpoint.has_locator and body[algo.BODY_LAMBDA][t] == 0:
+                        roots |= 1 << lane
+                values = [[body[i][t] for t in lanes] for i in range(3)]
+                out.append(f"bv {row} {checkpoint.m} {roots:08x} " + " ".join(hexes(v) for v in values))
+        out.append("word " + hexes(self.word))
+        out.append("rel " + hexes(self.rel, 1))
+        chosen = self.chosen
+        if chosen is None:
+            out.append(f"expect {RES_FAILED} 0 0 0 -1")
+        else:
+            out.append(f"expect {RES_CORRECTED_SOFT} {chosen.degree} {chosen.erasures} {chosen.gd} {chosen.m}")
+            out.append("data " + hexes(chosen.word[:code.k]))
+
+
+# ---------------------------------------------------------------- pass sets
+
+def worst_case_passes(rng):
+    """RS(255,223) words with the longest scripts, every acceptance limit."""
+    passes = []
+    for index in range(12):
+        kind = index % 3
+        code = algo.Code(255, 32, rng.randrange(256), 0, [algo.ACCEPT_ALWAYS, algo.ACCEPT_FORNEY,
+                                                          rng.randint(300, 700)][index // 3 % 3])
+        sent = codeword(code, rng)
+        word = list(sent)
+        if kind == 0:
+            rel = channel_rel(code, rng, [])
+            wrong = least_reliable(code, rel, 32)
+        else:
+            wrong = rng.sample(range(code.n), 16 if kind == 1 else 20)
+            rel = channel_rel(code, rng, wrong)
+        corrupt(word, wrong, rng)
+        passes.append(Pass(f"worst_{index}", code, word, rel, rng, sent))
+    return passes
+
+
+def d1_only_pass(rng, name, accept):
+    """A word that only the d-1 attempt decodes: the tail all wrong, the head all reliable."""
+    for _ in range(2000):
+        n = rng.choice([255, 120, 40])
+        check = rng.choice([8, 9, 16, 32]) if n > 40 else rng.choice([4, 5, 8])
+        code = algo.Code(n, check, rng.randrange(256), 0, accept)
+        rel = [15] * n
+        sent = codeword(code, rng)
+        word = list(sent)
+        weak = rng.sample(range(n), check)
+        for t in weak:
+            rel[t] = rng.randint(0, 1)
+        corrupt(word, weak, rng)
+        one = Pass(name, code, word, rel, rng, sent)
+        if one.chosen is not None and one.chosen.m == 0 and all(
+                not c.valid for c in one.result.candidates if c.m > 0):
+            return one
+    fail(f"{name}: no word found that only the d-1 attempt decodes")
+
+
+def special_passes(rng):
+    passes = []
+
+    # Error-free words
+    for n, check in [(255, 32), (255, 31), (40, 7), (256, 16)]:
+        code = algo.Code(n, check, rng.randrange(256))
+        rel = channel_rel(code, rng, [], n == 40)
+        sent = codeword(code, rng)
+        passes.append(Pass(f"clean_{n}_{check}", code, sent, rel, rng, sent))
+
+    # Every check symbol held back, d-1 erasures and no errors
+    for n, check in [(255, 32), (64, 9), (256, 12), (16, 2)]:
+        accept = algo.ACCEPT_ALWAYS if n in (256, 16) else algo.ACCEPT_FORNEY
+        code = algo.Code(n, check, rng.randrange(256), (1 << check) - 1, accept)
+        rel = channel_rel(code, rng, [], n == 16, 0.0)
+        sent = codeword(code, rng)
+        passes.append(Pass(f"all_held_{n}_{check}", code, sent, rel, rng, sent))
+
+    # Too many errors under Forney's limit, then under no limit
+    for count in [30, 60]:
+        for accept in [algo.ACCEPT_FORNEY, algo.ACCEPT_ALWAYS]:
+            code = algo.Code(255, 32, rng.randrange(256), 0, accept)
+            rel = [rng.randrange(16) for _ in range(code.n)]
+            sent = codeword(code, rng)
+            word = list(sent)
+            corrupt(word, rng.sample(range(code.n), count), rng)
+            passes.append(Pass(f"too_many_{count}_{accept:x}", code, word, rel, rng, sent))
+
+    # The same word under the three kinds of limit, the middle one between two distances
+    for index in range(4):
+        code = algo.Code(rng.choice([255, 200, 96]), rng.choice([16, 17, 32]), rng.randrange(256))
+        sent = codeword(code, rng)
+        word = list(sent)
+        wrong = rng.sample(range(code.n), code.check // 2 + index - 1)
+        rel = channel_rel(code, rng, wrong)
+        corrupt(word, wrong, rng)
+        open_pass = Pass(f"limit_{index}_always", with_accept(code, algo.ACCEPT_ALWAYS), word, rel, rng, sent)
+        best = open_pass.chosen.gd if open_pass.chosen else rng.randint(100, 900)
+        passes.append(open_pass)
+        passes.append(Pass(f"limit_{index}_forney", with_accept(code, algo.ACCEPT_FORNEY), word, rel, rng, sent))
+        for limit in [best, best + 1]:
+            passes.append(Pass(f"limit_{index}_{limit}", with_accept(code, limit), word, rel, rng, sent))
+
+    # Only the d-1 attempt decodes
+    passes.append(d1_only_pass(rng, "d1_only_forney", algo.ACCEPT_FORNEY))
+    passes.append(d1_only_pass(rng, "d1_only_always", algo.ACCEPT_ALWAYS))
+
+    # The extension symbol wrong, erased (least reliable) and held back
+    for case in ["wrong", "erased", "held", "right"]:
+        check = rng.choice([8, 17, 32])
+        punct = (1 << (check - 1)) if case == "held" else 0
+        code = algo.Code(256, check, rng.randrange(256), punct)
+        sent = codeword(code, rng)
+        word = list(sent)
+        errors = rng.sample(range(255), check // 4)
+        rel = channel_rel(code, rng, errors, noise=0.03)
+        if case == "erased":
+            rel[algo.EXT_POSITION] = 0
+        if case == "wrong":
+            rel[algo.EXT_POSITION] = 9
+            errors.append(algo.EXT_POSITION)
+        elif case == "erased":
+            errors.append(algo.EXT_POSITION)
+        corrupt(word, errors, rng)
+        passes.append(Pass(f"ext_{case}", code, word, rel, rng, sent))
+
+    # Equal reliabilities across the tail boundary
+    for index in range(3):
+        code = algo.Code(120, 16 + index, rng.randrange(256), 0, random_accept(rng))
+        rel = [7 if rng.random() < 0.7 else rng.randrange(16) for _ in range(code.n)]
+        sent = codeword(code, rng)
+        word = list(sent)
+        corrupt(word, rng.sample(range(code.n), 7), rng)
+        passes.append(Pass(f"rel_ties_{index}", code, word, rel, rng, sent))
+
+    # Shortest codes, odd and even d-1
+    for check in [2, 3]:
+        for punct in [0, 1]:
+            code = algo.Code(16, check, rng.randrange(256), punct, random_accept(rng))
+            sent = codeword(code, rng)
+            word = list(sent)
+            wrong = rng.sample(range(code.k), 1)
+            rel = channel_rel(code, rng, wrong)
+            corrupt(word, wrong, rng)
+            passes.append(Pass(f"short_{check}_{punct}", code, word, rel, rng, sent))
+
+    # Punctured words with errors
+    for index in range(4):
+        check = rng.choice([9, 16, 23, 32])
+        accept = algo.ACCEPT_ALWAYS if index % 2 else algo.ACCEPT_FORNEY
+        code = algo.Code(rng.choice([64, 255, 256]), check, rng.randrange(256), rng.getrandbits(check) & 0x0F0F0F0F,
+                         accept)
+        sent = codeword(code, rng)
+        word = list(sent)
+        room = check - len(code.held())
+        wrong = rng.sample([t for t in range(code.n) if t not in code.held()], max(1, room // 2))
+        rel = channel_rel(code, rng, wrong, noise=0.02)
+        corrupt(word, wrong, rng)
+        passes.append(Pass(f"punct_{index}", code, word, rel, rng, sent))
+    return passes
+
+
+def random_passes(rng, count):
+    passes = []
+    for index in range(count):
+        code = random_code(rng)
+        sent = codeword(code, rng)
+        word = list(sent)
+        count_errors = rng.randint(0, min(code.check + 4, code.n))
+        wrong = set(rng.sample(range(code.n), count_errors)) - set(code.held())
+        rel = channel_rel(code, rng, wrong, rng.random() < 0.25)
+        corrupt(word, sorted(wrong), rng)
+        passes.append(Pass(f"random_{index}", code, word, rel, rng, sent))
+        if index % 50 == 49:
+            say(f"random: {index + 1} of {count} passes")
+    return passes
+
+
+def write_set(folder, name, passes):
+    lines = [f"passes {len(passes)}"]
+    for one in passes:
+        one.check_reference()
+        one.write(lines)
+    (folder / f"{name}.vec").write_text("\n".join(lines) + "\n")
+    corrected = sum(1 for p in passes if p.chosen is not None)
+    by_m = sorted({p.chosen.m for p in passes if p.chosen is not None})
+    say(f"{name}: {len(passes)} passes, {corrected} corrected, {len(passes) - corrected} failed, "
+        f"chosen m in {by_m}")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--out", required=True, type=pathlib.Path)
+    parser.add_argument("--seed", type=int, default=SEED)
+    parser.add_argument("--passes", type=int, default=RANDOM_PASSES)
+    args = parser.parse_args()
+    args.out.mkdir(parents=True, exist_ok=True)
+    rng = random.Random(args.seed)
+
+    write_set(args.out, "worst", worst_case_passes(rng))
+    write_set(args.out, "special", special_passes(rng))
+    write_set(args.out, "random", random_passes(rng, args.passes))
+
+    # Report the reference check
+    say(f"reedsolo: {STATS.passes} passes, {STATS.attempts} attempts, {STATS.reference_valid} decodable, "
+        f"{STATS.decisions} decisions compared")
+    say(f"decisions: {STATS.corrected} corrected ({STATS.sent_found} to the sent codeword), {STATS.failed} failed, "
+        f"{STATS.ambiguous} with different accepted codewords at different attempts")
+    for text in STATS.mismatches[:20]:
+        say(f"mismatch: {text}")
+    if STATS.mismatches:
+        fail(f"{len(STATS.mismatches)} mismatches against reedsolo")
+    say("done")
+
+
+if __name__ == "__main__":
+    main()
