@@ -1,0 +1,2 @@
+dv/unit/sel/tb_sel.vlt
+dv/unit/sel/tb_sel.sv
