@@ -87,6 +87,19 @@ under ``dv/unit``.
    * - unit_gmd
      - bth_gmd candidate values at every checkpoint against the model for
        random tails, long runs of zero discrepancy and resume continuation
+   * - unit_sel
+     - bth_sel decisions, corrected data and outcome fields against the
+       model, whose attempts are checked against reedsolo for n up to 255.
+       RS(255,223) worst cases, random codes with odd and even d-1,
+       punctured profiles, n = 256 with the extension symbol wrong, erased
+       or held back, reliability ties, error-free words, d-1 erasures, too
+       many errors, the three kinds of ``ACCEPT`` and words that only the
+       d-1 attempt decodes. Random input gaps, word store latency and
+       output backpressure, the starting row replaced by garbage once the
+       end beat is taken, the slot freed once after its last read, aborts
+       at the header, in the input and in the write-out, aborted end beats
+       and reset in mid pass. The cycles from the end beat to the first
+       output beat must stay within 150 for RS(255,223).
    * - unit_ctx
      - bth_ctx claims, compare-and-set, expiry and release in random cycles
        against a scoreboard of owners
