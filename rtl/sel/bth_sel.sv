@@ -42,6 +42,7 @@ module bth_sel
     ST_PASS,
     ST_SCORE,
     ST_CHOOSE,
+    ST_PICK,
     ST_FIX,
     ST_RELEASE,
     ST_WRITE,
@@ -111,7 +112,8 @@ module bth_sel
   logic         score_row_pop;
   logic         write_row_pop;
 
-  assign rows_start = take_hdr || ((state_r == ST_RELEASE) && take_end && (result_r == RES_CORRECTED_SOFT));
+  assign rows_start = take_hdr || ((state_r == ST_RELEASE) && take_end && !abort_now &&
+      (result_r == RES_CORRECTED_SOFT));
   // Fetch whole body rows of reliabilities, four word store rows each
   assign rows_last = take_hdr ? (ws_row_t'((i_hdr.hdr.profile.n - len_t'(1)) >> ROW_SYM_W) |
       ws_row_t'(WS_ROWS_PER_BODY_ROW - 1)) : data_last_r;
@@ -158,6 +160,7 @@ module bth_sel
       .i_clear          (take_hdr),
       .i_active         (score_active),
       .i_check          (hdr_r.hdr.profile.check),
+      .i_last_row       (body_row_t'((hdr_r.hdr.profile.n - len_t'(1)) >> LANE_W)),
       .i_tail_rel       (hdr_r.tail_rel),
       .i_tail_valid     (i_tail_valid),
       .o_tail_ready     (score_tail_ready),
@@ -251,33 +254,40 @@ module bth_sel
   fix_count_t                   fix_count;
   fix_list_t                    fix_list;
 
-  assign scan_end = scan_r == '0;
-  assign scan_take = left_r[scan_r] && accepted_r[scan_r] &&
-      (scan_end ? !found_r : (!found_r || (dist_r[scan_r] < best_dist_r)));
-  assign fix_start = (state_r == ST_CHOOSE) && scan_end && (found_r || scan_take) &&
-      !abort_now && (fixes_r[scan_take ? scan_r : best_r] <= tally_t'(FIX_MAX));
+  logic                         pick_fits;
 
+  assign scan_end = scan_r == '0;
+  assign scan_take = (state_r == ST_CHOOSE) && left_r[scan_r] && accepted_r[scan_r] &&
+      (scan_end ? !found_r : (!found_r || (dist_r[scan_r] < best_dist_r)));
+  assign pick_fits = fixes_r[best_r] <= tally_t'(FIX_MAX);
+  assign fix_start = (state_r == ST_PICK) && found_r && pick_fits && !abort_now;
+
+  // Drop every candidate once it is tried
   always_ff @(posedge i_clk) begin
     if (state_r == ST_SCORE) begin
       left_r <= '1;
-    end else if ((state_r == ST_CHOOSE) && scan_end && (found_r || scan_take)) begin
-      left_r[scan_take?scan_r : best_r] <= 1'b0;
+    end else if ((state_r == ST_PICK) && found_r) begin
+      left_r[best_r] <= 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if ((state_r == ST_SCORE) || ((state_r == ST_CHOOSE) && scan_end)) begin
+    if (!i_rst_n) begin
       scan_r  <= cand_idx_t'(CAND_MAX - 1);
       found_r <= 1'b0;
     end else if (state_r == ST_CHOOSE) begin
       scan_r <= scan_r - cand_idx_t'(1);
       if (scan_take) begin
         found_r <= 1'b1;
-        best_r <= scan_r;
-        best_dist_r <= dist_r[scan_r];
       end
+    end else begin
+      scan_r  <= cand_idx_t'(CAND_MAX - 1);
+      found_r <= 1'b0;
     end
-    if ((state_r == ST_CHOOSE) && scan_end && scan_take) begin
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (scan_take) begin
       best_r <= scan_r;
       best_dist_r <= dist_r[scan_r];
     end
@@ -313,7 +323,7 @@ module bth_sel
   );
 
   // Release the end beat once the starting row is no longer read
-  assign o_end_ready = i_rst_n && (((state_r == ST_RELEASE) && !abort_now && rows_idle && !row_valid) ||
+  assign o_end_ready = i_rst_n && (((state_r == ST_RELEASE) && rows_idle && !row_valid) ||
       ((state_r == ST_DRAIN) && !end_taken_r));
   assign take_end = i_end_valid && o_end_ready;
 
@@ -434,11 +444,21 @@ module bth_sel
           if (abort_now) begin
             aborted_r <= 1'b1;
             state_r   <= ST_DRAIN;
-          end else if (fix_start) begin
-            state_r <= ST_FIX;
-          end else if (scan_end && !found_r && !scan_take) begin
+          end else if (scan_end) begin
+            state_r <= ST_PICK;
+          end
+        end
+        ST_PICK: begin
+          if (abort_now) begin
+            aborted_r <= 1'b1;
+            state_r   <= ST_DRAIN;
+          end else if (!found_r) begin
             result_r <= RES_FAILED;
             state_r  <= ST_RELEASE;
+          end else if (pick_fits) begin
+            state_r <= ST_FIX;
+          end else begin
+            state_r <= ST_CHOOSE;
           end
         end
         ST_FIX: begin
@@ -455,12 +475,17 @@ module bth_sel
           end
         end
         ST_RELEASE: begin
-          if (abort_now) begin
+          if (take_end) begin
+            end_taken_r <= 1'b1;
+            if (abort_now) begin
+              aborted_r <= 1'b1;
+              state_r   <= ST_DRAIN;
+            end else begin
+              state_r <= (result_r == RES_CORRECTED_SOFT) ? ST_WRITE : ST_OUTCOME;
+            end
+          end else if (abort_now) begin
             aborted_r <= 1'b1;
             state_r   <= ST_DRAIN;
-          end else if (take_end) begin
-            end_taken_r <= 1'b1;
-            state_r <= (result_r == RES_CORRECTED_SOFT) ? ST_WRITE : ST_OUTCOME;
           end
         end
         ST_WRITE: begin
@@ -563,7 +588,7 @@ module bth_sel
 
   property p_start_row_held;
     @(posedge i_clk) disable iff (!i_rst_n)
-    (state_r inside {ST_PASS, ST_SCORE, ST_CHOOSE, ST_FIX}) |=> $stable(
+    (state_r inside {ST_PASS, ST_SCORE, ST_CHOOSE, ST_PICK, ST_FIX}) |=> $stable(
         i_start_row
     );
   endproperty

@@ -95,6 +95,7 @@ module bth_sel_fix
   table_row_idx_t                    tail_slice_r;
   slice_mask_t                       tail_left_r;
   table_row_t                        tail_row_r;
+  table_row_t                        sigma_row;
   slice_mask_t                       slice_changed;
   logic                              tail_issue;
   logic                              tail_slice_end;
@@ -140,17 +141,25 @@ module bth_sel_fix
     end
   end
 
+  // Starting values of the m = 0 attempt
+  always_comb begin
+    for (int l = 0; l < int'(TABLE_LANES); l++) begin
+      sigma_row[l] = '{num: i_start_row.sigma[{tail_slice_r, SLICE_LANE_W'(l)}], den: sym_t'(1)};
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (tail_state_r == TAIL_LOAD) begin
-      tail_row_r  <= i_table_rd_data;
+      tail_row_r  <= (cand_r == '0) ? sigma_row : i_table_rd_data;
       tail_left_r <= slice_changed;
     end else if (tail_issue) begin
       tail_left_r <= tail_left_r & (tail_left_r - slice_mask_t'(1));
     end
   end
 
-  assign o_table_rd_enable = i_rst_n && (tail_state_r == TAIL_READ) && (slice_changed != '0);
-  assign o_table_rd_addr   = table_addr_t'({cand_r, tail_slice_r});
+  assign o_table_rd_enable = i_rst_n && (tail_state_r == TAIL_READ) && (slice_changed != '0) &&
+      (cand_r != '0);
+  assign o_table_rd_addr = table_addr_t'({cand_r - cand_idx_t'(1), tail_slice_r});
 
   // Head roots, loaded from the queue and evaluated in T(x) on parallel lanes
   head_state_e                  head_state_r;

@@ -15,7 +15,7 @@ package bth_sel_pkg;
   localparam int unsigned TABLE_ROWS = 4;
   localparam int unsigned TABLE_ROW_W = $clog2(TABLE_ROWS);
   localparam int unsigned TABLE_LANES = LANES / TABLE_ROWS;
-  localparam int unsigned TABLE_DEPTH = CAND_MAX * TABLE_ROWS;
+  localparam int unsigned TABLE_DEPTH = (CAND_MAX - 1) * TABLE_ROWS;
   localparam int unsigned TABLE_ADDR_W = $clog2(TABLE_DEPTH);
   localparam int unsigned QUEUE_DEPTH = (CAND_MAX - 1) * ROOTS_MAX;
   localparam int unsigned QUEUE_ADDR_W = $clog2(QUEUE_DEPTH);

@@ -10,6 +10,7 @@ module bth_sel_score
     input  logic                       i_clear,
     input  logic                       i_active,
     input  chk_t                       i_check,
+    input  body_row_t                  i_last_row,
     input  rel_t         [CHK_MAX-1:0] i_tail_rel,
     input  logic                       i_tail_valid,
     output logic                       o_tail_ready,
@@ -36,8 +37,6 @@ module bth_sel_score
     output logic                       o_idle
 );
 
-  localparam int unsigned SLICE_W = TABLE_LANES * SYM_W;
-  localparam int unsigned SLICE_REL_W = TABLE_LANES * REL_W;
   localparam int unsigned SLICE_SUM_W = REL_W + $clog2(TABLE_LANES);
   localparam int unsigned SLICE_CNT_W = $clog2(TABLE_LANES + 1);
   localparam int unsigned FILL_W = WS_ROW_W + 1;
@@ -69,60 +68,32 @@ module bth_sel_score
     return index;
   endfunction
 
-  score_vec_t                   score_r;
+  score_vec_t     score_r;
 
-  // Tail checkpoint, written to the table one slice of eight lanes a cycle
-  logic                         tail_busy_r;
-  table_row_idx_t               tail_slice_r;
-  cand_idx_t                    tail_cand_r;
-  attempt_t                     tail_m_r;
-  lane_vec_t                    lambda_r;
-  lane_vec_t                    dlambda_r;
-  lane_vec_t                    delta_r;
-  lane_vec_t                    ddelta_r;
-  rel_t           [CHK_MAX-1:0] rel_r;
-  logic                         take_tail;
-  cand_idx_t                    take_cand;
-  logic                         tail_last;
-  slice_mask_t                  slice_root;
-  slice_mask_t                  slice_changed;
-  slice_sum_t                   slice_sum;
-  table_row_t                   slice_row;
+  // Tail checkpoint, read from the held beat one slice of eight lanes a cycle
+  table_row_idx_t tail_slice_r;
+  logic           tail_work;
+  logic           tail_last;
+  logic           take_tail;
+  cand_idx_t      tail_cand;
+  slice_mask_t    slice_root;
+  slice_mask_t    slice_changed;
+  slice_sum_t     slice_sum;
+  table_row_t     slice_row;
 
+  assign tail_work = i_active && i_tail_valid;
   assign tail_last = tail_slice_r == table_row_idx_t'(TABLE_ROWS - 1);
-  assign o_tail_ready = i_rst_n && i_active && (!tail_busy_r || tail_last);
+  assign o_tail_ready = i_rst_n && i_active && tail_last;
   assign take_tail = i_tail_valid && o_tail_ready;
-  assign take_cand = cand_idx_t'(i_tail.cp.m >> 1);
+  assign tail_cand = cand_idx_t'(i_tail.cp.m >> 1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tail_busy_r  <= 1'b0;
       tail_slice_r <= '0;
-    end else if (take_tail) begin
-      tail_busy_r  <= 1'b1;
-      tail_slice_r <= '0;
-    end else if (tail_busy_r) begin
-      tail_busy_r  <= !tail_last;
+    end else if (tail_work) begin
       tail_slice_r <= tail_slice_r + table_row_idx_t'(1);
-    end
-  end
-
-  // Load the beat, then shift the next slice down to lane 0
-  always_ff @(posedge i_clk) begin
-    if (take_tail) begin
-      tail_cand_r <= take_cand;
-      tail_m_r <= i_tail.cp.m;
-      lambda_r <= i_tail.lambda;
-      dlambda_r <= i_tail.dlambda;
-      delta_r <= i_tail.delta;
-      ddelta_r <= i_tail.ddelta;
-      rel_r <= i_tail_rel;
-    end else if (tail_busy_r) begin
-      lambda_r <= lane_vec_t'(lambda_r >> SLICE_W);
-      dlambda_r <= lane_vec_t'(dlambda_r >> SLICE_W);
-      delta_r <= lane_vec_t'(delta_r >> SLICE_W);
-      ddelta_r <= lane_vec_t'(ddelta_r >> SLICE_W);
-      rel_r <= (CHK_MAX * REL_W)'(rel_r >> SLICE_REL_W);
+    end else begin
+      tail_slice_r <= '0;
     end
   end
 
@@ -130,24 +101,25 @@ module bth_sel_score
   always_comb begin
     slice_sum = '0;
     for (int l = 0; l < int'(TABLE_LANES); l++) begin
-      logic [CHK_W-1:0] lane;
+      logic [LANE_W-1:0] lane;
       logic kept;
-      lane = CHK_W'({tail_slice_r, SLICE_LANE_W'(l)});
-      kept = lane < CHK_W'(tail_m_r);
-      slice_root[l] = kept && (lambda_r[l] == '0);
-      slice_changed[l] = !kept && (lane < i_check) && (delta_r[l] != '0);
+      lane = {tail_slice_r, SLICE_LANE_W'(l)};
+      kept = CHK_W'(lane) < CHK_W'(i_tail.cp.m);
+      slice_root[l] = kept && (i_tail.lambda[lane] == '0);
+      slice_changed[l] = !kept && (CHK_W'(lane) < i_check) && (i_tail.delta[lane] != '0);
       slice_row[l] = kept ?
-      '{num: ddelta_r[l], den: dlambda_r[l]}
+      '{num: i_tail.ddelta[lane], den: i_tail.dlambda[lane]}
       :
-      '{num: delta_r[l], den: lambda_r[l]};
+      '{num: i_tail.delta[lane], den: i_tail.lambda[lane]};
       if (slice_root[l] || slice_changed[l]) begin
-        slice_sum = slice_sum + slice_sum_t'(rel_r[l]);
+        slice_sum = slice_sum + slice_sum_t'(i_tail_rel[lane]);
       end
     end
   end
 
-  assign o_table_wr_enable = i_rst_n && tail_busy_r;
-  assign o_table_wr_addr   = table_addr_t'({tail_cand_r, tail_slice_r});
+  // The m = 0 attempt keeps its starting values, sigma over 1, so it needs no table rows
+  assign o_table_wr_enable = i_rst_n && tail_work && (tail_cand != '0);
+  assign o_table_wr_addr   = table_addr_t'({tail_cand - cand_idx_t'(1), tail_slice_r});
   assign o_table_wr_data   = slice_row;
 
   // Register the slice tallies, added to the score the next cycle
@@ -162,13 +134,13 @@ module bth_sel_score
     if (!i_rst_n) begin
       tally_valid_r <= 1'b0;
     end else begin
-      tally_valid_r <= tail_busy_r;
+      tally_valid_r <= tail_work;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (tail_busy_r) begin
-      tally_cand_r <= tail_cand_r;
+    if (tail_work) begin
+      tally_cand_r <= tail_cand;
       tally_slice_r <= tail_slice_r;
       tally_root_r <= slice_root;
       tally_changed_r <= slice_changed;
@@ -212,10 +184,13 @@ module bth_sel_score
   logic                   last_pick;
   logic                   take_body;
   logic                   rel_ready;
+  body_row_t              next_row;
   logic                   pick;
   logic      [LANE_W-1:0] pick_lane;
 
-  assign rel_ready = fill_r > fill_t'({i_body.row, 2'b11});
+  // Wait until the next row is in as well, so that ready never depends on the beat
+  assign next_row = (cur_row_r == i_last_row) ? cur_row_r : cur_row_r + body_row_t'(1);
+  assign rel_ready = fill_r > fill_t'({next_row, 2'b11});
   assign last_pick = (left_r & (left_r - LANES'(1))) == '0;
   assign o_body_ready = i_rst_n && i_active && (!body_busy_r || last_pick) && rel_ready;
   assign take_body = i_body_valid && o_body_ready;
@@ -298,9 +273,9 @@ module bth_sel_score
       score_r <= '0;
     end else begin
       if (take_tail) begin
-        score_r[take_cand].seen <= 1'b1;
-        score_r[take_cand].has_locator <= !i_tail.cp.order[0];
-        score_r[take_cand].degree <= degree_t'(i_tail.cp.order >> 1);
+        score_r[tail_cand].seen <= 1'b1;
+        score_r[tail_cand].has_locator <= !i_tail.cp.order[0];
+        score_r[tail_cand].degree <= degree_t'(i_tail.cp.order >> 1);
       end
       if (tally_valid_r) begin
         score_r[tally_cand_r].tail_roots <= score_r[tally_cand_r].tail_roots +
@@ -327,7 +302,7 @@ module bth_sel_score
   end
 
   assign o_score = score_r;
-  assign o_idle  = !tail_busy_r && !tally_valid_r && !body_busy_r && !root_valid_r;
+  assign o_idle  = (tail_slice_r == '0) && !tally_valid_r && !body_busy_r && !root_valid_r;
 
 `ifndef SYNTHESIS
   property p_tail_in_range;
@@ -347,6 +322,12 @@ module bth_sel_score
   endproperty
   a_body_after_tail :
   assert property (p_body_after_tail);
+
+  property p_rel_present;
+    @(posedge i_clk) disable iff (!i_rst_n) take_body |-> (fill_r > fill_t'({i_body.row, 2'b11}));
+  endproperty
+  a_rel_present :
+  assert property (p_rel_present);
 
   property p_rows_in_order;
     @(posedge i_clk) disable iff (!i_rst_n) take_body |-> (i_body.row >= cur_row_r);
