@@ -94,7 +94,9 @@ under ``dv/unit``.
        punctured profiles, n = 256 with the extension symbol wrong, erased
        or held back, reliability ties, error-free words, d-1 erasures, too
        many errors, the three kinds of ``ACCEPT`` and words that only the
-       d-1 attempt decodes. Random input gaps, word store latency and
+       d-1 attempt decodes. Spoiled lane values make the first choices
+       fail the syndrome check, so the unit must fall back to the next
+       accepted candidate or fail. Random input gaps, word store latency and
        output backpressure, the starting row replaced by garbage once the
        end beat is taken, the slot freed once after its last read, aborts
        at the header, in the input and in the write-out, aborted end beats

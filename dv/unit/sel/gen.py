@@ -188,10 +188,43 @@ class Pass:
         self.thresh = rng.randrange(16)
         self.park = rng.randrange(2)
         self.ctx = rng.randrange(16)
+        self.expected = self.chosen
 
     @property
     def chosen(self):
         return self.result.decision.candidate
+
+    def choice_order(self):
+        """Accepted candidates in the order the unit tries them."""
+        accepted = [c for c in self.result.candidates if self.accepted(c)]
+        order = sorted((c for c in accepted if c.m > 0), key=lambda c: (c.gd, -c.m))
+        return order + [c for c in accepted if c.m == 0]
+
+    def tamper(self, candidate, rng):
+        """Spoil one value of a candidate so that its corrected word fails the syndrome check.
+
+        The changed positions stay the same, so the distance and the choice order do not move.
+        Returns False when the candidate changes nothing.
+        """
+        code = self.code
+        start = self.result.start
+        tail_set = set(start.tail)
+        head = [t for t in candidate.errors if t not in tail_set]
+        tail_lanes = [j for j in range(candidate.m) if start.tail[j] in candidate.errors]
+        erased = [j for j in range(candidate.m, code.check) if candidate.erased_values.get(start.tail[j], 0)]
+        if head:
+            t = rng.choice(head)
+            self.result.body[candidate.m][algo.BODY_K][t] ^= rng.randrange(1, 256)
+        elif tail_lanes:
+            j = rng.choice(tail_lanes)
+            self.result.tail.values[candidate.m][algo.TAIL_DDELTA][j] ^= rng.randrange(1, 256)
+        elif erased:
+            j = rng.choice(erased)
+            values = self.result.tail.values[candidate.m][algo.TAIL_DELTA]
+            values[j] = rng.choice([v for v in range(1, 256) if v != values[j]])
+        else:
+            return False
+        return True
 
     def accepted(self, candidate):
         code = self.code
@@ -302,7 +335,7 @@ class Pass:
                 out.append(f"bv {row} {checkpoint.m} {roots:08x} " + " ".join(hexes(v) for v in values))
         out.append("word " + hexes(self.word))
         out.append("rel " + hexes(self.rel, 1))
-        chosen = self.chosen
+        chosen = self.expected
         if chosen is None:
             out.append(f"expect {RES_FAILED} 0 0 0 -1")
         else:
@@ -454,6 +487,33 @@ def special_passes(rng):
     return passes
 
 
+def tampered_passes(rng):
+    """Words whose first choices fail the syndrome check, so the unit must fall back."""
+    passes = []
+    plans = [1] * 8 + [2] * 3 + ["all"] * 3
+    for index, spoil in enumerate(plans):
+        for _ in range(500):
+            code = algo.Code(rng.choice([255, 200, 64, 256]), rng.choice([8, 12, 16, 17, 32]), rng.randrange(256),
+                             0, algo.ACCEPT_ALWAYS)
+            sent = codeword(code, rng)
+            word = list(sent)
+            wrong = rng.sample(range(code.n), rng.randint(1, code.check // 2 + 2))
+            rel = channel_rel(code, rng, wrong)
+            corrupt(word, wrong, rng)
+            one = Pass(f"tamper_{index}_{spoil}", code, word, rel, rng, sent)
+            order = one.choice_order()
+            count = len(order) if spoil == "all" else spoil
+            if len(order) < count + (0 if spoil == "all" else 1) or len(order) > 6:
+                continue
+            if all(one.tamper(c, rng) for c in order[:count]):
+                one.expected = order[count] if count < len(order) else None
+                passes.append(one)
+                break
+        else:
+            fail(f"no word found for tampered pass {index}")
+    return passes
+
+
 def random_passes(rng, count):
     passes = []
     for index in range(count):
@@ -476,8 +536,8 @@ def write_set(folder, name, passes):
         one.check_reference()
         one.write(lines)
     (folder / f"{name}.vec").write_text("\n".join(lines) + "\n")
-    corrected = sum(1 for p in passes if p.chosen is not None)
-    by_m = sorted({p.chosen.m for p in passes if p.chosen is not None})
+    corrected = sum(1 for p in passes if p.expected is not None)
+    by_m = sorted({p.expected.m for p in passes if p.expected is not None})
     say(f"{name}: {len(passes)} passes, {corrected} corrected, {len(passes) - corrected} failed, "
         f"chosen m in {by_m}")
 
@@ -493,6 +553,7 @@ def main():
 
     write_set(args.out, "worst", worst_case_passes(rng))
     write_set(args.out, "special", special_passes(rng))
+    write_set(args.out, "tamper", tampered_passes(rng))
     write_set(args.out, "random", random_passes(rng, args.passes))
 
     # Report the reference check

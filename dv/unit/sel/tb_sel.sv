@@ -6,7 +6,6 @@ module tb_sel;
 
   localparam int RESET_CYCLES = int'(RESET_CYCLES_MIN) + 2;
   localparam int WATCHDOG_CYCLES = 20000;
-  localparam int MAX_MISMATCHES = 10;
   localparam int SLOT_COUNT = int'(WS_SLOTS);
   localparam int TAIL_VALUES = 4 * LANES;
   localparam int BODY_VALUES = 3 * LANES;
@@ -163,6 +162,7 @@ module tb_sel;
   int cycle;
   int idle_cycles;
   int mismatches;
+  int mismatches_max;
   int serial_next;
   int tag_base;
   int reset_edges;
@@ -215,7 +215,7 @@ module tb_sel;
   function automatic void fail(string message);
     $display("FAIL: [%s] %s (cycle %0d)", set_name, message, cycle);
     mismatches++;
-    if (mismatches >= MAX_MISMATCHES) begin
+    if (mismatches >= mismatches_max) begin
       $fatal(1, "FAIL: too many mismatches");
     end
   endfunction
@@ -539,7 +539,7 @@ module tb_sel;
     end else begin
       response_s response;
       if (row >= slot_rows[slot]) begin
-        fail($sformatf("%s: read of row %0d beyond the word", passes[flight[owner].index].name, row));
+        fail($sformatf("%s: read of row %0d beyond the body rows", passes[flight[owner].index].name, row));
       end
       if (flight[owner].tag_abort_cycle >= 0 &&
           rd_offer_cycle > flight[owner].tag_abort_cycle + ABORT_LAG) begin
@@ -715,7 +715,7 @@ module tb_sel;
     slot_owned[slot] = 1'b1;
     slot_freed[slot] = 1'b0;
     slot_retired[slot] = 1'b0;
-    slot_rows[slot] = (passes[index].n + WS_ROW_SYMS - 1) / WS_ROW_SYMS;
+    slot_rows[slot] = passes[index].rows * (LANES / WS_ROW_SYMS);
     for (int t = 0; t < N_MAX; t++) begin
       if (t < passes[index].n) begin
         ws_sym[slot][t] = passes[index].word[t];
@@ -1029,6 +1029,9 @@ module tb_sel;
     if (!$value$plusargs("VEC_DIR=%s", vec_dir)) begin
       $fatal(1, "FAIL: +VEC_DIR=<folder> not given");
     end
+    if (!$value$plusargs("MAX_MISMATCHES=%d", mismatches_max)) begin
+      mismatches_max = 10;
+    end
     cycle = 0;
     idle_cycles = 0;
     mismatches = 0;
@@ -1062,6 +1065,7 @@ module tb_sel;
 
     run_set("worst", 1'b1);
     run_set("special", 1'b0);
+    run_set("tamper", 1'b0);
     run_set("random", 1'b0);
     run_aborts();
     run_resets();
