@@ -962,8 +962,8 @@ module tb_sel;
         drive_pass(i, RUN_PLAIN, 1'b1);
         drain();
       end else begin
-        shape(int'($urandom % 50), 30 + int'($urandom % 71), 1 + int'($urandom % 6),
-              20 + int'($urandom % 81), 2);
+        shape(int'($urandom % 50), 30 + int'($urandom % 71),
+              1 + int'($urandom % (chance(20) ? 24 : 6)), 20 + int'($urandom % 81), 2);
         drive_pass(i, RUN_PLAIN, 1'b0);
       end
       if (i % 50 == 49) begin
@@ -1065,11 +1065,13 @@ module tb_sel;
 
     run_set("worst", 1'b1);
     run_set("special", 1'b0);
-    run_set("tamper", 1'b0);
     run_set("random", 1'b0);
     run_aborts();
     run_resets();
     run_set("worst", 1'b0);
+
+    // Run the spoiled words last, so that a failure there leaves every other set checked
+    run_set("tamper", 1'b0);
 
     $display("tb_sel: %0d passes, %0d data beats, %0d outcomes (%0d corrected, %0d failed, %0d aborted)",
              passes_checked, data_checked, outcomes_checked, corrected_seen, failed_seen,
