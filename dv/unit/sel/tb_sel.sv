@@ -286,8 +286,9 @@ module tb_sel;
         $fatal(1, "FAIL: bad code line in %s", p.name);
       end
       expect_token(fd, "job");
-      if ($fscanf(fd, "%d %d %d %d %d %d", p.tag, p.queue, p.policy, p.thresh, p.park, p.ctx) != 6)
-      begin
+      if ($fscanf(
+              fd, "%d %d %d %d %d %d", p.tag, p.queue, p.policy, p.thresh, p.park, p.ctx
+          ) != 6) begin
         $fatal(1, "FAIL: bad job line in %s", p.name);
       end
       expect_token(fd, "synd");
@@ -327,10 +328,10 @@ module tb_sel;
         beat.cp.low = reg_set_e'(fields[2]);
         beat.cp.order = order_t'(fields[3]);
         read_syms(fd, values, TAIL_VALUES, "tail value");
-        beat.lambda = lane_vec(values, 0);
+        beat.lambda  = lane_vec(values, 0);
         beat.dlambda = lane_vec(values, LANES);
-        beat.delta = lane_vec(values, 2 * LANES);
-        beat.ddelta = lane_vec(values, 3 * LANES);
+        beat.delta   = lane_vec(values, 2 * LANES);
+        beat.ddelta  = lane_vec(values, 3 * LANES);
         p.tail_beats.push_back(beat);
       end
 
@@ -344,7 +345,7 @@ module tb_sel;
         expect_token(fd, "bv");
         void'($fscanf(fd, "%d %d %h", body_row, m, roots));
         beat.row = body_row_t'(body_row);
-        beat.cp = p.tail_beats[b%p.checkpoints].cp;
+        beat.cp  = p.tail_beats[b%p.checkpoints].cp;
         if (m != int'(beat.cp.m)) begin
           $fatal(1, "FAIL: body beats of %s out of order", p.name);
         end
@@ -366,7 +367,9 @@ module tb_sel;
 
       // Decision
       expect_token(fd, "expect");
-      if ($fscanf(fd, "%d %d %d %d %d", p.result, p.errors, p.erasures, p.gd, p.chosen_m) != 5) begin
+      if ($fscanf(
+              fd, "%d %d %d %d %d", p.result, p.errors, p.erasures, p.gd, p.chosen_m
+          ) != 5) begin
         $fatal(1, "FAIL: bad expect line in %s", p.name);
       end
       p.data.delete();
@@ -443,14 +446,14 @@ module tb_sel;
   always @(negedge clk) begin
     if (!rst_n) begin
       rsp_valid <= 1'b0;
-      rsp_data  <= ws_row_data_t'(noise()[$bits(ws_row_data_t)-1:0]);
+      rsp_data  <= ws_row_data_t'(noise() [$bits(ws_row_data_t)-1:0]);
     end else if (responses.size() != 0 && responses[0].due <= cycle) begin
       rsp_valid <= 1'b1;
       rsp_data  <= responses[0].data;
       void'(responses.pop_front());
     end else begin
       rsp_valid <= 1'b0;
-      rsp_data  <= ws_row_data_t'(noise()[$bits(ws_row_data_t)-1:0]);
+      rsp_data  <= ws_row_data_t'(noise() [$bits(ws_row_data_t)-1:0]);
     end
   end
 
@@ -531,21 +534,25 @@ module tb_sel;
     end
     idle_cycles = 0;
     reads_checked++;
-    slot = int'(rd.slot);
-    row = int'(rd.row);
+    slot  = int'(rd.slot);
+    row   = int'(rd.row);
     owner = flight_of_slot(slot);
     if (slot >= SLOT_COUNT || !slot_owned[slot] || slot_freed[slot] || owner < 0) begin
       fail($sformatf("read of slot %0d row %0d, which no pass in flight holds", slot, row));
     end else begin
       response_s response;
       if (row >= slot_rows[slot]) begin
-        fail($sformatf("%s: read of row %0d beyond the body rows", passes[flight[owner].index].name, row));
+        fail($sformatf(
+             "%s: read of row %0d beyond the body rows", passes[flight[owner].index].name, row));
       end
       if (flight[owner].tag_abort_cycle >= 0 &&
           rd_offer_cycle > flight[owner].tag_abort_cycle + ABORT_LAG) begin
-        fail($sformatf("%s: read of row %0d offered %0d cycles after the abort",
-                       passes[flight[owner].index].name, row,
-                       rd_offer_cycle - flight[owner].tag_abort_cycle));
+        fail($sformatf(
+             "%s: read of row %0d offered %0d cycles after the abort",
+             passes[flight[owner].index].name,
+             row,
+             rd_offer_cycle - flight[owner].tag_abort_cycle
+             ));
       end
       for (int i = 0; i < WS_ROW_SYMS; i++) begin
         response.data.sym[i] = sym_t'(ws_sym[slot][8*row+i]);
@@ -620,12 +627,21 @@ module tb_sel;
       end
       want = out_data_beat(tag_t'(flight[0].tag), sym_t'(passes[index].data[flight[0].data_seen]));
       if (out_beat != want) begin
-        fail($sformatf("%s: data beat %0d is %h, expected %h", passes[index].name,
-                       flight[0].data_seen, out_beat, want));
+        fail($sformatf(
+             "%s: data beat %0d is %h, expected %h",
+             passes[index].name,
+             flight[0].data_seen,
+             out_beat,
+             want
+             ));
       end
       if (flight[0].abort_cycle >= 0 && out_offer_cycle > flight[0].abort_cycle + ABORT_LAG) begin
-        fail($sformatf("%s: data beat %0d offered %0d cycles after the abort", passes[index].name,
-                       flight[0].data_seen, out_offer_cycle - flight[0].abort_cycle));
+        fail($sformatf(
+             "%s: data beat %0d offered %0d cycles after the abort",
+             passes[index].name,
+             flight[0].data_seen,
+             out_offer_cycle - flight[0].abort_cycle
+             ));
       end
       flight[0].data_seen++;
       data_checked++;
@@ -643,16 +659,20 @@ module tb_sel;
                    out_offer_cycle <= flight[0].abort_cycle + ABORT_LAG) begin
         count_result(index);
       end else begin
-        fail($sformatf("%s: outcome %h after an abort, expected %h", passes[index].name, out_beat,
-                       aborted));
+        fail($sformatf(
+             "%s: outcome %h after an abort, expected %h", passes[index].name, out_beat, aborted));
       end
     end else begin
       if (out_beat != want) begin
         fail($sformatf("%s: outcome %h, expected %h", passes[index].name, out_beat, want));
       end
       if (flight[0].data_seen != passes[index].data.size()) begin
-        fail($sformatf("%s: outcome after %0d of %0d data beats", passes[index].name,
-                       flight[0].data_seen, passes[index].data.size()));
+        fail($sformatf(
+             "%s: outcome after %0d of %0d data beats",
+             passes[index].name,
+             flight[0].data_seen,
+             passes[index].data.size()
+             ));
       end
       count_result(index);
     end
@@ -687,8 +707,12 @@ module tb_sel;
       latency_count++;
       if (latency > latency_max) latency_max = latency;
       if (latency > LATENCY_AIM) begin
-        fail($sformatf("%s: %0d cycles from the end beat to the first output, aim %0d",
-                       passes[flight[0].index].name, latency, LATENCY_AIM));
+        fail($sformatf(
+             "%s: %0d cycles from the end beat to the first output, aim %0d",
+             passes[flight[0].index].name,
+             latency,
+             LATENCY_AIM
+             ));
       end
     end
     outcomes_checked++;
@@ -742,7 +766,9 @@ module tb_sel;
   endfunction
 
   task automatic gap();
-    while (chance(gap_pct) && !abandon()) begin
+    while (chance(
+        gap_pct
+    ) && !abandon()) begin
       @(negedge clk);
     end
   endtask
@@ -763,7 +789,7 @@ module tb_sel;
     hdr_valid = 1'b1;
     wait_taken(hdr_taken_count, prior);
     hdr_valid = 1'b0;
-    hdr = gmd_hdr_t'(noise()[$bits(gmd_hdr_t)-1:0]);
+    hdr = gmd_hdr_t'(noise() [$bits(gmd_hdr_t)-1:0]);
   endtask
 
   task automatic send_tail(gmd_tail_cp_t value);
@@ -774,7 +800,7 @@ module tb_sel;
     tail_valid = 1'b1;
     wait_taken(tail_taken_count, prior);
     tail_valid = 1'b0;
-    tail_beat = gmd_tail_cp_t'(noise()[$bits(gmd_tail_cp_t)-1:0]);
+    tail_beat  = gmd_tail_cp_t'(noise() [$bits(gmd_tail_cp_t)-1:0]);
   endtask
 
   task automatic send_body(gmd_body_cp_t value);
@@ -785,11 +811,11 @@ module tb_sel;
     body_valid = 1'b1;
     wait_taken(body_taken_count, prior);
     body_valid = 1'b0;
-    body_beat = gmd_body_cp_t'(noise()[$bits(gmd_body_cp_t)-1:0]);
+    body_beat  = gmd_body_cp_t'(noise() [$bits(gmd_body_cp_t)-1:0]);
   endtask
 
   function automatic gmd_start_t garbage_start();
-    return gmd_start_t'(noise()[$bits(gmd_start_t)-1:0]);
+    return gmd_start_t'(noise() [$bits(gmd_start_t)-1:0]);
   endfunction
 
   function automatic void raise_abort(int tag);
@@ -870,7 +896,7 @@ module tb_sel;
     flight[$].end_offer_cycle = cycle;
     wait_taken(end_taken_count, prior);
     end_valid = 1'b0;
-    end_beat = gmd_end_t'($urandom);
+    end_beat  = gmd_end_t'($urandom);
     start_row = garbage_start();
   endtask
 
@@ -888,8 +914,8 @@ module tb_sel;
       flight[0].abort_cycle = cycle;
       flight[0].tag_abort_cycle = cycle;
       abort_own[flight[0].tag] = 1'b1;
-      $display("tb_sel: [%s] %s aborted after %0d of %0d data beats", set_name,
-               passes[index].name, flight[0].data_seen, passes[index].data.size());
+      $display("tb_sel: [%s] %s aborted after %0d of %0d data beats", set_name, passes[index].name,
+               flight[0].data_seen, passes[index].data.size());
     end
   endtask
 
@@ -933,8 +959,8 @@ module tb_sel;
     out_pending = 1'b0;
     rd_pending = 1'b0;
     foreach (slot_owned[s]) begin
-      slot_owned[s] = 1'b0;
-      slot_freed[s] = 1'b0;
+      slot_owned[s]   = 1'b0;
+      slot_freed[s]   = 1'b0;
       slot_retired[s] = 1'b0;
     end
     repeat (RESET_CYCLES) @(negedge clk);
@@ -962,8 +988,8 @@ module tb_sel;
         drive_pass(i, RUN_PLAIN, 1'b1);
         drain();
       end else begin
-        shape(int'($urandom % 50), 30 + int'($urandom % 71),
-              1 + int'($urandom % (chance(20) ? 24 : 6)), 20 + int'($urandom % 81), 2);
+        shape(int'($urandom % 50), 30 + int'($urandom % 71), 1 + int'($urandom % (chance(20
+              ) ? 24 : 6)), 20 + int'($urandom % 81), 2);
         drive_pass(i, RUN_PLAIN, 1'b0);
       end
       if (i % 50 == 49) begin
@@ -1073,12 +1099,13 @@ module tb_sel;
     // Run the spoiled words last, so that a failure there leaves every other set checked
     run_set("tamper", 1'b0);
 
-    $display("tb_sel: %0d passes, %0d data beats, %0d outcomes (%0d corrected, %0d failed, %0d aborted)",
-             passes_checked, data_checked, outcomes_checked, corrected_seen, failed_seen,
-             aborted_seen);
+    $display(
+        "tb_sel: %0d passes, %0d data beats, %0d outcomes (%0d corrected, %0d failed, %0d aborted)",
+        passes_checked, data_checked, outcomes_checked, corrected_seen, failed_seen, aborted_seen);
     $display("tb_sel: %0d word store reads, %0d frees", reads_checked, frees_checked);
-    $display("tb_sel: worst RS(255,223) end beat to first output %0d cycles over %0d passes, aim %0d",
-             latency_max, latency_count, LATENCY_AIM);
+    $display(
+        "tb_sel: worst RS(255,223) end beat to first output %0d cycles over %0d passes, aim %0d",
+        latency_max, latency_count, LATENCY_AIM);
     if (mismatches != 0 || corrected_seen == 0 || failed_seen == 0 || aborted_seen == 0 ||
         latency_count == 0) begin
       $fatal(1, "FAIL: %0d mismatches", mismatches);
