@@ -240,17 +240,39 @@ which corrects everything the even counts would and more.
 Selection
 ~~~~~~~~~
 
-bth_sel scores candidates as their values pass, without storing them. At each
-checkpoint it counts the roots in the tail row and finds which erased
-positions change by comparing products, which needs no inverse. It adds the
-distance of each changed position and queues only the head roots, at most 16
-per candidate, with their K and derivative values. After the last row it
-picks the accepted candidate with the lowest distance, ties to the larger m,
-and replays the tail script from the saved starting row up to that
-candidate's checkpoint to get its erasure and tail values. It then computes
-the error values and checks the corrected word's syndrome. If the check
-fails, the next candidate in score order is tried. Data is written only after
-a check passes, so a corrected word is always a codeword.
+bth_sel scores every candidate as its values pass and keeps only what the
+chosen one needs, so no step of the script is run a second time. At each
+tail checkpoint it marks the tail roots (lanes below m with a zero locator
+value) and the erased lanes with a nonzero discrepancy, adds their
+reliabilities to the candidate's distance and writes one numerator and one
+denominator per tail lane to the candidate table. The table holds four rows
+of 128 bits per candidate, so each checkpoint holds the tail stream for four
+cycles. The m = 0 attempt keeps its starting values, sigma over 1, so its rows
+are not stored and the values are read from the starting row instead.
+
+For each body beat bth_sel counts the head roots, adds twice their
+reliabilities to the distance and queues each root with its K and derivative
+values, at most 16 per candidate. The reliabilities are read from the word
+store at least one body row ahead of the beats. A beat takes one cycle, and
+one more for every root after the first.
+
+After the end beat arrives, bth_sel scans the candidates from the largest m
+down and takes the accepted one with the lowest distance, so a tie goes to
+the larger m. It evaluates T(x) at the chosen candidate's head roots by
+Horner's rule on 16 lanes in parallel and forms one correction per cycle with
+one inverse and a few multipliers. The value scale z^(b+d-2) comes from the
+exponent (n'-1-t)(b+d-2) modulo 255, which a small multiplier and an
+end-around-carry fold produce. Each correction then passes a pipeline of d-1
+lanes that adds its term to every syndrome of the received word. If a
+syndrome stays nonzero, the candidate is dropped and the scan runs again.
+Data is written only after a check passes, so a corrected word is always a
+codeword.
+
+The values need the starting row, so bth_sel takes the end beat only after a
+check has passed or every candidate has failed. It then reads the data rows
+from the word store, adds the corrections on the way out and frees the slot
+with the outcome. For d-1 = 32 the first data beat leaves about 130 cycles
+after the end beat when no check fails.
 
 The d-1 attempt leaves no check and is taken only when no other candidate is
 accepted and its distance is under the profile's acceptance limit. The

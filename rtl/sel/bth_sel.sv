@@ -114,9 +114,8 @@ module bth_sel
 
   assign rows_start = take_hdr || ((state_r == ST_RELEASE) && take_end && !abort_now &&
       (result_r == RES_CORRECTED_SOFT));
-  // Fetch whole body rows of reliabilities, four word store rows each
-  assign rows_last = take_hdr ? (ws_row_t'((i_hdr.hdr.profile.n - len_t'(1)) >> ROW_SYM_W) |
-      ws_row_t'(WS_ROWS_PER_BODY_ROW - 1)) : data_last_r;
+  assign rows_last = take_hdr ? ws_row_t'((i_hdr.hdr.profile.n - len_t'(1)) >> ROW_SYM_W) :
+      data_last_r;
   assign rows_stop = !((state_r == ST_PASS) || (state_r == ST_WRITE)) || abort_now;
   assign row_pop = (state_r == ST_PASS) ? score_row_pop :
       (state_r == ST_WRITE) ? write_row_pop : 1'b1;
@@ -161,6 +160,7 @@ module bth_sel
       .i_active         (score_active),
       .i_check          (hdr_r.hdr.profile.check),
       .i_last_row       (body_row_t'((hdr_r.hdr.profile.n - len_t'(1)) >> LANE_W)),
+      .i_last_ws_row    (ws_row_t'((hdr_r.hdr.profile.n - len_t'(1)) >> ROW_SYM_W)),
       .i_tail_rel       (hdr_r.tail_rel),
       .i_tail_valid     (i_tail_valid),
       .o_tail_ready     (score_tail_ready),
@@ -568,8 +568,18 @@ module bth_sel
   a_no_beats_after_end :
   assert property (p_no_beats_after_end);
 
+  logic freed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || take_hdr) begin
+      freed_r <= 1'b0;
+    end else if (free_valid_r) begin
+      freed_r <= 1'b1;
+    end
+  end
+
   property p_free_once;
-    @(posedge i_clk) disable iff (!i_rst_n) free_valid_r |=> !free_valid_r;
+    @(posedge i_clk) disable iff (!i_rst_n) free_valid_r |-> !freed_r;
   endproperty
   a_free_once :
   assert property (p_free_once);

@@ -23,7 +23,6 @@ package bth_sel_pkg;
   localparam int unsigned FIX_W = $clog2(FIX_MAX + 1);
   localparam int unsigned TALLY_W = FIX_W + 1;
   localparam int unsigned DIST_W = GD_W + 1;
-  localparam int unsigned WS_ROWS_PER_BODY_ROW = LANES / WS_ROW_SYMS;
 
   typedef logic [CAND_W-1:0] cand_idx_t;
   typedef logic [CAND_MAX-1:0] cand_mask_t;

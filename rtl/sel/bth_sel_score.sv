@@ -11,6 +11,7 @@ module bth_sel_score
     input  logic                       i_active,
     input  chk_t                       i_check,
     input  body_row_t                  i_last_row,
+    input  ws_row_t                    i_last_ws_row,
     input  rel_t         [CHK_MAX-1:0] i_tail_rel,
     input  logic                       i_tail_valid,
     output logic                       o_tail_ready,
@@ -185,12 +186,14 @@ module bth_sel_score
   logic                   take_body;
   logic                   rel_ready;
   body_row_t              next_row;
+  logic                   rel_done;
   logic                   pick;
   logic      [LANE_W-1:0] pick_lane;
 
   // Wait until the next row is in as well, so that ready never depends on the beat
   assign next_row = (cur_row_r == i_last_row) ? cur_row_r : cur_row_r + body_row_t'(1);
-  assign rel_ready = fill_r > fill_t'({next_row, 2'b11});
+  assign rel_done = fill_r > fill_t'(i_last_ws_row);
+  assign rel_ready = rel_done || (fill_r > fill_t'({next_row, 2'b11}));
   assign last_pick = (left_r & (left_r - LANES'(1))) == '0;
   assign o_body_ready = i_rst_n && i_active && (!body_busy_r || last_pick) && rel_ready;
   assign take_body = i_body_valid && o_body_ready;
@@ -305,6 +308,30 @@ module bth_sel_score
   assign o_idle  = (tail_slice_r == '0) && !tally_valid_r && !body_busy_r && !root_valid_r;
 
 `ifndef SYNTHESIS
+  // Expected order of the beats within a pass
+  attempt_t expect_m_r;
+  logic body_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      expect_m_r  <= '0;
+      body_seen_r <= 1'b0;
+    end else begin
+      if (take_tail) begin
+        expect_m_r <= i_tail.cp.m + attempt_t'(2);
+      end
+      if (take_body) begin
+        body_seen_r <= 1'b1;
+      end
+    end
+  end
+
+  property p_tail_order;
+    @(posedge i_clk) disable iff (!i_rst_n) take_tail |-> (i_tail.cp.m == expect_m_r) && !body_seen_r;
+  endproperty
+  a_tail_order :
+  assert property (p_tail_order);
+
   property p_tail_in_range;
     @(posedge i_clk) disable iff (!i_rst_n) take_tail |-> (i_tail.cp.m <= attempt_t'(i_check));
   endproperty
@@ -324,7 +351,7 @@ module bth_sel_score
   assert property (p_body_after_tail);
 
   property p_rel_present;
-    @(posedge i_clk) disable iff (!i_rst_n) take_body |-> (fill_r > fill_t'({i_body.row, 2'b11}));
+    @(posedge i_clk) disable iff (!i_rst_n) take_body |-> rel_done || (fill_r > fill_t'({i_body.row, 2'b11}));
   endproperty
   a_rel_present :
   assert property (p_rel_present);
