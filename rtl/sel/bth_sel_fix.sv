@@ -19,7 +19,7 @@ module bth_sel_fix
     input  sym_t        [CHK_MAX-1:0] i_synd,
     input  pos_t        [CHK_MAX-1:0] i_tail,
     /* verilator lint_off UNUSEDSIGNAL */
-    // The tail locations and sigma are not needed once the checkpoints are scored
+    // The tail locations are not needed once the checkpoints are scored
     input  gmd_start_t                i_start_row,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                      o_table_rd_enable,

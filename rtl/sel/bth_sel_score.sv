@@ -190,7 +190,7 @@ module bth_sel_score
   logic                   pick;
   logic      [LANE_W-1:0] pick_lane;
 
-  // Wait until the next row is in as well, so that ready never depends on the beat
+  // Wait for the next row as well, so that ready never depends on the beat
   assign next_row = (cur_row_r == i_last_row) ? cur_row_r : cur_row_r + body_row_t'(1);
   assign rel_done = fill_r > fill_t'(i_last_ws_row);
   assign rel_ready = rel_done || (fill_r > fill_t'({next_row, 2'b11}));
