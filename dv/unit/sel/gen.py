@@ -219,8 +219,13 @@ class Pass:
             j = rng.choice(tail_lanes)
             self.result.tail.values[candidate.m][algo.TAIL_DDELTA][j] ^= rng.randrange(1, 256)
         elif erased:
+            # The unit takes the d-1 attempt's values from the starting row, which its
+            # checkpoint equals by construction, so that attempt is spoiled there
             j = rng.choice(erased)
-            values = self.result.tail.values[candidate.m][algo.TAIL_DELTA]
+            if candidate.m == 0:
+                values = self.result.start.sigma
+            else:
+                values = self.result.tail.values[candidate.m][algo.TAIL_DELTA]
             values[j] = rng.choice([v for v in range(1, 256) if v != values[j]])
         else:
             return False
