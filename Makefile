@@ -26,7 +26,10 @@ TOP_TESTS ?= top_smoke top_regs_access top_encode top_release top_hard_random to
 	top_n256 top_reset_first_access top_reset_traffic top_hard_d1_error top_hard_bm_length \
 	top_hard_erased_right top_hard_zero_syndrome_erased top_too_many_errors top_hard_all_held \
 	top_random_mix perf_hard top_hard_d1_error_soft top_soft_accept_limit top_soft_odd_check \
-	top_soft_random top_soft_d1_clean top_ctx_claims top_resume top_qchannel
+	top_soft_random top_soft_d1_clean top_ctx_claims top_resume top_qchannel top_soft_correct \
+	top_soft_too_many top_soft_accept_mid top_soft_policies top_soft_ties top_soft_n256 \
+	top_soft_zero_disc top_soft_tail_wrong top_profile_rewrite top_abort_soft_queue \
+	top_abort_soft_engine top_reset_soft_pass perf_soft
 ALGO_WORDS ?= 600
 ALGO_EXT_WORDS ?= 150
 TOP_GEN ?= dv/model/gen_scenarios.py
@@ -40,6 +43,9 @@ VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP) lint/verilator
 VERILATOR_SIM := verilator --binary --assert --timing $(SIM_WARNINGS) --timescale 1ns/1ps \
 	--x-assign unique --x-initial unique -j $(JOBS) -CFLAGS -I$(CURDIR)/sw/include lint/verilator.vlt
 SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+# Time the soft decision once bth_top carries the link from bth_sel to bth_dma
+TB_DEFINES := $(if $(shell grep -E '^\s*logic\b.*\bsel_out_valid\s*;' rtl/top/bth_top.sv),+define+TB_SOFT_WIRED)
 
 # Coverage builds go to their own folders
 ifeq ($(COVERAGE),1)
@@ -58,12 +64,12 @@ SRAM_SLOW_LIBS = $(wildcard $(SG13G2)/sg13g2_sram/lib/RM_IHPSG13_*_slow_1p08V_12
 
 .PHONY: help lint lint-rtl lint-macros lint-header elab test test-top unit-test unit-gen \
 	unit-build unit-run top-build top-test top-gen top-run formal synth pnr mutants coverage \
-	perf-hard test-models clean
+	perf-hard perf-soft test-models clean
 
 help:
 	@echo "CI targets: lint test elab formal mutants"
 	@echo "Sign-off:   synth pnr coverage"
-	@echo "One test:   test-<unit> (units: $(UNITS)), test-top TESTS='<test> ...', perf-hard"
+	@echo "One test:   test-<unit> (units: $(UNITS)), test-top TESTS='<test> ...', perf-hard, perf-soft"
 
 define check_python
 	@test -x $(PYTHON) || { echo "$(1): $(PYTHON) not found, run .ci/run once or pass PYTHON=<python with galois>"; exit 1; }
@@ -137,6 +143,9 @@ test-top:
 perf-hard:
 	@$(MAKE) test-top TESTS=perf_hard
 
+perf-soft:
+	@$(MAKE) test-top TESTS=perf_soft
+
 test-%:
 	@$(MAKE) unit-test UNIT=$*
 
@@ -176,7 +185,7 @@ top-build:
 	@test -f $(TOP_TB_LIST) || { echo "test-top: $(TOP_TB_LIST) not found"; exit 1; }
 	@mkdir -p $(BUILD)/top
 	@echo "test-top: building tb_top"
-	@$(VERILATOR_SIM) --top-module tb_top --Mdir $(BUILD)/top/$(OBJ) -f $(RTL_LIST) -f $(TOP_TB_LIST) \
+	@$(VERILATOR_SIM) --top-module tb_top --Mdir $(BUILD)/top/$(OBJ) $(TB_DEFINES) -f $(RTL_LIST) -f $(TOP_TB_LIST) \
 		> $(BUILD)/top/build.log 2>&1 || { tail -n 40 $(BUILD)/top/build.log; echo "test-top: build failed, see $(BUILD)/top/build.log"; exit 1; }
 
 top-test: top-gen top-run

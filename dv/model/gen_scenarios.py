@@ -234,6 +234,14 @@ def run_step(scenario, step, state):
         queue = sc.queues[queue_index]
         jobs = expand_jobs(sc, queue_index, step["jobs"], step.get("shuffle", False))
         sc.note(f"queue {queue_index}: posting {len(jobs)} descriptors")
+        if step.get("latency"):
+            sc.note(f"queue {queue_index}: timing {len(jobs)} words from input to decision")
+            sc.emit("lat_arm")
+            for job in jobs:
+                desc = job.desc
+                sc.emit("lat_add", job.label, *sc.hexs(desc.src, desc.src + job.src_len, desc.rel,
+                                                       desc.rel + job.rel_len, desc.dst, desc.dst + job.dst_len,
+                                                       job.stat_addr))
         if step.get("perf"):
             sc.emit("perf_window", *sc.hexs(queue.desc_base, queue.desc_base + queue.size * rec.DESC_BYTES,
                                             queue.stat_base, queue.stat_base + queue.size * rec.STATUS_BYTES))
@@ -289,6 +297,7 @@ def run_step(scenario, step, state):
             sc.idle(step["after_cycles"])
         sc.emit("reset", f"{step.get('cycles', 8):x}")
         sc.apbr(rec.REG_ID, rec.ID_VALUE)
+        values = step.get("values", True)
         sc.emit("mark")
         sc.emit("err_clear")
         state["old_regions"] = list(sc.regions)
@@ -299,7 +308,10 @@ def run_step(scenario, step, state):
         sc.contexts = contexts.ContextTable()
         sc.queues = {}
         sc.profiles = {index: rscode.PROFILE_RESET for index in range(rec.NUM_PROFILES)}
-        reset_values(sc)
+        if values:
+            reset_values(sc)
+    elif kind == "latency":
+        sc.emit("lat_check", *sc.hexs(step.get("limit", 1200)))
     elif kind == "perf":
         jobs = state["perf_jobs"]
         if step.get("rule") == "short":
@@ -340,9 +352,15 @@ def write_case(case, out_dir, seed):
     text = scenario.finish()
     out_dir.mkdir(parents=True, exist_ok=True)
     (out_dir / "scenario.txt").write_text(text)
+    (out_dir / "gmd_link.txt").write_text(scenario.link_text())
     flag = f", known failing ({scenario.xfail})" if scenario.xfail else ""
+    if scenario.attempt_words:
+        print(f"gen_scenarios: {case['name']}: the decision returns the word sent for {scenario.attempt_corrected} "
+              f"of {scenario.attempt_words} words that one attempt corrects")
     print(f"gen_scenarios: {case['name']} seed {seed}: {scenario.job_count} descriptors, "
-          f"{scenario.soft_jobs} decided by the soft path, {len(text.splitlines())} lines -> "
+          f"{scenario.soft_jobs} decided by the soft path "
+          f"({sum(1 for p in scenario.link_passes if p.required)} passes required on the link), "
+          f"{len(text.splitlines())} lines -> "
           f"{out_dir / 'scenario.txt'}{flag}")
 
 

@@ -7,6 +7,7 @@ import channel
 import contexts
 import decoder
 import field as gf
+import link
 import records as rec
 import rscode
 import soft
@@ -94,6 +95,7 @@ class Job:
     src_len: int = 0
     rel_len: int = 0
     symbols: int = 0
+    link_pass: object = None
 
     @property
     def dst_fill(self):
@@ -149,6 +151,9 @@ class Scenario:
         self.contexts = contexts.ContextTable()
         self.context_timeout = 0
         self.last_codeword = None
+        self.link_passes = []
+        self.attempt_words = 0
+        self.attempt_corrected = 0
         self.emit("name", name)
 
     # Raw commands
@@ -274,6 +279,7 @@ class Scenario:
         codeword = None
         src_data = []
         rel_data = []
+        soft_input = None
 
         if op_name in ("encode", "release"):
             data = [self.rng.randrange(256) for _ in range(profile.k)] if profile.valid else [0] * 16
@@ -303,6 +309,8 @@ class Scenario:
             self.cross_check(profile, word, rel, hard)
             outcome = soft.decode(profile, word, rel, desc.park)
             job.needs_soft = soft.needs_soft(profile, hard, desc.park)
+            self.check_expectation(label, profile, spec, outcome, word, rel)
+            soft_input = (profile, word, rel)
             job.dst_len = profile.k
             job.dst_data = outcome.data(profile)
             job.symbols = profile.n
@@ -359,6 +367,7 @@ class Scenario:
             job.writes_data = outcome.writes_data
             job.dst_data = outcome.data(parked_profile)
             job.needs_soft = True
+            soft_input = (parked_profile, None, None)
             self.contexts.finish(desc.ctx, parked, codeword)
         elif fault in ("src_read", "rel_read"):
             job.status = self.status_for(desc, ring_index, rec.RES_DATA_READ_ERR)
@@ -382,6 +391,7 @@ class Scenario:
         if job.needs_soft and job.status.result in (rec.RES_OK, rec.RES_CORRECTED, rec.RES_CORRECTED_SOFT,
                                                     rec.RES_FAILED, rec.RES_FAILED_PARKED):
             self.soft_jobs += 1
+            self.expect_pass(job, outcome, soft_input)
         else:
             job.needs_soft = False
 
@@ -411,6 +421,44 @@ class Scenario:
         self.regions.append((desc.dst, job.dst_len))
         queue.pending.append(job)
         return job
+
+    def check_expectation(self, label, profile, spec, outcome, word, rel):
+        """Hold the model to the result a case was built for."""
+        if "expect_attempt" in spec:
+            # The attempt with these erasures must return the word sent, whatever the decision takes
+            erasures = spec["expect_attempt"]
+            order = soft.reliability_order(profile, rel)
+            erased = set(order[profile.n - erasures:]) if erasures else set()
+            errata = decoder.errata_decode(profile, word, erased)
+            if not errata.ok or errata.word != self.last_codeword:
+                raise GenerationError(f"{label}: {profile.describe()} attempt with {erasures} erasures does not "
+                                      f"return the word sent ({errata.reason}), spec {spec}")
+            self.attempt_words += 1
+            self.attempt_corrected += int(outcome.word == self.last_codeword)
+        wanted = spec.get("expect")
+        if wanted is None:
+            return
+        names = {"corrected": rec.RES_CORRECTED_SOFT, "hard": rec.RES_CORRECTED, "failed": rec.RES_FAILED}
+        if outcome.result != names[wanted]:
+            raise GenerationError(f"{label}: model gives {rec.RESULT_NAMES.get(outcome.result, outcome.result)} "
+                                  f"({outcome.reason}), the case wants {wanted}")
+        if wanted in ("corrected", "hard") and outcome.word != self.last_codeword:
+            raise GenerationError(f"{label}: {profile.describe()} model corrects to a word other than the one sent "
+                                  f"({outcome.reason}, GD {outcome.gd}, spec {spec})")
+        if "expect_erasures" in spec and outcome.erasures != spec["expect_erasures"]:
+            raise GenerationError(f"{label}: model takes the attempt with {outcome.erasures} erasures, "
+                                  f"the case wants {spec['expect_erasures']}")
+
+    def expect_pass(self, job, outcome, soft_input):
+        """Add the soft pass of a job to the list the link monitor matches against."""
+        profile, word, rel = soft_input
+        try:
+            expected = link.Expected(job.label, job.queue, job.desc, profile, word, rel)
+            expected.check_decision(outcome)
+        except link.LinkError as error:
+            raise GenerationError(str(error)) from error
+        job.link_pass = expected
+        self.link_passes.append(expected)
 
     def claim_context(self, desc, queue_index):
         """Context claim at acceptance: None, or the result and detail of a failed claim."""
@@ -487,8 +535,8 @@ class Scenario:
 
         if "channel" in spec:
             # Send the first transmission through the BPSK channel
-            link = channel.BpskChannel(spec["channel"], rng.randrange(1 << 30))
-            hard, reliability = link.transmit([codeword[position] for position in sent])
+            noisy = channel.BpskChannel(spec["channel"], rng.randrange(1 << 30))
+            hard, reliability = noisy.transmit([codeword[position] for position in sent])
             rel = [0] * profile.n
             for position, symbol, value in zip(sent, hard, reliability):
                 word[position] = symbol
@@ -514,6 +562,18 @@ class Scenario:
 
         if spec.get("pattern") == "bm_length":
             return self.bm_length_word(profile, word), rel
+
+        # Groups of chosen reliability, some of them wrong
+        for group in spec.get("groups", []):
+            count = min(pick(rng, group["count"]), len(candidates))
+            members = rng.sample(candidates, count)
+            taken = set(members)
+            candidates = [position for position in candidates if position not in taken]
+            wrong = min(pick(rng, group.get("wrong", 0)), count)
+            for index, position in enumerate(members):
+                rel[position] = pick(rng, group["rel"])
+                if index < wrong:
+                    word[position] ^= rng.randrange(1, 256)
 
         # Unreliable symbols, some of them wrong, then reliable errors
         low = min(pick(rng, spec.get("low", 0)), len(candidates))
@@ -772,6 +832,10 @@ class Scenario:
                 self.emit("before", *self.hexs(job.desc.dst, job.desc.dst + job.dst_len, job.stat_addr))
             if queue.mode == "normal" and job.status.result == rec.RES_MALFORMED:
                 self.emit("noread", *self.hexs(job.desc.src, job.desc.src + max(job.src_len, 1)))
+        if queue.mode in ("normal", "restarted_error"):
+            for job in jobs:
+                if job.link_pass is not None:
+                    job.link_pass.required = True
         if order and queue.mode in ("normal", "restarted_error"):
             for first, second in zip(jobs, jobs[1:]):
                 self.emit("order", *self.hexs(first.stat_addr, second.stat_addr))
@@ -810,7 +874,12 @@ class Scenario:
     def finish(self):
         self.note("interrupt status at the end of the test")
         self.read_irq()
+        required = sum(1 for expected in self.link_passes if expected.required)
+        self.emit("link", *self.hexs(required, len(self.link_passes)))
         header = [self.lines[0], f"timeout {self.budget * 2 + 200000:x}"]
         if self.xfail:
             header.append(f"xfail {self.xfail}")
         return "\n".join(header + self.lines[1:] + ["end"]) + "\n"
+
+    def link_text(self):
+        return link.render(self.link_passes)

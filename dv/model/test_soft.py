@@ -140,6 +140,38 @@ class SoftTest(unittest.TestCase):
         self.assertEqual((outcome.result, outcome.errors, outcome.erasures, outcome.gd),
                          (rec.RES_CORRECTED_SOFT, 1, 0, 32 * 12 + 30))
 
+    def test_few_words_meet_forney_at_the_channel_points(self):
+        profile = Profile(n=255, check=32, policy=2)
+        scenario = Scenario("forney", 26)
+
+        # Count the words whose sent codeword is under 15d, the only ones ACCEPT 0 can correct
+        for esn0 in (4.5, 5.0, 5.5):
+            under = 0
+            for _ in range(100):
+                word, rel = scenario.make_word(profile, {"channel": esn0})
+                distance = soft.generalized_distance(profile, scenario.last_codeword, word, rel)
+                under += int(distance < profile.accept_limit())
+            self.assertLessEqual(under, 5, f"{under} of 100 words under 15d at {esn0} dB")
+
+        # Decide a few words at the use-case-1 point with ACCEPT at its reset value
+        corrected = 0
+        for _ in range(6):
+            word, rel = scenario.make_word(profile, {"channel": 5.0})
+            corrected += int(soft.decode(profile, word, rel).result == rec.RES_CORRECTED_SOFT)
+        self.assertLessEqual(corrected, 1)
+
+    # Known to fail: the decision takes the d-1 attempt only when no other candidate is accepted,
+    # and with ACCEPT 0x1FFF an attempt with 30 erasures finds another codeword for most of these
+    # words, so the claim for 0x1FFF in the interface specification does not hold for them
+    @unittest.expectedFailure
+    def test_accept_always_corrects_every_pattern_that_one_attempt_corrects(self):
+        profile = Profile(n=255, check=32, policy=1, accept=rscode.ACCEPT_ALWAYS)
+        spec = {"low": 32, "low_wrong": 20, "low_wrong_rel": [5, 5], "low_rel": [4, 4], "high_rel": [15, 15]}
+        scenario = Scenario("always", 27)
+        for _ in range(4):
+            word, rel = scenario.make_word(profile, spec)
+            self.assertEqual(soft.decode(profile, word, rel).word, scenario.last_codeword)
+
 
 class ParkTest(unittest.TestCase):
 

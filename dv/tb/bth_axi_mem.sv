@@ -119,6 +119,7 @@ module bth_axi_mem #(
   range_t descriptor_rings[$];
   range_t status_rings[$];
   longint unsigned last_handshake;
+  address_t rbeat_addr;
 
   // Throughput window
   address_t perf_read_lo;
@@ -600,6 +601,7 @@ module bth_axi_mem #(
             rdata[8*i+:8] <= peek(base + address_t'(i));
           end
           rvalid <= 1'b1;
+          rbeat_addr <= base;
           rid    <= read_queue[0].id;
           rresp  <= error_for(1'b0, base, base + address_t'(BEAT_BYTES));
           rlast  <= (read_beat + 1 == read_queue[0].beats);

@@ -24,6 +24,11 @@ int unsigned apb_idle_max = 0;
 bit apb_right_after_reset = 1'b0;
 logic [31:0] apb_rng = 32'h2545_F491;
 
+// Soft pass counts kept by the link monitor bound to bth_gmd
+int unsigned link_monitors = 0;
+int unsigned link_passes_seen = 0;
+int unsigned link_required_seen = 0;
+
 function automatic void fail(string message);
   error_count++;
   $display("[%0d] ERROR %s", cycle, message);
@@ -341,6 +346,20 @@ task automatic run_perf();
   end
 endtask
 
+// Every soft pass the model requires must have crossed the link
+function automatic void check_link(int unsigned required, int unsigned total);
+  $display("[%0d] link: %0d soft passes matched, %0d of %0d required ones, %0d monitors", cycle,
+           link_passes_seen, link_required_seen, required, link_monitors);
+  if (link_monitors == 0 && total != 0) begin
+    fail($sformatf("no link monitor is bound, bth_gmd is not in the design, %0d soft passes unchecked",
+                   total));
+  end
+  if (link_required_seen != required) begin
+    fail($sformatf("the link carried %0d of the %0d soft passes the model requires", link_required_seen,
+                   required));
+  end
+endfunction
+
 task automatic run_command(string command);
   string text;
   command_count++;
@@ -573,6 +592,20 @@ task automatic run_command(string command);
       u_mem.set_perf_window(read_lo, read_hi, write_lo, next_addr());
     end
     "perf":      run_perf();
+    "link": begin
+      int unsigned required = 32'(next_hex());
+      int unsigned total = 32'(next_hex());
+      check_link(required, total);
+    end
+    "lat_arm":   latency_arm();
+    "lat_add": begin
+      string        label;
+      runner_addr_t bounds[7];
+      void'($fscanf(scenario_fd, "%s", label));
+      foreach (bounds[i]) bounds[i] = next_addr();
+      latency_add(label, bounds[0], bounds[1], bounds[2], bounds[3], bounds[4], bounds[5], bounds[6]);
+    end
+    "lat_check": latency_check(next_hex());
     default: begin
       fail($sformatf("unknown scenario command '%s'", command));
       finish_test();

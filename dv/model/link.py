@@ -1,0 +1,105 @@
+"""Expected soft passes on the link from bth_gmd to bth_sel."""
+
+import pathlib
+import sys
+
+import records as rec
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent.parent / "algo"))
+import gmd_algo as algo  # noqa: E402
+
+LANES = algo.LANES
+
+# Kinds of an expected pass
+KIND_FIRST = 0
+KIND_RESUME = 1
+
+
+class LinkError(Exception):
+    pass
+
+
+def lane_hex(values, width=2):
+    """A lane vector as one hex number, lane 0 in the low bits."""
+    padded = [int(value) for value in values] + [0] * (LANES - len(values))
+    return "".join(f"{value:0{width}x}" for value in reversed(padded[:LANES]))
+
+
+def algo_code(profile):
+    return algo.Code(profile.n, profile.check, profile.first_root, profile.punct, profile.accept)
+
+
+class Expected:
+    """One soft pass as the model predicts it, keyed by its syndromes and tail."""
+
+    def __init__(self, label, queue, desc, profile, word=None, rel=None):
+        self.label = label
+        self.queue = queue
+        self.desc = desc
+        self.profile = profile
+        self.required = False
+        self.kind = KIND_RESUME if desc.op == rec.OP_RESUME else KIND_FIRST
+        self.result = None
+        if self.kind == KIND_FIRST:
+            self.code = algo_code(profile)
+            self.word = list(word)
+            self.rel = list(rel)
+            self.result = algo.soft_pass(self.code, self.word, self.rel)
+
+    def check_decision(self, outcome):
+        """Hold the bit-exact model's decision against the reference model's."""
+        if self.kind != KIND_FIRST:
+            return
+        decision = self.result.decision
+        if outcome.result in (rec.RES_CORRECTED_SOFT,):
+            chosen = decision.candidate
+            if not decision.accepted or chosen.word != outcome.word or chosen.gd != outcome.gd:
+                raise LinkError(f"{self.label}: the soft engine model and the reference model decide differently")
+        elif outcome.result in (rec.RES_FAILED, rec.RES_FAILED_PARKED) and decision.accepted:
+            raise LinkError(f"{self.label}: the soft engine model accepts a word the reference model fails")
+
+    def lines(self):
+        profile = self.profile
+        desc = self.desc
+        out = [f"pass {self.label} {self.kind} {int(self.required)}",
+               f"prof {profile.n} {profile.ext} {profile.check} {profile.first_root} {profile.punct:x} "
+               f"{profile.policy} {profile.erase_thresh} {profile.accept}",
+               f"job {self.queue} {desc.op} {desc.park} {desc.ctx}"]
+        if self.kind != KIND_FIRST:
+            return out
+        code = self.code
+        result = self.result
+        start = result.start
+        run = result.tail
+        held = set(code.held())
+        synd = algo.syndromes(code, self.word)
+        tail_rel = [0 if t in held else self.rel[t] for t in start.tail]
+        rel_sum = sum(self.rel[t] for t in range(code.n) if t not in held)
+        rows = (code.n + LANES - 1) // LANES
+        out.append(f"hdr {len(code.held())} {algo.last_attempt(code)} {rel_sum} {lane_hex(synd)} "
+                   f"{lane_hex(tail_rel, 1)} {lane_hex(start.tail)}")
+        out.append(f"shape {len(run.checkpoints)} {len(run.script)} {rows}")
+        for checkpoint in run.checkpoints:
+            values = run.values[checkpoint.m]
+            out.append(f"tv {checkpoint.m} {checkpoint.steps} {checkpoint.low} {checkpoint.order} "
+                       + " ".join(lane_hex(v) for v in values))
+        tail_set = set(start.tail)
+        for row in range(rows):
+            lanes = range(row * LANES, (row + 1) * LANES)
+            for checkpoint in run.checkpoints:
+                body = result.body[checkpoint.m]
+                roots = 0
+                for lane, t in enumerate(lanes):
+                    head = t < code.n and t not in tail_set
+                    if head and checkpoint.has_locator and body[algo.BODY_LAMBDA][t] == 0:
+                        roots |= 1 << lane
+                out.append(f"bv {row} {checkpoint.m} {roots:08x} "
+                           + " ".join(lane_hex([body[i][t] for t in lanes]) for i in range(3)))
+        return out
+
+
+def render(passes):
+    lines = [f"passes {len(passes)}"]
+    for expected in passes:
+        lines += expected.lines()
+    return "\n".join(lines) + "\n"

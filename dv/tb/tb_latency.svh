@@ -1,0 +1,127 @@
+// Soft latency probes
+
+typedef struct {
+  string           label;
+  runner_addr_t    src_lo;
+  runner_addr_t    src_hi;
+  runner_addr_t    rel_lo;
+  runner_addr_t    rel_hi;
+  runner_addr_t    dst_lo;
+  runner_addr_t    dst_hi;
+  runner_addr_t    stat;
+  longint unsigned last_read;
+  longint unsigned first_write;
+} latency_probe_t;
+
+latency_probe_t  latency_probes[$];
+longint unsigned syn_last_cycles[$];
+longint unsigned decision_cycles[$];
+
+function automatic bit overlaps(runner_addr_t lo, runner_addr_t hi, runner_addr_t range_lo,
+                                runner_addr_t range_hi);
+  return lo < range_hi && range_lo < hi;
+endfunction
+
+// Record the input and output edges of every timed word
+function automatic void latency_read(runner_addr_t beat_lo);
+  foreach (latency_probes[i]) begin
+    if (overlaps(beat_lo, beat_lo + 8, latency_probes[i].src_lo, latency_probes[i].src_hi) ||
+        overlaps(beat_lo, beat_lo + 8, latency_probes[i].rel_lo, latency_probes[i].rel_hi)) begin
+      latency_probes[i].last_read = cycle;
+    end
+  end
+endfunction
+
+function automatic void latency_write(runner_addr_t lo, runner_addr_t hi);
+  foreach (latency_probes[i]) begin
+    if (latency_probes[i].first_write == 0 &&
+        (overlaps(lo, hi, latency_probes[i].dst_lo, latency_probes[i].dst_hi) ||
+         lo == latency_probes[i].stat)) begin
+      latency_probes[i].first_write = cycle;
+    end
+  end
+endfunction
+
+always @(posedge clk) begin
+  if (rst_n) begin
+    if (rvalid && rready) latency_read(u_mem.rbeat_addr);
+    if (awvalid) latency_write(awaddr, awaddr + runner_addr_t'((int'(awlen) + 1) * 8));
+    if (u_dut.dec_in_valid && u_dut.dec_in_ready && u_dut.dec_in.last) syn_last_cycles.push_back(cycle);
+  end
+end
+
+`ifdef TB_SOFT_WIRED
+// A decision starts where sel_out_valid rises
+logic sel_out_last;
+always @(posedge clk) begin
+  if (!rst_n) begin
+    sel_out_last <= 1'b0;
+  end else begin
+    if (u_dut.sel_out_valid && !sel_out_last) decision_cycles.push_back(cycle);
+    sel_out_last <= u_dut.sel_out_valid;
+  end
+end
+`endif
+
+function automatic void latency_arm();
+  latency_probes.delete();
+  syn_last_cycles.delete();
+  decision_cycles.delete();
+endfunction
+
+function automatic void latency_add(string label, runner_addr_t src_lo, runner_addr_t src_hi,
+                                    runner_addr_t rel_lo, runner_addr_t rel_hi,
+                                    runner_addr_t dst_lo, runner_addr_t dst_hi,
+                                    runner_addr_t stat);
+  latency_probe_t probe;
+  probe.label       = label;
+  probe.src_lo      = src_lo;
+  probe.src_hi      = src_hi;
+  probe.rel_lo      = rel_lo;
+  probe.rel_hi      = rel_hi;
+  probe.dst_lo      = dst_lo;
+  probe.dst_hi      = dst_hi;
+  probe.stat        = stat;
+  probe.last_read   = 0;
+  probe.first_write = 0;
+  latency_probes.push_back(probe);
+endfunction
+
+// Word i of a group has i words queued ahead of it and gets (i+1) times the target
+function automatic void latency_check(longint unsigned target);
+  foreach (latency_probes[i]) begin
+    latency_probe_t  probe = latency_probes[i];
+    longint unsigned limit = target * longint'(i) + target;
+    longint unsigned outer;
+    longint unsigned inner;
+    string           kind = (i == 0) ? "soft latency" : $sformatf("queued soft latency (%0d ahead)", i);
+    if (probe.last_read == 0 || probe.first_write <= probe.last_read) begin
+      fail($sformatf("%s %s: no input read or no output write seen", kind, probe.label));
+      continue;
+    end
+    outer = probe.first_write - probe.last_read;
+    if (i >= syn_last_cycles.size()) begin
+      fail($sformatf("%s %s: the word never entered bth_syn", kind, probe.label));
+      continue;
+    end
+`ifdef TB_SOFT_WIRED
+    if (i >= decision_cycles.size() || decision_cycles[i] <= syn_last_cycles[i]) begin
+      fail($sformatf("%s %s: no decision offered on sel_out_valid", kind, probe.label));
+      continue;
+    end
+    inner = decision_cycles[i] - syn_last_cycles[i];
+    $display("[%0d] %s %s: %0d cycles from the last symbol into bth_syn to the decision, target %0d",
+             cycle, kind, probe.label, inner, limit);
+`else
+    inner = 0;
+    fail($sformatf("%s %s: bth_top has no sel_out_valid in this build, so the decision cannot be timed",
+                   kind, probe.label));
+`endif
+    $display("[%0d] %s %s: %0d cycles from the last read beat to the first AWVALID, target %0d",
+             cycle, kind, probe.label, outer, limit);
+    if (inner > limit || outer > limit) begin
+      fail($sformatf("%s %s above its target of %0d cycles", kind, probe.label, limit));
+    end
+  end
+  if (latency_probes.size() == 0) fail("latency check with no word timed");
+endfunction
