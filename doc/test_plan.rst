@@ -28,7 +28,9 @@ where Es/N0 is per coded bit. The bit LLR is 2y/sigma^2 and the hard symbol
 comes from the signs. The symbol reliability is min(15, floor(m)), where m is
 the smallest LLR magnitude among the symbol's 8 bits. The use-case-1 channel
 point is Es/N0 = 5.0 dB, and the random soft tests also run at 4.5 dB and
-5.5 dB.
+5.5 dB. At all three points at most 5 in 100 RS(255,223) codewords sent have a
+GD under 15d, so ``ACCEPT`` = 0 corrects few words there. The reference
+model's tests check this.
 
 Memory and bus models
 ~~~~~~~~~~~~~~~~~~~~~
@@ -49,8 +51,16 @@ Checks in every top-level test
   record, and on any data write after its job's status record.
 * A scoreboard checks every status record, its order per queue, ``CONS``,
   ``IRQ_STATUS`` and ``o_irq`` against the model.
-* A monitor on the link between bth_gmd and bth_sel checks every candidate's
-  values against the model.
+* A monitor bound to bth_gmd checks every beat of every soft pass against the
+  soft engine's algorithm model: the pass header with its profile copy,
+  syndromes, tail positions, tail reliabilities and reliability sum, the tail
+  values at each checkpoint, and the body rows with their roots. The soft
+  queue's order is not predicted, so each pass is matched to the model's list
+  by its syndromes and tail positions. A pass that the model does not expect
+  fails the test, and so does a required pass that never comes. A pass is
+  required when its queue is neither aborted nor reset. A RESUME pass is
+  matched by its queue and context only, and its beats are not checked,
+  because the model does not run a resume yet.
 * A watchdog fails the test when no queue makes progress for 100,000 cycles.
 
 When two attempts of one word yield different accepted codewords, the model
@@ -128,6 +138,20 @@ Normal operation
    * - top_soft_random
      - DECODE at the three channel points with policies 1 and 2 against the
        model
+   * - top_soft_correct
+     - Patterns with 2e+s < d at one attempt, with ``ACCEPT`` = 0x1FFF, on
+       RS(255,223), RS(128,112), RS(255,224), a punctured RS(64,48) and
+       n = 256, including the 20 errors of finding 1 that only the d-1
+       attempt corrects. The model checks that the named attempt returns the
+       word sent, and the decision is compared with the model.
+   * - top_soft_too_many
+     - Too many errors with ``ACCEPT`` at its reset value, flagged FAILED with
+       nothing written
+   * - top_soft_accept_mid
+     - DECODE at the use-case-1 channel point with ``ACCEPT`` = 3000
+   * - top_soft_policies
+     - Policies 1 and 2 beside policy 0 and hard-corrected words, with soft
+       passes for exactly the words the policies send there
    * - top_soft_attempts
      - Every attempt's candidate against reedsolo's errors-and-erasures
        decoder with the same positions erased
@@ -181,10 +205,11 @@ The last column names the finding of the design review that the test covers.
      - Abort while a job is in bth_hdd
      - 3
    * - top_abort_soft_queue
-     - Abort while a job waits for the soft engine
+     - Abort while jobs wait for the soft engine, ABORTED records, another
+       queue undisturbed
      - 3
    * - top_abort_soft_engine
-     - Abort in mid soft pass, context freed
+     - Abort in mid soft pass, another queue undisturbed
      - 3
    * - top_abort_parked
      - Abort with a parked context and with a RESUME in flight
@@ -205,8 +230,9 @@ The last column names the finding of the design review that the test covers.
      - W1C of each ``IRQ_STATUS`` bit in the cycle it is set
      -
    * - top_profile_rewrite
-     - Profile rewritten between a DECODE and its RESUME, between two
-       queued soft jobs and in the cycle a job copies it
+     - Profile rewritten between two pairs of queued soft jobs, each decoded
+       with the copy taken when it was accepted. The rewrite between a DECODE
+       and its RESUME and in the cycle a job copies it are not written yet.
      - 10
    * - top_resume_expiry_race
      - RESUME accepted in the cycle its context expires
@@ -219,7 +245,8 @@ The last column names the finding of the design review that the test covers.
        too many errors, each with ``ACCEPT`` = 0 and 0x1FFF
      - 1
    * - top_soft_odd_check
-     - RS(255,224) with 16 errors, one at the least reliable symbol
+     - RS(255,224) with 16 errors, one at the least reliable symbol, which
+       only the attempt with one erasure corrects
      - 9
    * - top_n256
      - ENCODE and DECODE with n = 256, the extension in error, erased and
@@ -232,7 +259,8 @@ The last column names the finding of the design review that the test covers.
      - Reset at random cycles under traffic on four queues, then a full run
      -
    * - top_reset_soft_pass
-     - Reset in mid soft pass, then a job at once
+     - Reset in mid soft pass, then an APB access in the first cycle after
+       it and a soft job at once
      - 6
 
 The findings on budgets (7, 8, 11, 12 and 13) are covered by the perf tests.
@@ -274,17 +302,23 @@ Special cases of the requirements
      - Words with runs of equal reliability across the tail boundary and
        inside it
    * - n = 256 with evaluation at zero
-     - top_n256
-     - The extension symbol in the tail with its location 0
+     - top_n256, top_soft_n256
+     - The extension symbol wrong, erased and held back, in the tail with
+       its location 0
    * - Long runs of zero discrepancy
      - top_soft_zero_disc
-     - Errors placed so that 8 or more steps in a row skip
+     - Errors only in the head with the least reliable symbols right, and one
+       error at tail lane 5, 20 or 31
    * - d-1 erasures with no errors
      - top_soft_d1_clean, top_hard_zero_syndrome_erased
-     - Every check symbol held back with a clean word, and d-1 threshold
-       erasures with a clean word
+     - Every check symbol held back with a clean word, a quarter of them held
+       back with the rest of the tail right, and d-1 threshold erasures with a
+       clean word
+   * - The 32 least reliable symbols wrong
+     - top_soft_tail_wrong
+     - RS(255,223) with ``ACCEPT`` = 0 on both sides of 15d and with 0x1FFF
    * - Too many errors
-     - top_too_many_errors
+     - top_too_many_errors, top_soft_too_many
      - More errors than any attempt can correct, flagged FAILED with nothing
        written, on both paths
    * - Every check symbol held back
@@ -298,6 +332,15 @@ Performance
 Each perf test runs from its make target and prints the figure next to its
 target. The workloads and the way each figure is measured are given in the
 interface specification, section Performance.
+
+perf_soft times an RS(255,223) word with the 32 least reliable symbols wrong
+and ``ACCEPT`` = 0x1FFF, so the word runs through the whole decision, then a
+word that no attempt accepts, then two adjacent words of the first kind. Each
+word gets two figures: the one of the specification, and the decision
+latency inside the block, from the last symbol into bth_syn to the first
+beat that bth_sel offers to bth_dma. The testbench reads both through
+hierarchical references into bth_top, which it uses for measurement only. The
+second of two adjacent words must stay within twice the target.
 
 .. list-table::
    :header-rows: 1

@@ -226,7 +226,8 @@ module tb_gmd_link_mon
                                hdr.hdr.profile, p.profile));
       end
       if (int'(hdr.hdr.queue_id) != p.queue || int'(hdr.hdr.op) != p.op ||
-          int'(hdr.hdr.park) != p.park || (p.park != 0 && int'(hdr.hdr.ctx) != p.ctx)) begin
+          (p.kind == PASS_FIRST && int'(hdr.hdr.park) != p.park) ||
+          (p.park != 0 && int'(hdr.hdr.ctx) != p.ctx)) begin
         report(slot, $sformatf("word %s header queue %0d op %0d park %0d ctx %0d, expected %0d %0d %0d %0d",
                                p.label, hdr.hdr.queue_id, hdr.hdr.op, hdr.hdr.park,
                                hdr.hdr.ctx, p.queue, p.op, p.park, p.ctx));
@@ -305,6 +306,14 @@ module tb_gmd_link_mon
     endcase
   endfunction
 
+  function automatic string body_name(int v);
+    case (v)
+      0: return "lambda";
+      1: return "dlambda";
+      default: return "k";
+    endcase
+  endfunction
+
   function automatic void take_body(gmd_body_cp_t beat);
     int         slot = owner(1'b1);
     link_pass_t p;
@@ -339,9 +348,8 @@ module tb_gmd_link_mon
       for (int lane = 0; lane < LANES; lane++) begin
         if (got[lane] !== want[lane]) begin
           report(slot, $sformatf("word %s row %0d m %0d lane %0d %s expected %02h observed %02h",
-                                       p.label, p.body_row[b], p.body_m[b], lane,
-                                       v == 0 ? "lambda" : v == 1 ? "dlambda" : "k", want[lane],
-                                       got[lane]));
+                                       p.label, p.body_row[b], p.body_m[b], lane, body_name(v),
+                                       want[lane], got[lane]));
           break;
         end
       end
