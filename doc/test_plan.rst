@@ -61,6 +61,9 @@ Checks in every top-level test
   required when its queue is neither aborted nor reset. A RESUME pass is
   matched by its queue and context only, and its beats are not checked,
   because the model does not run a resume yet.
+  A self-test runs the monitor on bth_gmd alone with the passes of
+  top_soft_correct, under random stalls on every channel, and one pass that
+  the model does not expect.
 * A watchdog fails the test when no queue makes progress for 100,000 cycles.
 
 When two attempts of one word yield different accepted codewords, the model

@@ -8,6 +8,7 @@ import sys
 import zlib
 
 import contexts
+import link
 import records as rec
 import rscode
 from scenario import GenerationError, Scenario
@@ -347,12 +348,14 @@ def load_cases(cases_dir):
     return cases
 
 
-def write_case(case, out_dir, seed):
+def write_case(case, out_dir, seed, records=False):
     scenario = build(case, seed)
     text = scenario.finish()
     out_dir.mkdir(parents=True, exist_ok=True)
     (out_dir / "scenario.txt").write_text(text)
     (out_dir / "gmd_link.txt").write_text(scenario.link_text())
+    if records:
+        (out_dir / "gmd_records.txt").write_text(link.records(scenario.link_passes))
     flag = f", known failing ({scenario.xfail})" if scenario.xfail else ""
     if scenario.attempt_words:
         print(f"gen_scenarios: {case['name']}: the decision returns the word sent for {scenario.attempt_corrected} "
@@ -372,6 +375,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1, help="seed of the random stimulus")
     parser.add_argument("--cases", type=pathlib.Path, default=CASES_DIR)
     parser.add_argument("--list", action="store_true", help="print the test names")
+    parser.add_argument("--records", action="store_true", help="also write the starting rows of the soft passes")
     args = parser.parse_args()
 
     cases = load_cases(args.cases)
@@ -390,7 +394,7 @@ def main():
             name = args.test or args.out.name
             if name not in cases:
                 parser.error(f"no test '{name}' in {args.cases}")
-            write_case(cases[name], args.out, args.seed)
+            write_case(cases[name], args.out, args.seed, args.records)
     except GenerationError as error:
         print(f"gen_scenarios: FAIL {error}", file=sys.stderr)
         return 1

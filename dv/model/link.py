@@ -103,3 +103,26 @@ def render(passes):
     for expected in passes:
         lines += expected.lines()
     return "\n".join(lines) + "\n"
+
+
+def records(passes):
+    """Starting rows of the first passes, for driving bth_gmd alone in the monitor's self-test."""
+    lines = []
+    first = [expected for expected in passes if expected.kind == KIND_FIRST]
+    lines.append(str(len(first)))
+    for expected in first:
+        code = expected.code
+        profile = expected.profile
+        start = expected.result.start
+        held = set(code.held())
+        synd = algo.syndromes(code, expected.word)
+        tail_rel = [0 if t in held else expected.rel[t] for t in start.tail]
+        rel_sum = sum(expected.rel[t] for t in range(code.n) if t not in held)
+        poly = list(start.locator) + [0] * (LANES + 1 - len(start.locator))
+        fields = [profile.n, profile.ext, profile.check, profile.first_root, f"{profile.punct:x}", profile.policy,
+                  profile.erase_thresh, profile.accept, expected.queue, expected.desc.park, expected.desc.ctx,
+                  len(held), rel_sum, lane_hex(synd), lane_hex(tail_rel, 1), lane_hex(start.tail),
+                  lane_hex(start.locations), lane_hex(start.sigma), lane_hex(start.derivative),
+                  "".join(f"{value:02x}" for value in reversed(poly))]
+        lines.append(" ".join(str(field) for field in fields))
+    return "\n".join(lines) + "\n"
