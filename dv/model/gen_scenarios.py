@@ -8,6 +8,7 @@ import sys
 import zlib
 
 import contexts
+import link
 import records as rec
 import rscode
 from scenario import GenerationError, Scenario
@@ -234,6 +235,14 @@ def run_step(scenario, step, state):
         queue = sc.queues[queue_index]
         jobs = expand_jobs(sc, queue_index, step["jobs"], step.get("shuffle", False))
         sc.note(f"queue {queue_index}: posting {len(jobs)} descriptors")
+        if step.get("latency"):
+            sc.note(f"queue {queue_index}: timing {len(jobs)} words from input to decision")
+            sc.emit("lat_arm")
+            for job in jobs:
+                desc = job.desc
+                sc.emit("lat_add", job.label, *sc.hexs(desc.src, desc.src + job.src_len, desc.rel,
+                                                       desc.rel + job.rel_len, desc.dst, desc.dst + job.dst_len,
+                                                       job.stat_addr))
         if step.get("perf"):
             sc.emit("perf_window", *sc.hexs(queue.desc_base, queue.desc_base + queue.size * rec.DESC_BYTES,
                                             queue.stat_base, queue.stat_base + queue.size * rec.STATUS_BYTES))
@@ -293,6 +302,7 @@ def run_step(scenario, step, state):
             sc.idle(step["after_cycles"])
         sc.emit("reset", f"{step.get('cycles', 8):x}")
         sc.apbr(rec.REG_ID, rec.ID_VALUE)
+        values = step.get("values", True)
         sc.emit("mark")
         sc.emit("err_clear")
         state["old_regions"] = list(sc.regions)
@@ -303,7 +313,10 @@ def run_step(scenario, step, state):
         sc.contexts = contexts.ContextTable()
         sc.queues = {}
         sc.profiles = {index: rscode.PROFILE_RESET for index in range(rec.NUM_PROFILES)}
-        reset_values(sc)
+        if values:
+            reset_values(sc)
+    elif kind == "latency":
+        sc.emit("lat_check", *sc.hexs(step.get("limit", 1200)))
     elif kind == "perf":
         jobs = state["perf_jobs"]
         if step.get("rule") == "short":
@@ -342,14 +355,22 @@ def load_cases(cases_dir):
     return cases
 
 
-def write_case(case, out_dir, seed):
+def write_case(case, out_dir, seed, records=False):
     scenario = build(case, seed)
     text = scenario.finish()
     out_dir.mkdir(parents=True, exist_ok=True)
     (out_dir / "scenario.txt").write_text(text)
+    (out_dir / "gmd_link.txt").write_text(scenario.link_text())
+    if records:
+        (out_dir / "gmd_records.txt").write_text(link.records(scenario.link_passes))
     flag = f", known failing ({scenario.xfail})" if scenario.xfail else ""
+    if scenario.attempt_words:
+        print(f"gen_scenarios: {case['name']}: the decision returns the word sent for {scenario.attempt_corrected} "
+              f"of {scenario.attempt_words} words that one attempt corrects")
     print(f"gen_scenarios: {case['name']} seed {seed}: {scenario.job_count} descriptors, "
-          f"{scenario.soft_jobs} decided by the soft path, {len(text.splitlines())} lines -> "
+          f"{scenario.soft_jobs} decided by the soft path "
+          f"({sum(1 for p in scenario.link_passes if p.required)} passes required on the link), "
+          f"{len(text.splitlines())} lines -> "
           f"{out_dir / 'scenario.txt'}{flag}")
 
 
@@ -361,6 +382,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1, help="seed of the random stimulus")
     parser.add_argument("--cases", type=pathlib.Path, default=CASES_DIR)
     parser.add_argument("--list", action="store_true", help="print the test names")
+    parser.add_argument("--records", action="store_true", help="also write the starting rows of the soft passes")
     args = parser.parse_args()
 
     cases = load_cases(args.cases)
@@ -379,7 +401,7 @@ def main():
             name = args.test or args.out.name
             if name not in cases:
                 parser.error(f"no test '{name}' in {args.cases}")
-            write_case(cases[name], args.out, args.seed)
+            write_case(cases[name], args.out, args.seed, args.records)
     except GenerationError as error:
         print(f"gen_scenarios: FAIL {error}", file=sys.stderr)
         return 1
