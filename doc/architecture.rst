@@ -95,7 +95,7 @@ Units
      - starting values of the tail
    * - bth_gmd
      - time-domain modified Berlekamp-Massey on 32 lanes, step script, body
-       replay, state save and load
+       state save and load
      - candidate values
    * - bth_sel
      - root count, erasure and error values, generalized distance, syndrome
@@ -268,6 +268,10 @@ syndrome stays nonzero, the candidate is dropped and the scan runs again.
 Data is written only after a check passes, so a corrected word is always a
 codeword.
 
+bth_gmd starts its body rows as soon as the tail row is done, while the last
+tail checkpoint can still wait at bth_sel, so bth_sel takes body beats only
+after that checkpoint is in.
+
 The values need the starting row, so bth_sel takes the end beat only after a
 check has passed or every candidate has failed. It then reads the data rows
 from the word store, adds the corrections on the way out and frees the slot
@@ -290,16 +294,20 @@ a resume, an expiry and a release of one context are ordered in one place.
 A DECODE that may park claims a free context at acceptance. On failure with
 held-back positions left the context is parked with the job's profile copy,
 the word and reliabilities, the tail order, the tail row and its starting
-values, the body rows, the step counters and degrees, and the distance of the
-d-1 attempt.
+values, the body rows, the step counters and degrees, and a valid bit and the
+distance of every attempt.
 
 A RESUME claims its context by compare-and-set, and an expiry or a release in
 the same cycle wins. The new symbols are sorted among themselves and appended
 after the old order. The tail row continues with the extra steps, and each
-body row is loaded, runs only those steps and is checked. Only the new
-attempts are checked, because every old attempt with a check left was
-rejected already and its rejection does not depend on the new symbols. The
-d-1 attempt is scored again with the new symbols.
+body row is loaded, runs only those steps and is checked. An old attempt
+keeps its codeword, because the new symbols sit in the lanes that it erases,
+but its distance changes: a held-back position counted 15 and now counts
+15 - r or 15 + r. An old candidate that the acceptance limit rejected can
+therefore come under it, so every old attempt that had a candidate is scored
+again. A new symbol agrees with that candidate exactly when its discrepancy at
+the attempt's checkpoint is zero, so the new distances need no division. The
+algorithm model checks this against a fresh decode of the combined word.
 
 
 Memories
@@ -344,9 +352,16 @@ behavioral models in simulation.
      - flops
    * - Tail starting row
      - bth_gmd
-     - the row the final replay starts from
+     - the starting values of the tail, which bth_sel reads for the m = 0
+       attempt and the values of the chosen candidate
      - about 1 kbit
      - flops
+   * - Candidate table
+     - bth_sel
+     - one numerator and one denominator per tail lane of every candidate
+       with m > 0, four rows a candidate
+     - 64 x 128 bits
+     - four RM_IHPSG13_2P_64x32 side by side
    * - Job table
      - bth_cmdq
      - 16 job records with profile copies and reorder state
@@ -445,12 +460,12 @@ Budgets
    * - Soft decision, worst-case RS(255,223), soft engine idle
      - <= 1,200 cycles
      - hard decision 120, sort and multipliers 80, erasure decoder 150, tail
-       row 70, body 8 rows of 32 cycles (256) plus row changes, final replay
+       row 70, body 8 rows of 32 cycles (256) plus row changes, values
        and check 130, about 820 in all
    * - Resume with 8 more check symbols
      - <= 300 cycles
      - context load 15, sort 10, tail row 20, body 8 rows at 12 state
-       accesses each about 110, final replay and check 70, about 230 in all
+       accesses each about 110, values and check 70, about 230 in all
    * - Soft passes at full rate
      - one word in five
      - one pass at a time, about 700 cycles per pass, and a queued word adds

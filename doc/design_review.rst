@@ -88,9 +88,12 @@ is listed in ``dv/known_failing.txt``.
        about 64 cycles, and storing them through 64-bit macros breaks the
        latency budget.
      - high
-     - bth_sel scores erased positions by products as the values pass, queues
-       only head roots, and replays the tail script for the winner at the
-       end.
+     - bth_sel scores erased positions by products as the values pass and
+       queues only head roots. The plan replayed the tail script for the
+       winner at the end. The built unit instead keeps one numerator and one
+       denominator per tail lane of each candidate in a table of four
+       128-bit rows, written at four cycles a checkpoint, which avoids a
+       second 32-lane step array (see the later change below).
      - perf_soft with the 32 least reliable symbols in error, not yet run
    * - 9
      - RS(255,224) with 16 errors, one at the least reliable symbol, is missed

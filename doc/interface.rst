@@ -1122,6 +1122,13 @@ several times Forney's bound of 15d, so at the reset value of ``ACCEPT``
 the soft path corrects few words there. You must program ``ACCEPT`` for the
 soft path to correct most words at such channel points.
 
+No setting makes the decision a bounded-distance decoder. An attempt that
+erases many symbols can find a wrong codeword whose GD is lower than that of
+the transmitted one, because changing unreliable symbols costs little, and
+the decision then takes the wrong codeword. Every attempt's candidate is
+exact, so this happens only where the distance measure itself prefers the
+other codeword.
+
 .. list-table::
    :header-rows: 1
    :widths: 24 38 38
@@ -1140,7 +1147,9 @@ soft path to correct most words at such channel points.
      - A word with too many errors is written out as CORRECTED_SOFT whenever
        a wrong candidate has GD below v, more often the larger v is.
    * - 0x1FFF
-     - Every pattern with 2e+s < d at some attempt is corrected.
+     - Every pattern with 2e+s < d at some attempt gives the transmitted
+       codeword as that attempt's candidate, and it is written out unless
+       another candidate has a lower GD.
      - A soft decision never fails. Too many errors are written out as
        CORRECTED_SOFT, and a DECODE with ``PARK`` never parks.
 
@@ -1200,8 +1209,8 @@ while the Q-Channel has the core clock stopped.
 
 A parked context holds the job's profile copy, the received word and its
 reliabilities, the held-back set, the Newton order of the tail, the soft
-engine's state for every position and the distance of the d-1 attempt. A
-RESUME is always decided by the soft path, and it runs with this profile copy,
+engine's state for every position, and a valid bit and the distance of every
+attempt. A RESUME is always decided by the soft path, and it runs with this profile copy,
 whatever the profile registers hold by then. Its result is the soft decision
 for the combined word in the RESUME order given above, so it equals a fresh
 soft decode of that word in the same order. An abort leaves parked contexts of

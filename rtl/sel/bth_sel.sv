@@ -159,6 +159,7 @@ module bth_sel
       .i_clear          (take_hdr),
       .i_active         (score_active),
       .i_check          (hdr_r.hdr.profile.check),
+      .i_m_max          (hdr_r.m_max),
       .i_last_row       (body_row_t'((hdr_r.hdr.profile.n - len_t'(1)) >> LANE_W)),
       .i_last_ws_row    (ws_row_t'((hdr_r.hdr.profile.n - len_t'(1)) >> ROW_SYM_W)),
       .i_tail_rel       (hdr_r.tail_rel),

@@ -10,6 +10,7 @@ module bth_sel_score
     input  logic                       i_clear,
     input  logic                       i_active,
     input  chk_t                       i_check,
+    input  attempt_t                   i_m_max,
     input  body_row_t                  i_last_row,
     input  ws_row_t                    i_last_ws_row,
     input  rel_t         [CHK_MAX-1:0] i_tail_rel,
@@ -87,6 +88,18 @@ module bth_sel_score
   assign o_tail_ready = i_rst_n && i_active && tail_last;
   assign take_tail = i_tail_valid && o_tail_ready;
   assign tail_cand = cand_idx_t'(i_tail.cp.m >> 1);
+
+  // Hold the body off until the last tail checkpoint is in, because bth_gmd starts its body
+  // rows while that beat can still be waiting here
+  logic tail_done_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      tail_done_r <= 1'b0;
+    end else if (take_tail && (i_tail.cp.m == i_m_max)) begin
+      tail_done_r <= 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -195,7 +208,7 @@ module bth_sel_score
   assign rel_done = fill_r > fill_t'(i_last_ws_row);
   assign rel_ready = rel_done || (fill_r > fill_t'({next_row, 2'b11}));
   assign last_pick = (left_r & (left_r - LANES'(1))) == '0;
-  assign o_body_ready = i_rst_n && i_active && (!body_busy_r || last_pick) && rel_ready;
+  assign o_body_ready = i_rst_n && i_active && tail_done_r && (!body_busy_r || last_pick) && rel_ready;
   assign take_body = i_body_valid && o_body_ready;
   assign pick = body_busy_r && (left_r != '0);
   assign pick_lane = first_set(left_r);
