@@ -44,6 +44,11 @@ class Expected:
             self.code = algo_code(profile)
             self.word = list(word)
             self.rel = list(rel)
+
+            # Held-back positions are never received, so the block sees them as zero
+            for position in self.code.held():
+                self.word[position] = 0
+                self.rel[position] = 0
             self.result = algo.soft_pass(self.code, self.word, self.rel)
 
     def check_decision(self, outcome):
