@@ -27,7 +27,8 @@ is listed in ``dv/known_failing.txt``.
        profile's acceptance limit (reset 15d, 0x1FFF always), and the d-1
        attempt only when no other candidate is. The specification states
        what each setting costs.
-     - top_soft_accept_limit, not yet run
+     - top_soft_accept_limit, top_soft_correct and top_soft_tail_wrong
+       (pass)
    * - 2
      - A hard-corrected word's status is written before its last data burst,
        so software reads stale data, and a later SLVERR on that burst needs a
@@ -45,8 +46,8 @@ is listed in ``dv/known_failing.txt``.
      - bth_cmdq completes only descriptors it never issued. Aborts are
        broadcast per tag, issued jobs return their one completion as
        aborted, and tags are freed after the status write.
-     - top_abort_hdd (passes); top_abort_soft_queue, top_abort_soft_engine
-       and top_abort_parked not yet run
+     - top_abort_hdd, top_abort_soft_queue and top_abort_soft_engine
+       (pass); top_abort_parked not yet run
    * - 4
      - A resume is accepted one cycle before its context expires, and the
        context is freed and taken by another queue while the resume waits.
@@ -71,8 +72,8 @@ is listed in ``dv/known_failing.txt``.
      - high
      - Every clock gate is forced open during reset, the Q-Channel leaves
        reset in its run state, and the minimum reset length is 8 cycles.
-     - top_reset_traffic (passes, hard path only); top_reset_soft_pass and
-       gl_reset_from_x not yet run
+     - top_reset_traffic and top_reset_soft_pass (pass); gl_reset_from_x
+       not yet run
    * - 7
      - With one cached set of column multipliers, a resume after another
        profile's pass re-derives them (255 cycles or more) and breaks the
@@ -82,7 +83,8 @@ is listed in ``dv/known_failing.txt``.
      - The value scale of each position is a closed form (a power of alpha
        from the position and the code), computed as the position is used with
        nothing cached, and the body rows run two steps per cycle.
-     - perf_soft and perf_resume with interleaved profiles, not yet run
+     - perf_soft (passes, one profile); perf_soft and perf_resume with
+       interleaved profiles not yet run
    * - 8
      - The tail row's 17 checkpoints can carry 408 erasure and error values in
        about 64 cycles, and storing them through 64-bit macros breaks the
@@ -94,7 +96,7 @@ is listed in ``dv/known_failing.txt``.
        denominator per tail lane of each candidate in a table of four
        128-bit rows, written at four cycles a checkpoint, which avoids a
        second 32-lane step array (see the later change below).
-     - perf_soft with the 32 least reliable symbols in error, not yet run
+     - perf_soft with the 32 least reliable symbols in error (passes)
    * - 9
      - RS(255,224) with 16 errors, one at the least reliable symbol, is missed
        by every even erasure count although s = 1 corrects it.
@@ -102,7 +104,7 @@ is listed in ``dv/known_failing.txt``.
      - Attempts use an even number of key equations, so odd d-1 gives odd
        erasure counts.
      - the algorithm model test in ``dv/algo`` and the bth_gmd unit test
-       (pass); top_soft_odd_check not yet run
+       (pass); top_soft_odd_check (passes)
    * - 10
      - A parked context's profile is rewritten before its resume, which then
        runs with the new n, d and mask, and a multiplier cache keyed by
@@ -111,7 +113,8 @@ is listed in ``dv/known_failing.txt``.
      - A context stores its job's profile copy and the resume uses it, a
        resume mask must name positions still held back, and nothing is
        cached by profile index.
-     - top_profile_rewrite, not yet run
+     - top_profile_rewrite between two queued soft jobs (passes); between
+       a decode and its resume not yet run
    * - 11
      - A resume needs 6 reads and 6 writes per body row on single-port state
        banks, about 336 cycles when done one after another.
@@ -126,7 +129,7 @@ is listed in ``dv/known_failing.txt``.
      - The latency figures hold with the soft engine idle at the hard
        decision, the specification states the queued bound, and the soft
        queue serves queues by priority.
-     - perf_soft, both cases reported, not yet run
+     - perf_soft, both cases reported (passes)
    * - 13
      - With policy soft always on error-free traffic the step script is
        empty, so the all-soft reference is cheap and the 20% toggle ratio
@@ -163,7 +166,7 @@ path, and the reference model found a fourth in the soft path.
      - high
      - A word with s = d-1 and a nonzero syndrome is a hard failure, and the
        soft attempts decide it.
-     - top_hard_d1_error (passes); top_hard_d1_error_soft not yet run
+     - top_hard_d1_error and top_hard_d1_error_soft (pass)
    * - B
      - With syndromes (x, 0, ..., 0) Berlekamp-Massey returns a locator of
        degree 0 with register length 1, so a check of root count against
@@ -188,5 +191,54 @@ path, and the reference model found a fourth in the soft path.
      - high
      - The acceptance limit applies to every soft candidate, not only to the
        d-1 attempt.
-     - top_soft_accept_limit, not yet run; the algorithm model's decision
-       test (``dv/algo``) applies the rule
+     - top_soft_accept_limit and top_soft_too_many (pass); the algorithm
+       model's decision test (``dv/algo``) applies the rule
+
+Later changes to the plan were reviewed the same way, against the
+specification and the algorithm model, and found these cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 32 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E
+     - A RESUME that checks only its new attempts and scores the d-1 attempt
+       again misses the result of a fresh decode. RS(40,33) with one check
+       symbol held back and three head errors parks when ``ACCEPT`` equals
+       the transmitted codeword's GD, and the resumed symbol at reliability
+       10 brings attempt 6 under the limit.
+     - high
+     - Every old attempt that had a candidate is scored again. A new symbol
+       agrees with the candidate exactly when its discrepancy at the
+       attempt's checkpoint is zero, and a context keeps a valid bit and the
+       distance of every attempt.
+     - the algorithm model's resume tests in ``dv/algo`` (pass); top_resume
+       not yet run
+   * - F
+     - bth_sel keeps each candidate's tail values in a table instead of
+       replaying the script, and holds each tail checkpoint for four cycles.
+       bth_gmd starts its body rows when the tail row is done, so the first
+       body beat can be offered while the last tail checkpoint still waits,
+       and a body beat taken first mixes that candidate's score.
+     - high
+     - bth_sel takes body beats only after the last tail checkpoint. An
+       assertion in bth_sel checks the beat order.
+     - every top-level soft test and the bth_sel unit test (pass)
+   * - G
+     - With ``ACCEPT`` at 0x1FFF the decision takes the lowest GD, and an
+       attempt that erases many symbols can find a wrong codeword of lower
+       GD than the transmitted one. The specification claimed that every
+       pattern with 2e+s < d at some attempt is corrected, which the
+       decision does not give.
+     - medium
+     - The specification states that such an attempt's candidate is the
+       transmitted codeword and that the decision takes another candidate
+       when its GD is lower. The tests check the attempt's candidate against
+       reedsolo and the decision against the model.
+     - top_soft_correct and top_soft_tail_wrong (pass); the reference model
+       test of the end-to-end claim runs as an expected failure
