@@ -7,7 +7,8 @@ module cmdq_order_env
     parameter int unsigned QUEUE_COUNT = 2,
     parameter int unsigned RING_INDEX_W = 2,
     parameter int unsigned TAG_COUNT = 4,
-    parameter int unsigned TAG_LIMIT = 3
+    parameter int unsigned TAG_LIMIT = 3,
+    parameter int unsigned WRITES_PER_QUEUE = 1
 ) (
     input logic                    i_clk,
     input logic [ QUEUE_COUNT-1:0] enable,
@@ -257,10 +258,11 @@ module cmdq_order_env
   end
 
   bth_cmdq #(
-      .QUEUE_COUNT (QUEUE_COUNT),
-      .RING_INDEX_W(RING_INDEX_W),
-      .TAG_COUNT   (TAG_COUNT),
-      .TAG_LIMIT   (TAG_LIMIT)
+      .QUEUE_COUNT     (QUEUE_COUNT),
+      .RING_INDEX_W    (RING_INDEX_W),
+      .TAG_COUNT       (TAG_COUNT),
+      .TAG_LIMIT       (TAG_LIMIT),
+      .WRITES_PER_QUEUE(WRITES_PER_QUEUE)
   ) u_dut (
       .i_clk                 (i_clk),
       .i_rst_n               (rst_n),
@@ -305,11 +307,12 @@ module cmdq_order_env
   );
 
   cmdq_order_props #(
-      .QUEUE_COUNT   (QUEUE_COUNT),
-      .RING_INDEX_W  (RING_INDEX_W),
-      .TAG_COUNT     (TAG_COUNT),
-      .TAG_LIMIT     (TAG_LIMIT),
-      .CHECK_USER_TAG(1'b1)
+      .QUEUE_COUNT     (QUEUE_COUNT),
+      .RING_INDEX_W    (RING_INDEX_W),
+      .TAG_COUNT       (TAG_COUNT),
+      .TAG_LIMIT       (TAG_LIMIT),
+      .WRITES_PER_QUEUE(WRITES_PER_QUEUE),
+      .CHECK_USER_TAG  (1'b1)
   ) u_props (
       .i_clk            (i_clk),
       .i_rst_n          (rst_n),
@@ -335,7 +338,7 @@ module cmdq_order_env
 
   // Invariants that make the order properties inductive
   localparam int unsigned ORDER_DEPTH = TAG_LIMIT;
-  localparam int unsigned WRITE_PTR_W = 2;
+  localparam int unsigned WRITE_PTR_W = $clog2(QUEUE_COUNT * WRITES_PER_QUEUE);
 
   for (genvar q = 0; q < QUEUE_COUNT; q++) begin : g_invariant
     qstate_e state;
@@ -370,7 +373,7 @@ module cmdq_order_env
     assign pending = u_dut.u_fetch.req_valid_r && (u_dut.u_fetch.req_r.queue_id == queue_t'(q));
     assign stat_pending = u_dut.u_status.stat_valid_r
         && (u_dut.u_status.stat_r.queue_id == queue_t'(q));
-    assign writing = u_dut.u_status.writing_r[q];
+    assign writing = (u_dut.u_status.flight_r[q] != '0);
     assign awaiting = writing && !stat_pending;
     assign running = (state == QSTATE_RUNNING) || (state == QSTATE_ABORTING);
     assign fetch_next = u_props.g_queue[q].start ? cons : u_props.fetch_next_r[q];
@@ -554,8 +557,22 @@ module cmdq_order_env
         assert (used_on(queue_t'(q)) == 32'(count));
 
         // A status write in progress is for the finished head
-        assert (!u_dut.u_status.writing_r[q] || ((count != '0) && tag_done[
+        assert ((u_dut.u_status.flight_r[q] == '0) || ((count != '0) && tag_done[
             u_dut.u_status.g_order[q].u_order.mem_r[rd_ptr][TAG_INDEX_W-1:0]]));
+
+        // The unsent list is the order list without the records in flight
+        assert (32'(u_dut.u_status.flight_r[q]) <= WRITES_PER_QUEUE);
+        assert (32'(u_dut.u_status.g_order[q].u_send.count_r)
+            == 32'(count) - 32'(u_dut.u_status.flight_r[q]));
+        assert (u_dut.u_status.g_order[q].u_send.wr_ptr_r == wr_ptr);
+        assert (32'(u_dut.u_status.g_order[q].u_send.rd_ptr_r)
+            == (32'(rd_ptr) + 32'(u_dut.u_status.flight_r[q])) % FIFO_DEPTH);
+        for (int i = 0; i < FIFO_DEPTH; i++) begin
+          if (32'(i) < 32'(count)) begin
+            assert (u_dut.u_status.g_order[q].u_send.mem_r[(32'(rd_ptr) + i) % FIFO_DEPTH]
+                == u_dut.u_status.g_order[q].u_order.mem_r[(32'(rd_ptr) + i) % FIFO_DEPTH]);
+          end
+        end
 
         // The shadow count of issued tags matches the table
         assert (32'(u_props.issued_count_r[q]) == issued_on(queue_t'(q)) + 32'(freeing_here));

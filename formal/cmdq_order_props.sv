@@ -8,6 +8,7 @@ module cmdq_order_props
     parameter int unsigned RING_INDEX_W = RING_IDX_W,
     parameter int unsigned TAG_COUNT = NUM_TAGS,
     parameter int unsigned TAG_LIMIT = TAGS_PER_QUEUE_MAX,
+    parameter int unsigned WRITES_PER_QUEUE = STATUS_WRITES_PER_QUEUE,
     parameter bit CHECK_USER_TAG = 1'b1
 ) (
     input logic                           i_clk,
@@ -33,7 +34,7 @@ module cmdq_order_props
 );
 
   localparam int unsigned OPEN_W = $clog2(TAG_LIMIT + PREFETCH_PER_QUEUE + 2);
-  localparam int unsigned WRITES_MAX = 4;
+  localparam int unsigned WRITES_MAX = QUEUE_COUNT * WRITES_PER_QUEUE;
   localparam int unsigned WRITE_PTR_W = $clog2(WRITES_MAX);
   localparam int unsigned WRITE_COUNT_W = $clog2(WRITES_MAX + 1);
   localparam int unsigned TAG_INDEX_W = (TAG_COUNT > 1) ? $clog2(TAG_COUNT) : 1;
@@ -55,6 +56,8 @@ module cmdq_order_props
   logic [WRITE_COUNT_W-1:0] write_count_r;
   logic check_cons_r;
   logic check_error_r;
+  logic check_late_r;
+  logic response_late;
   queue_t checked_queue_r;
   logic [RING_INDEX_W-1:0] checked_index_r;
 
@@ -75,6 +78,7 @@ module cmdq_order_props
 
   logic fetch_event;
   logic write_event;
+  logic write_new;
   // Only USER_TAG, RESULT and DESC_INDEX of a record take part in the order checks
   /* verilator lint_off UNUSEDSIGNAL */
   status_word0_t write_word0;
@@ -93,6 +97,7 @@ module cmdq_order_props
   logic [QUEUE_COUNT-1:0] ok_open_bounded;
   logic [QUEUE_COUNT-1:0] ok_tag_limit;
   logic ok_cons_after_write;
+  logic ok_late_drained;
   logic ok_writes_bounded;
   logic ok_response_expected;
   logic ok_tag_unique;
@@ -103,6 +108,7 @@ module cmdq_order_props
 
   assign fetch_event = i_desc_rd_valid && i_desc_rd_ready;
   assign write_event = i_stat_wr_valid && i_stat_wr_ready;
+  assign write_new = i_stat_wr_valid && !stat_wr_wait_r;
   assign write_word0 = status_word0_t'(i_stat_wr.record[63:0]);
   assign write_word1 = status_word1_t'(i_stat_wr.record[127:64]);
   assign job_event = i_job_valid && i_job_ready;
@@ -114,6 +120,8 @@ module cmdq_order_props
     logic start;
     logic fetch_here;
     logic write_here;
+    logic new_here;
+    logic late_here;
     logic drain_here;
     logic [OPEN_W-1:0] open_now;
     logic [KEY_W-1:0] expected_key;
@@ -124,10 +132,13 @@ module cmdq_order_props
     assign start = (state_past_r[q] == QSTATE_DISABLED) && (i_queue_stat[q].state != QSTATE_DISABLED);
     assign fetch_here = fetch_event && (i_desc_rd.queue_id == queue_t'(q));
     assign write_here = write_event && (i_stat_wr.queue_id == queue_t'(q));
+    assign new_here = write_new && (i_stat_wr.queue_id == queue_t'(q));
+    assign late_here = check_late_r && (checked_queue_r == queue_t'(q));
 
-    // A drain shows as DRAIN_COUNT stepping while the queue was in error
+    // A drain shows as DRAIN_COUNT stepping while the queue was in error. The step after a late
+    // response retires a record that was already written.
     assign drain_here = (state_past_r[q] == QSTATE_ERROR)
-        && (i_queue_stat[q].drain_count == drain_count_past_r[q] + 1'b1);
+        && (i_queue_stat[q].drain_count == drain_count_past_r[q] + 1'b1) && !late_here;
     assign open_now = open_r[q] - OPEN_W'(drain_here);
     assign expected_key = {queue_t'(q), retire_next_r[q]};
     assign job_here = job_event && (i_job.queue_id == queue_t'(q));
@@ -143,8 +154,10 @@ module cmdq_order_props
         || ((i_stat_wr.addr == i_queue_cfg[q].status_base
         + (addr_t'(retire_next_r[q]) << STATUS_SHIFT))
         && (write_word1.desc_index == 16'(retire_next_r[q])));
-    assign ok_write_state[q] = !write_here
-        || ((i_queue_stat[q].state != QSTATE_ERROR) && (i_queue_stat[q].state != QSTATE_DISABLED));
+    // A record offered before the queue failed may still be taken after it
+    assign ok_write_state[q] = (!write_here || (i_queue_stat[q].state != QSTATE_DISABLED))
+        && (!new_here || ((state_past_r[q] != QSTATE_ERROR)
+        && (state_past_r[q] != QSTATE_DISABLED)));
     assign ok_user_tag[q] = !write_here || !CHECK_USER_TAG
         || (write_word0.result == RES_DESC_READ_ERR)
         || (write_word0.user_tag[KEY_W-1:0] == expected_key);
@@ -186,6 +199,7 @@ module cmdq_order_props
   // Track status writes until their response
   assign ok_writes_bounded = (write_count_r < WRITE_COUNT_W'(WRITES_MAX)) || !write_event;
   assign ok_response_expected = !i_stat_rsp_valid || (write_count_r != '0);
+  assign response_late = (i_queue_stat[write_queue_r[write_head_r]].state == QSTATE_ERROR);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -194,6 +208,7 @@ module cmdq_order_props
       write_count_r <= '0;
       check_cons_r <= 1'b0;
       check_error_r <= 1'b0;
+      check_late_r <= 1'b0;
       checked_queue_r <= '0;
       checked_index_r <= '0;
     end else begin
@@ -207,8 +222,9 @@ module cmdq_order_props
       end
       write_count_r <= write_count_r + WRITE_COUNT_W'(write_event)
           - WRITE_COUNT_W'(i_stat_rsp_valid);
-      check_cons_r <= i_stat_rsp_valid && !i_stat_rsp_err;
-      check_error_r <= i_stat_rsp_valid && i_stat_rsp_err;
+      check_cons_r <= i_stat_rsp_valid && !i_stat_rsp_err && !response_late;
+      check_error_r <= i_stat_rsp_valid && i_stat_rsp_err && !response_late;
+      check_late_r <= i_stat_rsp_valid && response_late;
       checked_queue_r <= write_queue_r[write_head_r];
       checked_index_r <= write_index_r[write_head_r];
     end
@@ -226,6 +242,16 @@ module cmdq_order_props
     end else if (check_error_r) begin
       ok_cons_after_write = (cons == checked_index_r)
           && (i_queue_stat[checked_queue_r].state == QSTATE_ERROR);
+    end
+  end
+
+  // A late response leaves CONS and counts as a drain
+  always_comb begin
+    ok_late_drained = 1'b1;
+    if (check_late_r) begin
+      ok_late_drained = (i_queue_stat[checked_queue_r].state == QSTATE_ERROR)
+          && (i_queue_stat[checked_queue_r].drain_count
+          == drain_count_past_r[checked_queue_r] + 1'b1);
     end
   end
 
@@ -282,6 +308,7 @@ module cmdq_order_props
       assert (ok_no_loss == '1);
       assert (ok_open_bounded == '1);
       assert (ok_cons_after_write);
+      assert (ok_late_drained);
       assert (ok_writes_bounded);
       assert (ok_response_expected);
       assert (ok_tag_limit == '1);
@@ -312,6 +339,8 @@ module cmdq_order_props
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !active_r) ok_tag_limit == '1);
   a_cons_after_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !active_r) ok_cons_after_write);
+  a_late_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !active_r) ok_late_drained);
   a_writes_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !active_r) ok_writes_bounded);
   a_response_expected :

@@ -27,6 +27,9 @@ COND_ALWAYS = 0
 COND_CONSUMED = 1
 COND_LEFT = 2
 
+# Status writes of one queue that may be outstanding at once
+STATUS_WRITES_PER_QUEUE = 4
+
 # Rough cycle costs used for poll timeouts
 CYCLES_PER_JOB = 2000
 CYCLES_MIN_WAIT = 50000
@@ -745,8 +748,12 @@ class Scenario:
             untouched.cond = COND_ALWAYS
             if job.seq == queue.error_seq:
                 untouched.dst = job.expected_dst()
-            else:
-                untouched.dst = None
+                return [untouched]
+            untouched.dst = None
+            # A record sent before the error response returned is written but never consumed
+            if job.seq < queue.error_seq + STATUS_WRITES_PER_QUEUE:
+                done.dst = None
+                return [untouched, done]
             return [untouched]
         if queue.mode == "restarted_error":
             return [done]

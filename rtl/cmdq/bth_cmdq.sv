@@ -7,7 +7,8 @@ module bth_cmdq
     parameter int unsigned QUEUE_COUNT = NUM_QUEUES,
     parameter int unsigned RING_INDEX_W = RING_IDX_W,
     parameter int unsigned TAG_COUNT = NUM_TAGS,
-    parameter int unsigned TAG_LIMIT = TAGS_PER_QUEUE_MAX
+    parameter int unsigned TAG_LIMIT = TAGS_PER_QUEUE_MAX,
+    parameter int unsigned WRITES_PER_QUEUE = STATUS_WRITES_PER_QUEUE
 ) (
     input  logic                              i_clk,
     input  logic                              i_rst_n,
@@ -189,10 +190,11 @@ module bth_cmdq
   );
 
   bth_cmdq_status #(
-      .QUEUE_COUNT (QUEUE_COUNT),
-      .RING_INDEX_W(RING_INDEX_W),
-      .TAG_COUNT   (TAG_COUNT),
-      .TAG_LIMIT   (TAG_LIMIT)
+      .QUEUE_COUNT     (QUEUE_COUNT),
+      .RING_INDEX_W    (RING_INDEX_W),
+      .TAG_COUNT       (TAG_COUNT),
+      .TAG_LIMIT       (TAG_LIMIT),
+      .WRITES_PER_QUEUE(WRITES_PER_QUEUE)
   ) u_status (
       .i_clk                 (i_clk),
       .i_rst_n               (i_rst_n),

@@ -13,6 +13,9 @@ package bth_cmdq_pkg;
   localparam int unsigned WORD_REL = 2;
   localparam int unsigned WORD_DST = 3;
 
+  // Status writes in flight per queue, enough to cover the write response latency
+  localparam int unsigned STATUS_WRITES_PER_QUEUE = 4;
+
   // Byte offsets of ring entries as shifts
   localparam int unsigned DESC_SHIFT = 5;
   localparam int unsigned STATUS_SHIFT = 4;

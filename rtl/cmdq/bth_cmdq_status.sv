@@ -8,6 +8,7 @@ module bth_cmdq_status
     parameter int unsigned RING_INDEX_W = RING_IDX_W,
     parameter int unsigned TAG_COUNT = NUM_TAGS,
     parameter int unsigned TAG_LIMIT = TAGS_PER_QUEUE_MAX,
+    parameter int unsigned WRITES_PER_QUEUE = STATUS_WRITES_PER_QUEUE,
     localparam int unsigned TAG_COUNT_W = $clog2(TAG_LIMIT + 1)
 ) (
     input  logic                                            i_clk,
@@ -50,12 +51,14 @@ module bth_cmdq_status
 );
 
   localparam int unsigned TAG_INDEX_W = (TAG_COUNT > 1) ? $clog2(TAG_COUNT) : 1;
-  localparam int unsigned OPEN_COUNT_W = $clog2(QUEUE_COUNT + 1);
+  localparam int unsigned OPEN_DEPTH = QUEUE_COUNT * WRITES_PER_QUEUE;
+  localparam int unsigned OPEN_COUNT_W = $clog2(OPEN_DEPTH + 1);
+  localparam int unsigned FLIGHT_W = $clog2(WRITES_PER_QUEUE + 1);
 
   qstate_e [QUEUE_COUNT-1:0] state_r;
   logic [QUEUE_COUNT-1:0][RING_INDEX_W-1:0] cons_r;
   logic [QUEUE_COUNT-1:0][RING_INDEX_W-1:0] index_mask;
-  logic [QUEUE_COUNT-1:0] writing_r;
+  logic [QUEUE_COUNT-1:0][FLIGHT_W-1:0] flight_r;
   logic [QUEUE_COUNT-1:0] aborted_r;
   logic [QUEUE_COUNT-1:0] enable_r;
   logic [QUEUE_COUNT-1:0][15:0] drain_count_r;
@@ -66,6 +69,10 @@ module bth_cmdq_status
   logic [QUEUE_COUNT-1:0] head_done;
   logic [QUEUE_COUNT-1:0] empty;
   logic [QUEUE_COUNT-1:0] retire_pop;
+  logic [QUEUE_COUNT-1:0] send_valid;
+  tag_t [QUEUE_COUNT-1:0] send_tag;
+  logic [QUEUE_COUNT-1:0] send_pop;
+  logic [QUEUE_COUNT-1:0] send_push_ready;
 
   logic [QUEUE_COUNT-1:0] write_ready;
   logic [QUEUE_COUNT-1:0] write_grant;
@@ -77,6 +84,7 @@ module bth_cmdq_status
   status_word0_t word0;
   status_word1_t word1;
   logic stat_accept;
+  logic [RING_INDEX_W-1:0] send_index;
 
   logic open_valid;
   logic open_push_ready;
@@ -88,6 +96,8 @@ module bth_cmdq_status
   queue_t drain_queue;
   logic retire;
   queue_t retire_queue;
+  logic rsp_live;
+  logic rsp_late;
   logic rsp_ok;
   logic rsp_err;
 
@@ -102,6 +112,7 @@ module bth_cmdq_status
   // Tags of each queue in descriptor order
   for (genvar q = 0; q < QUEUE_COUNT; q++) begin : g_order
     logic [TAG_COUNT_W-1:0] order_count;
+    logic [TAG_COUNT_W-1:0] send_count;
 
     bth_fifo #(
         .WIDTH($bits(tag_t)),
@@ -119,14 +130,43 @@ module bth_cmdq_status
         .o_count     (order_count)
     );
 
+    // Keep a second copy of the order for the records not yet sent
+    bth_fifo #(
+        .WIDTH($bits(tag_t)),
+        .DEPTH(TAG_LIMIT)
+    ) u_send (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_clear     (1'b0),
+        .i_push_valid(i_alloc_valid && (i_alloc_queue == queue_t'(q))),
+        .o_push_ready(send_push_ready[q]),
+        .i_push_data (i_alloc_tag),
+        .o_pop_valid (send_valid[q]),
+        .i_pop_ready (send_pop[q]),
+        .o_pop_data  (send_tag[q]),
+        .o_count     (send_count)
+    );
+
     assign o_queue_tags[q] = order_count;
     assign index_mask[q] = RING_INDEX_W'(ring_mask(i_queue_cfg[q].size_log2));
     assign head_done[q] = order_valid[q] && i_tag_done[head_tag[q][TAG_INDEX_W-1:0]];
     assign empty[q] = !order_valid[q] && !i_fetch_pending[q];
-    // Allow one status write per queue in flight, so that a failed write is never followed by
-    // a record of the same queue that was already sent
-    assign write_ready[q] = head_done[q] && !writing_r[q] && (state_r[q] != QSTATE_ERROR);
-    assign drain_ready[q] = head_done[q] && (state_r[q] == QSTATE_ERROR);
+    assign write_ready[q] = send_valid[q] && i_tag_done[send_tag[q][TAG_INDEX_W-1:0]]
+        && (32'(flight_r[q]) < WRITES_PER_QUEUE) && (state_r[q] != QSTATE_ERROR);
+
+    // Drain only behind the records still in flight, which retire by their responses
+    assign drain_ready[q] = head_done[q] && (flight_r[q] == '0) && (state_r[q] == QSTATE_ERROR);
+    assign send_pop[q] = (write_load && write_grant[q]) || (drain && (drain_queue == queue_t'(q)));
+
+`ifndef SYNTHESIS
+    // Every held tag is either unsent or in flight
+    property p_send_behind_order;
+      @(posedge i_clk) disable iff (!i_rst_n)
+      32'(order_count) == 32'(send_count) + 32'(flight_r[q]);
+    endproperty
+    a_send_behind_order :
+    assert property (p_send_behind_order);
+`endif
   end
 
   // Pick the next status record to write, round robin
@@ -147,9 +187,13 @@ module bth_cmdq_status
   end
 
   assign write_load = !stat_valid_r && (write_ready != '0);
-  assign o_read_tag = head_tag[write_queue];
+  assign o_read_tag = send_tag[write_queue];
 
-  // Build the record from the head tag of the granted queue
+  // Place the record behind those already in flight
+  assign send_index = (cons_r[write_queue] + RING_INDEX_W'(flight_r[write_queue]))
+      & index_mask[write_queue];
+
+  // Build the record from the oldest unsent tag of the granted queue
   always_comb begin
     word0 = '0;
     word0.result = i_read_outcome.result;
@@ -162,7 +206,7 @@ module bth_cmdq_status
     word0.parked = i_read_outcome.parked;
     word1 = '0;
     word1.gd = 16'(i_read_outcome.gd);
-    word1.desc_index = 16'(cons_r[write_queue]);
+    word1.desc_index = 16'(send_index);
   end
 
   // Hold the status write until accepted
@@ -175,7 +219,7 @@ module bth_cmdq_status
       stat_valid_r <= 1'b1;
       stat_r.queue_id <= write_queue;
       stat_r.addr <= i_queue_cfg[write_queue].status_base
-          + (addr_t'(cons_r[write_queue]) << STATUS_SHIFT);
+          + (addr_t'(send_index) << STATUS_SHIFT);
       stat_r.record <= {word1, word0};
       last_write_r <= write_queue;
     end else if (i_stat_wr_ready) begin
@@ -190,7 +234,7 @@ module bth_cmdq_status
   // Queues of the status writes awaiting a response
   bth_fifo #(
       .WIDTH($bits(queue_t)),
-      .DEPTH(QUEUE_COUNT)
+      .DEPTH(OPEN_DEPTH)
   ) u_open (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -217,8 +261,12 @@ module bth_cmdq_status
   assign drain = !i_stat_rsp_valid && (drain_ready != '0);
   assign retire = i_stat_rsp_valid || drain;
   assign retire_queue = i_stat_rsp_valid ? rsp_queue : drain_queue;
-  assign rsp_ok = i_stat_rsp_valid && !i_stat_rsp_err;
-  assign rsp_err = i_stat_rsp_valid && i_stat_rsp_err;
+  // A response that reaches a queue already in error belongs to a record sent before the
+  // failure. It counts as a drain and moves neither CONS nor the error registers.
+  assign rsp_late = i_stat_rsp_valid && (state_r[rsp_queue] == QSTATE_ERROR);
+  assign rsp_live = i_stat_rsp_valid && !rsp_late;
+  assign rsp_ok = rsp_live && !i_stat_rsp_err;
+  assign rsp_err = rsp_live && i_stat_rsp_err;
 
   always_comb begin
     retire_pop = '0;
@@ -236,6 +284,7 @@ module bth_cmdq_status
     logic ok_here;
     logic err_here;
     logic drain_here;
+    logic late_here;
     logic [RING_INDEX_W-1:0] cons_loaded;
     qstate_e state_nxt;
 
@@ -244,6 +293,7 @@ module bth_cmdq_status
     assign ok_here = rsp_ok && (rsp_queue == queue_t'(q));
     assign err_here = rsp_err && (rsp_queue == queue_t'(q));
     assign drain_here = drain && (drain_queue == queue_t'(q));
+    assign late_here = rsp_late && (rsp_queue == queue_t'(q));
     assign start = (state_r[q] == QSTATE_DISABLED) && enable && !enable_r[q] && !abort;
     assign cons_loaded = (i_cons_load[q] && (state_r[q] == QSTATE_DISABLED))
         ? (RING_INDEX_W'(i_cons_load_value) & index_mask[q])
@@ -287,7 +337,7 @@ module bth_cmdq_status
       if (!i_rst_n) begin
         state_r[q] <= QSTATE_DISABLED;
         cons_r[q] <= '0;
-        writing_r[q] <= 1'b0;
+        flight_r[q] <= '0;
         aborted_r[q] <= 1'b0;
         enable_r[q] <= 1'b0;
         drain_count_r[q] <= '0;
@@ -301,11 +351,8 @@ module bth_cmdq_status
           cons_r[q] <= cons_loaded;
         end
 
-        if (write_load && write_grant[q]) begin
-          writing_r[q] <= 1'b1;
-        end else if (ok_here || err_here) begin
-          writing_r[q] <= 1'b0;
-        end
+        flight_r[q] <= flight_r[q] + FLIGHT_W'(write_load && write_grant[q])
+            - FLIGHT_W'(i_stat_rsp_valid && (rsp_queue == queue_t'(q)));
 
         // Hold the abort until the queue has nothing left
         if (abort) begin
@@ -316,7 +363,7 @@ module bth_cmdq_status
 
         if (err_here) begin
           drain_count_r[q] <= '0;
-        end else if (drain_here) begin
+        end else if (drain_here || late_here) begin
           drain_count_r[q] <= drain_count_r[q] + 1'b1;
         end
       end
@@ -406,7 +453,7 @@ module bth_cmdq_status
   assert property (p_open_push_ready);
 
   property p_open_bounded;
-    @(posedge i_clk) disable iff (!i_rst_n) open_count <= OPEN_COUNT_W'(QUEUE_COUNT);
+    @(posedge i_clk) disable iff (!i_rst_n) open_count <= OPEN_COUNT_W'(OPEN_DEPTH);
   endproperty
   a_open_bounded :
   assert property (p_open_bounded);
@@ -416,6 +463,12 @@ module bth_cmdq_status
   endproperty
   a_order_push_ready :
   assert property (p_order_push_ready);
+
+  property p_send_push_ready;
+    @(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> send_push_ready[i_alloc_queue];
+  endproperty
+  a_send_push_ready :
+  assert property (p_send_push_ready);
 
   // Only DESC_INDEX of the second record word is checked
   /* verilator lint_off UNUSEDSIGNAL */
@@ -429,22 +482,34 @@ module bth_cmdq_status
 
     assign accept_here = stat_accept && (stat_r.queue_id == queue_t'(q));
 
-    // Status writes of a queue follow its consumer index one at a time
+    logic [RING_INDEX_W-1:0] last_sent;
+
+    assign last_sent = (cons_r[q] + RING_INDEX_W'(flight_r[q]) - 1'b1) & index_mask[q];
+
+    // Status writes of a queue follow its consumer index in ring order
     property p_status_at_cons;
       @(posedge i_clk) disable iff (!i_rst_n)
-      accept_here |-> (stat_r.addr == i_queue_cfg[q].status_base
-          + (addr_t'(cons_r[q]) << STATUS_SHIFT))
-          && (stat_word1.desc_index == 16'(cons_r[q])) && writing_r[q];
+      accept_here && (state_r[q] != QSTATE_ERROR) |-> (flight_r[q] != '0)
+          && (stat_r.addr == i_queue_cfg[q].status_base + (addr_t'(last_sent) << STATUS_SHIFT))
+          && (stat_word1.desc_index == 16'(last_sent));
     endproperty
     a_status_at_cons :
     assert property (p_status_at_cons);
 
+    // A record loaded before an error may still be taken after it
     property p_no_write_in_error;
       @(posedge i_clk) disable iff (!i_rst_n)
-      accept_here |-> (state_r[q] != QSTATE_ERROR) && (state_r[q] != QSTATE_DISABLED);
+      (write_load && write_grant[q]) |-> (state_r[q] != QSTATE_ERROR)
+          && (state_r[q] != QSTATE_DISABLED);
     endproperty
     a_no_write_in_error :
     assert property (p_no_write_in_error);
+
+    property p_flight_bounded;
+      @(posedge i_clk) disable iff (!i_rst_n) 32'(flight_r[q]) <= WRITES_PER_QUEUE;
+    endproperty
+    a_flight_bounded :
+    assert property (p_flight_bounded);
 
     logic [RING_INDEX_W-1:0] cons_past_r;
 
@@ -464,7 +529,7 @@ module bth_cmdq_status
 
     property p_disabled_empty;
       @(posedge i_clk) disable iff (!i_rst_n)
-      (state_r[q] == QSTATE_DISABLED) |-> empty[q] && !writing_r[q];
+      (state_r[q] == QSTATE_DISABLED) |-> empty[q] && (flight_r[q] == '0);
     endproperty
     a_disabled_empty :
     assert property (p_disabled_empty);
