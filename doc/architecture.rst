@@ -143,9 +143,11 @@ folded in. A status record therefore never overtakes its data, and a write
 error never needs a second completion.
 
 bth_cmdq keeps completions in a reorder table and writes status records in
-descriptor order per queue. It frees a tag, and any context the job holds,
-only after the status write has been answered, and moves ``CONS`` at the same
-time. A tag is never reused while any unit can still refer to it.
+descriptor order per queue, with up to four writes of a queue in flight so
+that the write response latency does not limit the job rate. It frees a tag,
+and any context the job holds, only after the status write has been
+answered, and moves ``CONS`` at the same time. Writes still in flight when an
+earlier record of the queue fails are answered as drains. A tag is never reused while any unit can still refer to it.
 
 
 Hard path

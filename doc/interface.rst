@@ -496,8 +496,9 @@ Queue registers
    * -
      - [31:16]
      - ``DRAIN_COUNT``
-     - Jobs finished without a status write since the queue entered ERROR.
-       Cleared when the queue next leaves DISABLED.
+     - Jobs after the failed record that finished since the queue entered
+       ERROR. ``CONS`` never moves past their records. Cleared when the queue
+       next leaves DISABLED.
    * - ``DESC_BASE``
      - [31:5]
      - ``BASE``
@@ -1213,8 +1214,8 @@ given a tag and a profile copy, and its context claimed) when it is issued.
 Descriptor read errors, malformed descriptors and failed context claims
 complete without moving data.
 
-Status records of one queue are written in descriptor order, and more than one
-may be outstanding. Across queues the order is free. A status record is
+Status records of one queue are written in descriptor order, and up to 4 may
+be outstanding. Across queues the order is free. A status record is
 written only after every data write of its job has been answered.
 
 Queue states
@@ -1248,8 +1249,12 @@ Queue states
        stays at the failed record. Nothing more is fetched or issued. Issued
        jobs finish, including their data writes, but write no status record.
        Fetched descriptors that were not issued are dropped. Each of these
-       counts in ``DRAIN_COUNT``, and a context that would park is freed. Once
-       drained, the queue moves to DISABLED when ``ENABLE`` is 0.
+       counts in ``DRAIN_COUNT``, and a context that would park is freed.
+       Up to 3 records behind the failed one may already have been sent when
+       its error response returns, and these may be written. They count in
+       ``DRAIN_COUNT`` as well, and their responses move neither ``CONS`` nor
+       the error registers. Once drained, the queue moves to DISABLED when
+       ``ENABLE`` is 0.
 
 An abort leaves the descriptors that were never fetched in the ring, with
 ``CONS`` pointing at the first of them. ``ABORT`` written to a DISABLED queue

@@ -218,8 +218,7 @@ module bth_cmdq_status
     end else if (write_load) begin
       stat_valid_r <= 1'b1;
       stat_r.queue_id <= write_queue;
-      stat_r.addr <= i_queue_cfg[write_queue].status_base
-          + (addr_t'(send_index) << STATUS_SHIFT);
+      stat_r.addr <= i_queue_cfg[write_queue].status_base + (addr_t'(send_index) << STATUS_SHIFT);
       stat_r.record <= {word1, word0};
       last_write_r <= write_queue;
     end else if (i_stat_wr_ready) begin

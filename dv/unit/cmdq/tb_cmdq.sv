@@ -180,6 +180,10 @@ module tb_cmdq;
   bit stat_err_once[logic [31:0]];
   ring_idx_t prod[QUEUES];
   bit queue_err[QUEUES];
+  int unsigned err_cycle[QUEUES];
+  int unsigned late_count[QUEUES];
+  int unsigned stat_offered;
+  bit stat_held;
   bit abort_seen[QUEUES];
   bit abort_pending[QUEUES];
   bit abort_done_seen[QUEUES];
@@ -192,6 +196,7 @@ module tb_cmdq;
   int unsigned seen_done[QUEUES];
   int unsigned responses;
   int unsigned drained;
+  int unsigned late_drained;
   int unsigned tag_frees;
   int unsigned issue_log[$];
   int unsigned aborted_unissued;
@@ -559,7 +564,9 @@ module tb_cmdq;
     logic [127:0] expected;
 
     q = int'(stat_wr.queue_id);
-    expect_true(!queue_err[q], $sformatf("status write on queue %0d in error", q));
+    // A record offered in the cycle the error response arrived may still be taken
+    expect_true(!queue_err[q] || stat_offered <= err_cycle[q] + 2, $sformatf(
+                "status write on queue %0d in error", q));
     if (fetched[q].size() == 0) begin
       fail($sformatf("status write on queue %0d with nothing fetched", q));
       return;
@@ -604,10 +611,15 @@ module tb_cmdq;
       @(posedge clk);
       if (!rst_n) begin
         status_writes.delete();
+        stat_held = 1'b0;
         stat_wr_ready  <= 1'b0;
         stat_rsp_valid <= 1'b0;
         stat_rsp_err   <= 1'b0;
       end else begin
+        if (stat_wr_valid && !stat_held) begin
+          stat_offered = cycle;
+        end
+        stat_held = stat_wr_valid && !stat_wr_ready;
         if (stat_wr_valid && stat_wr_ready) begin
           accept_status();
         end
@@ -623,8 +635,12 @@ module tb_cmdq;
           stat_rsp_valid <= 1'b1;
           stat_rsp_err   <= write.err;
           responses++;
-          if (write.err) begin
+          if (queue_err[write.rec.queue_id]) begin
+            // Sent before the failed record was answered, so it drains
+            late_count[write.rec.queue_id]++;
+          end else if (write.err) begin
             queue_err[write.rec.queue_id] = 1'b1;
+            err_cycle[write.rec.queue_id] = cycle;
             if (!stopped[write.rec.queue_id]) begin
               stopped[write.rec.queue_id] = 1'b1;
               stop_cycle[write.rec.queue_id] = cycle;
@@ -964,6 +980,7 @@ module tb_cmdq;
     enable_queue(q, 1'b1);
     wait_state(q, QSTATE_RUNNING, 10);
     queue_err[q] = 1'b0;
+    late_count[q] = 0;
     abort_seen[q] = 1'b0;
     abort_done_seen[q] = 1'b0;
     stopped[q] = 1'b0;
@@ -982,14 +999,19 @@ module tb_cmdq;
       @(posedge clk);
     end
     wait_cycles(2);
-    expect_true(
-        32'(queue_stat[q].drain_count) == fetched[q].size(), $sformatf(
-        "queue %0d drained %0d, expected %0d", q, queue_stat[q].drain_count, fetched[q].size()));
+    expect_true(32'(queue_stat[q].drain_count) == fetched[q].size() + late_count[q], $sformatf(
+                "queue %0d drained %0d, expected %0d",
+                q,
+                queue_stat[q].drain_count,
+                fetched[q].size() + late_count[q]
+                ));
+    // Late records were answered, so their tags are counted with the responses
     drained += fetched[q].size();
+    late_drained += late_count[q];
     fetched[q].delete();
     cons = queue_stat[q].cons;
-    $display("[%0d] %s: queue %0d drained %0d after a status error, restarting at %0d", cycle,
-             test_name, q, queue_stat[q].drain_count, cons);
+    $display("[%0d] %s: queue %0d drained %0d (%0d sent) after a status error, restarting at %0d",
+             cycle, test_name, q, queue_stat[q].drain_count, late_count[q], cons);
     enable_queue(q, 1'b0);
     wait_state(q, QSTATE_DISABLED, 100);
     if (reload_cons) begin
@@ -1076,6 +1098,7 @@ module tb_cmdq;
       prod[q] = '0;
       fetched[q].delete();
       queue_err[q] = 1'b0;
+      late_count[q] = 0;
       abort_seen[q] = 1'b0;
       abort_pending[q] = 1'b0;
       abort_done_seen[q] = 1'b0;
@@ -1117,6 +1140,7 @@ module tb_cmdq;
     issue_log.delete();
     responses = 0;
     drained = 0;
+    late_drained = 0;
     result_count = '{default: 0};
     detail_count = '{default: 0};
     tag_frees = 0;
@@ -1493,7 +1517,8 @@ module tb_cmdq;
     end
     recover_error(2, 1'b1);
     end_test(20000);
-    expect_true(drained == 14, $sformatf("%0d descriptors drained, expected 14", drained));
+    expect_true(drained + late_drained == 14, $sformatf(
+                "%0d descriptors drained, expected 14", drained + late_drained));
   endtask
 
   // ENABLE cleared while running lets fetched work finish
