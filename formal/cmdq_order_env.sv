@@ -8,7 +8,7 @@ module cmdq_order_env
     parameter int unsigned RING_INDEX_W = 2,
     parameter int unsigned TAG_COUNT = 4,
     parameter int unsigned TAG_LIMIT = 3,
-    parameter int unsigned WRITES_PER_QUEUE = 1
+    parameter int unsigned WRITES_PER_QUEUE = 2
 ) (
     input logic                    i_clk,
     input logic [ QUEUE_COUNT-1:0] enable,
@@ -356,9 +356,11 @@ module cmdq_order_env
     logic [2:0] order_count;
     logic pending;
     logic stat_pending;
+    logic [2:0] flight;
     logic writing;
-    logic awaiting;
+    logic [2:0] awaiting;
     logic running;
+    logic [RING_INDEX_W-1:0] write_base;
 
     assign state = u_dut.u_status.state_r[q];
     assign cons = u_dut.u_status.cons_r[q];
@@ -373,8 +375,13 @@ module cmdq_order_env
     assign pending = u_dut.u_fetch.req_valid_r && (u_dut.u_fetch.req_r.queue_id == queue_t'(q));
     assign stat_pending = u_dut.u_status.stat_valid_r
         && (u_dut.u_status.stat_r.queue_id == queue_t'(q));
-    assign writing = (u_dut.u_status.flight_r[q] != '0);
-    assign awaiting = writing && !stat_pending;
+    assign flight = 3'(u_dut.u_status.flight_r[q]);
+    assign writing = (flight != '0);
+    assign awaiting = flight - 3'(stat_pending);
+
+    // Records in flight follow CONS, or the failed record and the drained ones
+    assign write_base = (state == QSTATE_ERROR)
+        ? RING_INDEX_W'(cons + 1'b1 + RING_INDEX_W'(u_dut.u_status.drain_count_r[q])) : cons;
     assign running = (state == QSTATE_RUNNING) || (state == QSTATE_ABORTING);
     assign fetch_next = u_props.g_queue[q].start ? cons : u_props.fetch_next_r[q];
     assign retire_now = u_props.retire_next_r[q] + RING_INDEX_W'(u_props.g_queue[q].drain_here);
@@ -418,53 +425,81 @@ module cmdq_order_env
         // The shadow retire pointer follows CONS
         assert (!running || u_props.g_queue[q].start
             || (u_props.retire_next_r[q] == RING_INDEX_W'(cons + RING_INDEX_W'(awaiting))));
-        assert ((state != QSTATE_ERROR) || !writing);
-        assert ((state != QSTATE_ERROR) || (retire_now == RING_INDEX_W'(cons + 1'b1
-            + RING_INDEX_W'(u_dut.u_status.drain_count_r[q]))));
+        assert ((state != QSTATE_ERROR)
+            || (retire_now == RING_INDEX_W'(write_base + RING_INDEX_W'(awaiting))));
 
-        // A status write in progress belongs to the head of a running queue
-        assert (!writing || (running && (order_count != '0)));
+        // Status writes in progress belong to the oldest records of a running or failed queue
+        assert (32'(flight) <= WRITES_PER_QUEUE);
+        assert (flight <= order_count);
+        assert (!writing || running || (state == QSTATE_ERROR));
         assert (!stat_pending || (writing
-            && (u_dut.u_status.stat_r.addr
-            == queue_cfg[q].status_base + (addr_t'(cons) << STATUS_SHIFT))
-            && (stat_word1.desc_index == 16'(cons))));
+            && (u_dut.u_status.stat_r.addr == queue_cfg[q].status_base
+            + (addr_t'(RING_INDEX_W'(write_base + RING_INDEX_W'(awaiting))) << STATUS_SHIFT))
+            && (stat_word1.desc_index == 16'(RING_INDEX_W'(write_base + RING_INDEX_W'(awaiting))))));
       end
     end
   end
 
   // Responses owed match the status writes accepted
-  logic [1:0] awaiting_count;
-  logic open_head;
-  logic [1:0] open_count;
+  localparam int unsigned OPEN_DEPTH = QUEUE_COUNT * WRITES_PER_QUEUE;
+  localparam int unsigned OPEN_PTR_W = $clog2(OPEN_DEPTH);
+
+  logic [3:0] awaiting_count;
+  logic [OPEN_PTR_W-1:0] open_head;
+  logic [3:0] open_count;
   logic [WRITE_PTR_W-1:0] write_head;
 
-  assign awaiting_count = 2'(g_invariant[0].awaiting) + 2'(g_invariant[1].awaiting);
+  assign awaiting_count = 4'(g_invariant[0].awaiting) + 4'(g_invariant[1].awaiting);
   assign open_head = u_dut.u_status.u_open.rd_ptr_r;
-  assign open_count = u_dut.u_status.u_open.count_r;
+  assign open_count = 4'(u_dut.u_status.u_open.count_r);
   assign write_head = u_props.write_head_r;
+
+  function automatic queue_t open_entry(int unsigned i);
+    return u_dut.u_status.u_open.mem_r[OPEN_PTR_W'(32'(open_head)+i)];
+  endfunction
+
+  // Index each outstanding write should carry, from its rank within its queue
+  function automatic logic [RING_INDEX_W-1:0] open_index(int unsigned i);
+    queue_t queue_id;
+    int unsigned rank;
+    queue_id = open_entry(i);
+    rank = 0;
+    for (int j = 0; j < OPEN_DEPTH; j++) begin
+      if ((32'(j) < i) && (open_entry(j) == queue_id)) begin
+        rank++;
+      end
+    end
+    return (queue_id == '0) ? RING_INDEX_W'(g_invariant[0].write_base + RING_INDEX_W'(rank))
+        : RING_INDEX_W'(g_invariant[1].write_base + RING_INDEX_W'(rank));
+  endfunction
+
+  function automatic int unsigned open_on(queue_t queue_id);
+    int unsigned count;
+    count = 0;
+    for (int i = 0; i < OPEN_DEPTH; i++) begin
+      if ((32'(i) < 32'(open_count)) && (open_entry(i) == queue_id)) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
 
   always @(posedge i_clk) begin
     if (rst_n && u_props.active_r) begin
       assert (open_count == awaiting_count);
       assert (32'(u_props.write_count_r) == 32'(open_count));
       assert (32'(stat_open_r) == 32'(open_count));
-      assert (u_dut.u_status.u_open.wr_ptr_r == (open_head ^ open_count[0]));
+      assert (32'(u_dut.u_status.u_open.wr_ptr_r)
+          == (32'(open_head) + 32'(open_count)) % OPEN_DEPTH);
       assert (u_props.write_tail_r == WRITE_PTR_W'(write_head + WRITE_PTR_W'(open_count)));
-      for (int i = 0; i < 2; i++) begin
+      assert (open_on(2'd0) == 32'(g_invariant[0].awaiting));
+      assert (open_on(2'd1) == 32'(g_invariant[1].awaiting));
+      for (int i = 0; i < OPEN_DEPTH; i++) begin
         if (32'(i) < 32'(open_count)) begin
-          assert (u_props.write_queue_r[WRITE_PTR_W'(write_head + WRITE_PTR_W'(i))]
-              == u_dut.u_status.u_open.mem_r[open_head ^ 1'(i)]);
-          assert (u_props.write_index_r[WRITE_PTR_W'(write_head + WRITE_PTR_W'(i))]
-              == u_dut.u_status.cons_r[u_dut.u_status.u_open.mem_r[open_head ^ 1'(i)]]);
-          assert (u_dut.u_status.u_open.mem_r[open_head^1'(i)] < queue_t'(QUEUE_COUNT));
+          assert (u_props.write_queue_r[WRITE_PTR_W'(write_head+WRITE_PTR_W'(i))] == open_entry(i));
+          assert (u_props.write_index_r[WRITE_PTR_W'(write_head+WRITE_PTR_W'(i))] == open_index(i));
+          assert (open_entry(i) < queue_t'(QUEUE_COUNT));
         end
-      end
-      if (open_count == 2'd2) begin
-        assert (u_dut.u_status.u_open.mem_r[0] != u_dut.u_status.u_open.mem_r[1]);
-      end
-      if (open_count != '0) begin
-        assert ((u_dut.u_status.u_open.mem_r[open_head] == 2'd0) ? g_invariant[0].awaiting
-            : g_invariant[1].awaiting);
       end
       assert (read_tail_r == READ_PTR_W'(32'(read_head_r) + 32'(read_count_r)));
       assert (read_count_r <= READ_COUNT_W'(READS_MAX));
@@ -556,9 +591,13 @@ module cmdq_order_env
         end
         assert (used_on(queue_t'(q)) == 32'(count));
 
-        // A status write in progress is for the finished head
-        assert ((u_dut.u_status.flight_r[q] == '0) || ((count != '0) && tag_done[
-            u_dut.u_status.g_order[q].u_order.mem_r[rd_ptr][TAG_INDEX_W-1:0]]));
+        // Status writes in progress are for finished records at the head
+        for (int i = 0; i < FIFO_DEPTH; i++) begin
+          if (32'(i) < 32'(u_dut.u_status.flight_r[q])) begin
+            assert (tag_done[u_dut.u_status.g_order[q].u_order.mem_r[(32'(rd_ptr) + i)
+                % FIFO_DEPTH][TAG_INDEX_W-1:0]]);
+          end
+        end
 
         // The unsent list is the order list without the records in flight
         assert (32'(u_dut.u_status.flight_r[q]) <= WRITES_PER_QUEUE);
@@ -707,10 +746,13 @@ module cmdq_order_env
           assert (3'(u_dut.u_check.state_r) == 3'd1 || !u_dut.u_check.desc_r.read_err);
         end
 
-        // The status write in progress carries the index of CONS
+        // The status write in progress carries the index behind those awaiting a response
         if (u_dut.u_status.stat_valid_r && (u_dut.u_status.stat_r.queue_id == queue_t'(q))) begin
           assert ((u_dut.u_status.stat_r.record[7:0] == RES_DESC_READ_ERR)
-              || (u_dut.u_status.stat_r.record[16+:KEY_W] == key_of(queue_t'(q), cons)));
+              || (u_dut.u_status.stat_r.record[16+:KEY_W] == key_of(
+              queue_t'(q),
+              RING_INDEX_W'(g_invariant[q].write_base + RING_INDEX_W'(g_invariant[q].awaiting))
+          )));
         end
       end
     end
@@ -797,6 +839,9 @@ module cmdq_order_env
       cover ((queue_stat[0].state == QSTATE_RUNNING) && error_seen_r[0]);
       // Abort with records written while aborting
       cover (evt_abort_done[1] && abort_write_r[1]);
+      // Two records of one queue awaiting their responses, and one answered after a failure
+      cover (stat_open_r == 4'd2 && u_dut.u_status.flight_r[0] == 2'd2);
+      cover (u_props.check_late_r);
       // Records made by the unit itself
       cover (stat_accept && (stat_word0.result == RES_DESC_READ_ERR));
       cover (stat_accept && (stat_word0.result == RES_MALFORMED)
