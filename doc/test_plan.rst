@@ -75,7 +75,7 @@ under ``dv/unit``.
      - bth_cmdq with a stub bth_dma and bth_ctx. Fetch order, priority,
        prefetch depth, tag limits, completions in random order, status order
        per queue, abort, descriptor read errors, status write errors with
-       drain and restart.
+       drain and restart, records already sent when an error returns.
    * - unit_dma
      - bth_dma with the AXI memory model. Unaligned buffers, 4 KB splits,
        8 reads outstanding, ``o_rready`` high with a stalled datapath, write
@@ -172,7 +172,7 @@ The last column names the finding of the design review that the test covers.
      - 2
    * - top_status_err_full
      - SLVERR on a status write with the job table full, traffic on another
-       queue, drain count, restart
+       queue, drain count, records sent behind the failed one, restart
      - 5
    * - top_abort_fetched
      - Abort with descriptors fetched and not issued
