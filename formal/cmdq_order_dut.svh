@@ -22,10 +22,11 @@
   logic busy;
 
   bth_cmdq #(
-      .QUEUE_COUNT (QUEUE_COUNT),
-      .RING_INDEX_W(RING_INDEX_W),
-      .TAG_COUNT   (TAG_COUNT),
-      .TAG_LIMIT   (TAG_LIMIT)
+      .QUEUE_COUNT     (QUEUE_COUNT),
+      .RING_INDEX_W    (RING_INDEX_W),
+      .TAG_COUNT       (TAG_COUNT),
+      .TAG_LIMIT       (TAG_LIMIT),
+      .WRITES_PER_QUEUE(WRITES_PER_QUEUE)
   ) u_dut (
       .i_clk                 (clk),
       .i_rst_n               (rst_n),
@@ -71,10 +72,11 @@
 
   // Order and loss checker
   cmdq_order_props #(
-      .QUEUE_COUNT (QUEUE_COUNT),
-      .RING_INDEX_W(RING_INDEX_W),
-      .TAG_COUNT   (TAG_COUNT),
-      .TAG_LIMIT   (TAG_LIMIT)
+      .QUEUE_COUNT     (QUEUE_COUNT),
+      .RING_INDEX_W    (RING_INDEX_W),
+      .TAG_COUNT       (TAG_COUNT),
+      .TAG_LIMIT       (TAG_LIMIT),
+      .WRITES_PER_QUEUE(WRITES_PER_QUEUE)
   ) u_props (
       .i_clk            (clk),
       .i_rst_n          (rst_n),
