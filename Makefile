@@ -13,7 +13,8 @@ PNR_TOP ?= $(TOP)
 RTL_LIST := rtl/bth.f
 PKG_FILES := rtl/pkg/bth_pkg.sv rtl/pkg/bth_gf_tables_pkg.sv rtl/pkg/bth_gf_pkg.sv
 JOBS := 4
-MUTANT_JOBS ?= 4
+MUTANT_JOBS ?= $(shell nproc)
+MUTANT_OPT ?= -O0
 SEED ?= 1
 TEST_TIMEOUT ?= 900
 FORMAL_TIMEOUT ?= 1800
@@ -41,6 +42,10 @@ VERILATOR_SIM := verilator --binary --assert --timing $(SIM_WARNINGS) --timescal
 	--x-assign unique --x-initial unique -j $(JOBS) -CFLAGS -I$(CURDIR)/sw/include lint/verilator.vlt
 SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
+# Pass options to the make run that compiles the model, for example OPT_FAST=-O0
+SIM_MAKE_ARGS ?=
+VERILATOR_SIM += $(addprefix -MAKEFLAGS ,$(SIM_MAKE_ARGS))
+
 # Coverage builds go to their own folders
 ifeq ($(COVERAGE),1)
 VERILATOR_SIM += --coverage
@@ -57,11 +62,12 @@ STDCELL_SLOW_LIB = $(SG13G2)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.l
 SRAM_SLOW_LIBS = $(wildcard $(SG13G2)/sg13g2_sram/lib/RM_IHPSG13_*_slow_1p08V_125C.lib)
 
 .PHONY: help lint lint-rtl lint-macros lint-header elab test test-top unit-test unit-gen \
-	unit-build unit-run top-build top-test top-gen top-run formal synth pnr mutants coverage \
+	unit-build unit-run top-build top-test top-gen top-run formal synth pnr mutants mutant-eqy coverage \
 	perf-hard test-models clean
 
 help:
-	@echo "CI targets: lint test elab formal mutants"
+	@echo "CI targets: lint test elab mutants"
+	@echo "By hand:    formal mutant-eqy"
 	@echo "Sign-off:   synth pnr coverage"
 	@echo "One test:   test-<unit> (units: $(UNITS)), test-top TESTS='<test> ...', perf-hard"
 
@@ -259,10 +265,16 @@ pnr:
 	@$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/pnr \
 		DESIGN_HOME=$(CURDIR) DESIGN_NAME=$(PNR_TOP) finish
 
-# Mutants
+# Mutants, built with little C++ optimization because each model runs for seconds only
 mutants:
+	$(call check_python,mutants)
 	@python3 scripts/mutants_run.py --table dv/mutants/table.tsv --waivers dv/mutants/waivers.tsv \
-		--python $(abspath $(PYTHON)) --jobs $(MUTANT_JOBS)
+		--python $(abspath $(PYTHON)) --jobs $(MUTANT_JOBS) --opt=$(MUTANT_OPT)
+
+# Equivalence proofs of the mutant rows that survive by design
+mutant-eqy:
+	@python3 scripts/mutants_run.py --table dv/mutants/table.tsv --waivers dv/mutants/waivers.tsv \
+		--python $(abspath $(PYTHON)) --jobs $(MUTANT_JOBS) --prove-only
 
 clean:
 	rm -rf $(filter-out $(BUILD)/venv,$(wildcard $(BUILD)/*))

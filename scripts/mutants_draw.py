@@ -284,9 +284,18 @@ def main():
     parser.add_argument("--table", type=pathlib.Path, default=pathlib.Path("dv/mutants/table.tsv"))
     parser.add_argument("--test", help="test that must catch the mutants, default unit/<unit>")
     parser.add_argument("--work", type=pathlib.Path, default=pathlib.Path("build/mutants/draw"))
+    parser.add_argument("--limit", type=int, default=30, help="most rows the table may hold")
+    parser.add_argument("--dry-run", action="store_true", help="print the rows without adding them")
     args = parser.parse_args()
 
+    # Leave the existing rows as they are and refuse to grow the table past its limit
     rows = read_table(args.table)
+    if len(rows) + args.count > args.limit:
+        sys.exit(f"mutants_draw: {args.table} holds {len(rows)} rows, {args.count} more would pass the limit "
+                 f"of {args.limit}")
+    owned = sum(row["unit"] == args.unit for row in rows)
+    if owned:
+        print(f"mutants_draw: {args.unit} already has {owned} rows, drawing {args.count} more")
     taken = {(row["file"], row["line"]) for row in rows}
     files = args.files or unit_files(args.unit)
     test = args.test or f"unit/{args.unit}"
@@ -317,15 +326,24 @@ def main():
 
     # Number the new rows after the existing ones and append them
     next_id = 1 + max((int(row["id"].lstrip("M")) for row in rows), default=0)
+    added = []
+    for path, number, text, code, kind in drawn:
+        mutant_id = f"M{next_id:03d}"
+        operator, new = mutate(code, kind, next_id)
+        old = text.strip()
+        new_line = old.replace(code, new, 1) if code in old else new
+        added.append("\t".join([mutant_id, args.unit, str(path), str(number), kind, old, new_line, test]) + "\n")
+        print(f"mutants_draw: {mutant_id} {path}:{number} {kind} {operator}: {old} -> {new_line}")
+        next_id += 1
+    if args.dry_run:
+        print(f"mutants_draw: dry run, {args.table} left as it was")
+        return 0
+    text = args.table.read_text()
     with args.table.open("a") as table:
-        for path, number, text, code, kind in drawn:
-            mutant_id = f"M{next_id:03d}"
-            operator, new = mutate(code, kind, next_id)
-            old = text.strip()
-            new_line = old.replace(code, new, 1) if code in old else new
-            table.write("\t".join([mutant_id, args.unit, str(path), str(number), kind, old, new_line, test]) + "\n")
-            print(f"mutants_draw: {mutant_id} {path}:{number} {kind} {operator}: {old} -> {new_line}")
-            next_id += 1
+        if text and not text.endswith("\n"):
+            table.write("\n")
+        table.writelines(added)
+    print(f"mutants_draw: added {len(added)} rows to {args.table}")
     return 0
 
 

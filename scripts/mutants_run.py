@@ -8,12 +8,21 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
 WAIVER_COLUMNS = ["id", "status", "reason", "eqy"]
 MAX_WAIVED = 2
 LINKED = ["Makefile", "dv", "lint", "scripts", "sw", "formal"]
+RUNTIME_OBJECTS = ["verilated.o", "verilated_threads.o", "verilated_timing.o"]
+
+print_lock = threading.Lock()
+
+
+def report(message):
+    with print_lock:
+        print(f"mutants: {message}", flush=True)
 
 
 def read_tsv(path, columns):
@@ -58,30 +67,58 @@ def run(command, cwd, log, timeout=None):
             return None
 
 
-def test_steps(test):
-    kind, _, name = test.partition("/")
-    if kind == "unit" and name:
-        return [["unit-gen", "unit-build", f"UNIT={name}"]], [["unit-run", f"UNIT={name}"]]
-    if kind == "top" and name:
-        return [["top-build"], ["top-gen", f"TEST={name}"]], [["top-run", f"TEST={name}"]]
-    return None, None
+class Test:
+    """Make steps of one named test and the folders its build writes."""
+
+    def __init__(self, name):
+        kind, _, target = name.partition("/")
+        self.valid = kind in ("unit", "top") and bool(target)
+        if kind == "unit":
+            self.generate = [["unit-gen", f"UNIT={target}"]]
+            self.build = [["unit-build", f"UNIT={target}"]]
+            self.run = [["unit-run", f"UNIT={target}"]]
+            self.objects = pathlib.Path("build/unit") / target / "obj"
+        else:
+            self.generate = [["top-gen", f"TEST={target}"]]
+            self.build = [["top-build"]]
+            self.run = [["top-run", f"TEST={target}"]]
+            self.objects = pathlib.Path("build/top/obj")
 
 
-def build_and_run(work, test, make_vars, run_timeout):
+def build_and_run(work, test, make_vars, run_timeout, generate=True):
     """Return 'build failed', 'timed out', 'failed' or 'passed' with the run time."""
-    build_steps, run_steps = test_steps(test)
     log = work / "mutant.log"
-    for step in build_steps:
+    for step in (test.generate if generate else []) + test.build:
         if run(["make", "--no-print-directory"] + step + make_vars, work, log) != 0:
             return "build failed", 0.0
     start = time.monotonic()
-    for step in run_steps:
+    for step in test.run:
         code = run(["make", "--no-print-directory"] + step + make_vars, work, log, timeout=run_timeout)
         if code is None:
             return "timed out", time.monotonic() - start
         if code != 0:
             return "failed", time.monotonic() - start
     return "passed", time.monotonic() - start
+
+
+def reuse_baseline(baseline, work, test):
+    """Copy the baseline's vectors and runtime objects into work, return the objects copied."""
+    source = baseline / "build"
+    for path in source.rglob("*"):
+        relative = path.relative_to(source)
+        if path.is_dir() or relative.suffix == ".log" or any(part.startswith("obj") for part in relative.parts):
+            continue
+        (work / "build" / relative).parent.mkdir(parents=True, exist_ok=True)
+        shutil.copy2(path, work / "build" / relative)
+    copied = []
+    for name in RUNTIME_OBJECTS:
+        found = baseline / test.objects / name
+        if found.exists():
+            (work / test.objects).mkdir(parents=True, exist_ok=True)
+            shutil.copy2(found, work / test.objects / name)
+            shutil.copy2(found.with_suffix(".d"), work / test.objects / found.with_suffix(".d").name)
+            copied.append(name)
+    return copied
 
 
 def apply_mutant(work, row):
@@ -98,20 +135,45 @@ def apply_mutant(work, row):
     return True
 
 
+def prove(root, work, row, eqy_file, jobs, timeout):
+    """Run the eqy proof of one row in a copy whose rtl/ holds the mutant and gold/ the original."""
+    tree = work / "eqy" / row["id"]
+    make_tree(tree, root)
+    if not apply_mutant(tree, row):
+        return "line gone"
+    (tree / "gold").symlink_to(root / "rtl")
+    log = tree / "eqy.log"
+    report(f"{row['id']} proving equivalence with {eqy_file}")
+    start = time.monotonic()
+    code = run(["eqy", "-f", str(root / eqy_file), "-d", "eqy", "-j", str(jobs)], tree, log, timeout=timeout)
+    seconds = time.monotonic() - start
+    if code == 0 and (tree / "eqy" / "PASS").exists():
+        return f"proved equivalent by eqy in {seconds:.0f} s"
+    if code is None:
+        return f"eqy timed out after {seconds:.0f} s"
+    reasons = [line.split("] run: ", 1)[-1] for line in log.read_text().splitlines() if "Could not prove" in line]
+    return "eqy did not prove it: " + ("; ".join(reasons) or f"exit code {code}, see {log}")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--table", type=pathlib.Path, required=True)
     parser.add_argument("--waivers", type=pathlib.Path, required=True,
                         help="rows with status waived or equivalent, a reason, and for an equivalent row "
-                        "the eqy file, run from the repository root, that proves it")
+                        "the eqy file that proves it")
     parser.add_argument("--python", required=True, help="Python with galois for the vector generators")
     parser.add_argument("--ids", nargs="*", help="run only these rows")
-    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--opt", default="-O0", help="C++ optimization of the models, baselines included")
     parser.add_argument("--timeout", type=float, default=900.0, help="longest run time in seconds")
+    parser.add_argument("--eqy-timeout", type=float, default=1200.0, help="longest eqy proof in seconds")
+    parser.add_argument("--prove-only", action="store_true", help="run only the eqy proofs of equivalent rows")
     parser.add_argument("--work", type=pathlib.Path, default=pathlib.Path("build/mutants"))
     args = parser.parse_args()
 
     root = pathlib.Path.cwd()
+    args.work = args.work.resolve()
+    stage_start = time.monotonic()
     rows = read_tsv(args.table, COLUMNS)
     waivers = {row["id"]: row for row in read_tsv(args.waivers, WAIVER_COLUMNS)}
     if args.ids:
@@ -130,83 +192,109 @@ def main():
         if row["status"] == "equivalent" and not (root / row["eqy"]).is_file():
             sys.exit(f"mutants: waiver {row['id']} names no eqy file")
 
-    # Keep lint warnings from failing mutant builds, since a fault often leaves a signal unused
-    make_jobs = max(1, 4 // args.jobs)
-    make_vars = [f"PYTHON={args.python}", f"JOBS={make_jobs}", f"TEST_TIMEOUT={int(args.timeout) + 60}",
-                 "SIM_WARNINGS=-Wall -Wno-fatal"]
+    tests = {name: Test(name) for name in sorted({row["test"] for row in rows})}
+    for name, test in tests.items():
+        if not test.valid:
+            sys.exit(f"mutants: test '{name}' must be unit/<unit> or top/<test>")
 
-    # Run each named test once on the unchanged RTL, a few at a time
-    tests = sorted({row["test"] for row in rows})
-    for test in tests:
-        if test_steps(test)[0] is None:
-            sys.exit(f"mutants: test '{test}' must be unit/<unit> or top/<test>")
+    # Split the cores between parallel builds, and keep lint warnings from failing them,
+    # since a fault often leaves a signal unused
+    cores = os.cpu_count() or 1
+    make_vars = [f"PYTHON={args.python}", f"JOBS={max(1, cores // args.jobs)}",
+                 f"TEST_TIMEOUT={int(args.timeout) + 60}", "SIM_WARNINGS=-Wall -Wno-fatal"]
+    report(f"{len(rows)} rows, {len(tests)} tests, {args.jobs} jobs, models built with {args.opt}")
 
-    def run_baseline(test):
-        work = args.work / "baseline" / test.replace("/", "_")
+    pool = concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs)
+
+    # Start the equivalence proofs first, since they are the longest jobs
+    proofs = {}
+    for row in rows:
+        waiver = waivers.get(row["id"])
+        if waiver and waiver["status"] == "equivalent":
+            proofs[row["id"]] = pool.submit(prove, root, args.work, row, waiver["eqy"], 2, args.eqy_timeout)
+    if args.prove_only:
+        failures = 0
+        for mutant_id, future in proofs.items():
+            result = future.result()
+            report(f"{mutant_id} {result}")
+            failures += not result.startswith("proved")
+        pool.shutdown()
+        report(f"{'FAIL' if failures else 'PASS'} in {time.monotonic() - stage_start:.0f} s")
+        return 1 if failures else 0
+
+    def run_baseline(name):
+        work = args.work / "baseline" / name.replace("/", "_")
         make_tree(work, root)
-        print(f"mutants: baseline {test}", flush=True)
-        return test, build_and_run(work, test, make_vars, args.timeout)
+        report(f"baseline {name}")
+        opt = f"SIM_MAKE_ARGS=OPT_FAST={args.opt}"
+        return name, build_and_run(work, tests[name], make_vars + [opt], args.timeout)
 
-    baseline = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for test, (result, seconds) in pool.map(run_baseline, tests):
-            baseline[test] = (result, seconds)
-            print(f"mutants: baseline {test} {result} in {seconds:.0f} s", flush=True)
-
-    def evaluate(row):
+    def evaluate(row, base_seconds):
         work = args.work / row["id"]
         make_tree(work, root)
         if not apply_mutant(work, row):
             return row, "line gone", 0.0
-        base_result, base_seconds = baseline[row["test"]]
-        if base_result != "passed":
-            return row, f"not run, {row['test']} {base_result} without the mutant", 0.0
+        test = tests[row["test"]]
+        baseline = args.work / "baseline" / row["test"].replace("/", "_")
+        old = " ".join(f"--old-file={name}" for name in reuse_baseline(baseline, work, test))
+        opt = f"SIM_MAKE_ARGS=OPT_FAST={args.opt} {old}".rstrip()
         limit = min(args.timeout, 10 * base_seconds + 60)
-        result, seconds = build_and_run(work, row["test"], make_vars, limit)
+        result, seconds = build_and_run(work, test, make_vars + [opt], limit, generate=False)
         outcome = {"build failed": "does not build", "timed out": "timed out", "failed": "killed",
                    "passed": "survived"}[result]
         if outcome == "killed":
             shutil.copy(work / "mutant.log", args.work / f"{row['id']}.log")
             shutil.rmtree(work)
+        report(f"{row['id']} {row['file']}:{row['line']} {row['kind']} {outcome} ({row['test']}, {seconds:.0f} s)")
         return row, outcome, seconds
 
-    # Run the rows, a few at a time
-    results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, outcome, seconds in pool.map(evaluate, rows):
-            print(f"mutants: {row['id']} {row['file']}:{row['line']} {row['kind']} {outcome} "
-                  f"({row['test']}, {seconds:.0f} s)", flush=True)
-            results.append((row, outcome))
+    # Run each named test on the unchanged RTL, and start its rows once it passes
+    baselines = [pool.submit(run_baseline, name) for name in tests]
+    results = {}
+    pending = []
+    for future in concurrent.futures.as_completed(baselines):
+        name, (result, seconds) = future.result()
+        report(f"baseline {name} {result} in {seconds:.0f} s")
+        for row in rows:
+            if row["test"] != name:
+                continue
+            if result == "passed":
+                pending.append(pool.submit(evaluate, row, seconds))
+            else:
+                results[row["id"]] = (row, f"not run, {name} {result} without the mutant")
+    for future in pending:
+        row, outcome, _ = future.result()
+        results[row["id"]] = (row, outcome)
+    pool.shutdown()
 
     # Accept survivors only with a waiver or an equivalence proof
     failures = 0
     counts = {}
-    for row, outcome in results:
+    for row in rows:
+        _, outcome = results[row["id"]]
         counts[outcome] = counts.get(outcome, 0) + 1
-        if outcome not in ("survived", "timed out") and not outcome.startswith("not run"):
+        if outcome.startswith("not run"):
+            report(f"{row['id']} {outcome}")
+            failures += 1
+            continue
+        if outcome not in ("survived", "timed out"):
             continue
         waiver = waivers.get(row["id"])
-        if outcome.startswith("not run"):
-            failures += 1
-        elif waiver and waiver["status"] == "waived":
-            print(f"mutants: {row['id']} {outcome}, waived: {waiver['reason']}")
+        if waiver and waiver["status"] == "waived":
+            report(f"{row['id']} {outcome}, waived: {waiver['reason']}")
         elif waiver and waiver["status"] == "equivalent":
-            eqy_dir = args.work / row["id"] / "eqy"
-            code = run(["eqy", "-f", waiver["eqy"], "-d", str(eqy_dir)], root, args.work / row["id"] / "eqy.log")
-            if code == 0:
-                print(f"mutants: {row['id']} {outcome}, proved equivalent by {waiver['eqy']}")
-            else:
-                print(f"mutants: {row['id']} {outcome}, equivalence proof {waiver['eqy']} did not pass")
-                failures += 1
+            proof = proofs[row["id"]].result()
+            report(f"{row['id']} {outcome}, {proof}")
+            failures += not proof.startswith("proved")
         else:
-            print(f"mutants: {row['id']} {outcome}, needs a test that catches it: {row['old']} -> {row['new']}")
+            report(f"{row['id']} {outcome}, needs a test that catches it: {row['old']} -> {row['new']}")
             failures += 1
     for outcome in ("does not build", "line gone"):
-        for row, result in results:
-            if result == outcome:
-                print(f"mutants: {row['id']} {outcome}, remove the row from {args.table}")
-    print("mutants: " + ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items())))
-    print(f"mutants: {'FAIL' if failures else 'PASS'}")
+        for row in rows:
+            if results[row["id"]][1] == outcome:
+                report(f"{row['id']} {outcome}, remove the row from {args.table}")
+    report(", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items())))
+    report(f"{'FAIL' if failures else 'PASS'} in {time.monotonic() - stage_start:.0f} s")
     return 1 if failures else 0
 
 

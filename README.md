@@ -54,16 +54,53 @@ engine. See the known issues.
 ## Running the tests
 
 The test command is `.ci/run`. It checks the tools, makes a Python virtual
-environment in `build/venv` with pinned galois, reedsolo and NumPy, and runs
+environment in `build/venv` with pinned galois, reedsolo and NumPy, runs
 
 ```
-make lint test elab formal mutants
+make lint test elab mutants
 ```
+
+and ends with the time and result of each stage. A missing tool fails the
+run before any stage starts.
 
 You can also run one part, for example `make test-hdd`, `make test-top
-TESTS=top_smoke`, `make perf-hard` or `make formal`. `make synth` and
-`make pnr` run outside CI. Pass `PYTHON=<python>` to use another environment
-with the same packages.
+TESTS=top_smoke` or `make perf-hard`. `make synth` and `make pnr` run
+outside CI. Pass `PYTHON=<python>` to use another environment with the same
+packages.
+
+`make formal` is not part of CI yet. It takes about five minutes, and CI is
+kept near ten minutes while the soft engine is not wired into `bth_top`. You
+must run it by hand after any change to a unit that has a proof (`bth_cmdq`,
+`bth_ctx`, the GF multiplier and inverter, `bth_gmd` and the Q-Channel of
+`bth_regs`).
+
+### Mutants
+
+`make mutants` applies each row of `dv/mutants/table.tsv` to its own copy of
+the RTL in `build/mutants`, builds the test named in the row and runs it. The
+mutant is killed only when its test fails, which includes the testbench's
+cycle watchdog. A mutant that does not build or that runs past its
+wall-clock limit is not killed. A row leaves the table only when it no
+longer builds or its line is gone, and the stage lists such rows.
+
+Every test first runs once on the unchanged RTL. Its mutants then reuse the
+baseline's vectors and Verilator runtime objects, and every model is compiled
+with `-O0` (`MUTANT_OPT`), because the C++ compile takes far longer than the
+run. The rows run on every core by default, and `MUTANT_JOBS` sets another
+number.
+
+A surviving mutant fails the stage unless `dv/mutants/waivers.tsv` holds a
+row for it. A row either waives it with a reason, for at most two mutants,
+or names an eqy setup that proves the mutant equivalent to the original.
+The proof runs in the stage, and `make mutant-eqy` runs the proofs alone.
+
+Rows are drawn per unit once its tests pass, up to 30 rows in all. The draw
+leaves the existing rows alone and appends the new ones, for example
+
+```
+python3 scripts/mutants_draw.py --unit sel --count 3 --dry-run
+python3 scripts/mutants_draw.py --unit sel --count 3
+```
 
 ## Measured results
 
