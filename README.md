@@ -93,6 +93,9 @@ A surviving mutant fails the stage unless `dv/mutants/waivers.tsv` holds a
 row for it. A row either waives it with a reason, for at most two mutants,
 or names an eqy setup that proves the mutant equivalent to the original.
 The proof runs in the stage, and `make mutant-eqy` runs the proofs alone.
+Rows M010 and M011 of `bth_enc` survive the encoder test and are proved
+equivalent by `formal/eqy/bth_enc_cache.eqy`, so no waiver is in use. The
+proof starts both designs from the state after one reset cycle.
 
 Rows are drawn per unit once its tests pass, up to 30 rows in all. The draw
 leaves the existing rows alone and appends the new ones, for example
@@ -145,8 +148,6 @@ parking and the toggle count are not wired at the top level.
   RS(255,223), so at the reset value of `ACCEPT` the soft path would accept
   almost nothing. The scale of the reliabilities or of the bound must be
   settled before the soft engine is wired in.
-- Mutant rows M010 and M011 (in `bth_enc`) are waived as not observable, with
-  the reason in `dv/mutants/waivers.tsv`, and no equivalence proof.
 - Top-level tests listed in `dv/known_failing.txt` fail for the reason given
   there and do not fail CI.
 
@@ -159,7 +160,7 @@ parking and the toggle count are not wired at the top level.
 | `dv/tb/`, `dv/model/`, `dv/tests/cases/` | top-level testbench, Python reference model, test cases |
 | `dv/algo/` | bit-exact algorithm model of the soft engine, used by its unit testbenches |
 | `dv/mutants/` | mutant table and waivers |
-| `formal/` | SymbiYosys proofs |
+| `formal/` | SymbiYosys proofs, and eqy proofs of mutant equivalence in `formal/eqy/` |
 | `syn/` | synthesis and layout setup for IHP SG13G2 |
 | `doc/` | specification, architecture, design review and test plan |
 | `sw/include/` | register header for software |
