@@ -202,8 +202,8 @@ def main():
     cores = os.cpu_count() or 1
     make_vars = [f"PYTHON={args.python}", f"JOBS={max(1, cores // args.jobs)}",
                  f"TEST_TIMEOUT={int(args.timeout) + 60}", "SIM_WARNINGS=-Wall -Wno-fatal"]
-    report(f"{len(rows)} rows, {len(tests)} tests, {args.jobs} jobs, models built with {args.opt}")
-
+    if not args.prove_only:
+        report(f"{len(rows)} rows, {len(tests)} tests, {args.jobs} jobs, models built with {args.opt}")
     pool = concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs)
 
     # Start the equivalence proofs first, since they are the longest jobs
@@ -213,6 +213,7 @@ def main():
         if waiver and waiver["status"] == "equivalent":
             proofs[row["id"]] = pool.submit(prove, root, args.work, row, waiver["eqy"], 2, args.eqy_timeout)
     if args.prove_only:
+        report(f"{len(proofs)} proofs, {args.jobs} jobs")
         failures = 0
         for mutant_id, future in proofs.items():
             result = future.result()
