@@ -1,8 +1,7 @@
-# Mutants of the bth_enc generator cache against the unchanged encoder
+# Mutant M010 of bth_enc against the unchanged encoder
 
 # Run from a copy of the tree whose rtl/ holds the mutant and whose gold/ links the
-# unchanged rtl/. Both designs start from the state that one reset cycle leaves, because
-# the cache and step registers differ before the first reset.
+# unchanged rtl/. Both designs start from the state that one reset cycle leaves.
 [gold]
 read_slang -D SYNTHESIS --top bth_enc gold/pkg/bth_pkg.sv gold/pkg/bth_gf_tables_pkg.sv gold/pkg/bth_gf_pkg.sv gold/common/bth_gf_mul.sv gold/common/bth_fifo.sv gold/enc/bth_enc.sv
 prep -top bth_enc
@@ -19,14 +18,13 @@ memory_map
 opt -fast
 sim -clock i_clk -resetn i_rst_n -rstlen 1 -n 1 -w
 
-# Match ports, registers and the multiplier operands. The state, cache valid bit and step
-# counter stay unmatched, so that each proof carries them as state and can find the
-# invariant that ties a differing cache bit or counter to the state.
+# Match ports, registers and multiplier operands. The state and the cache
+# valid bit stay unmatched, so that each proof carries both and can find the invariant that
+# a differing valid bit means a generator build is under way.
 [match *]
 nodefault
 gold-nomatch state_r
 gold-nomatch key_valid_r
-gold-nomatch gen_left_r
 gold-match i_*
 gold-match o_*
 gold-match *_r
@@ -37,6 +35,8 @@ gold-match acc_product
 [collect *]
 join *
 
+# Merge the registers that induction shows equal before PDR, which otherwise can take
+# many minutes on the generator lanes
 [strategy pdr]
 use sby
-engine abc pdr
+engine abc scorr; pdr

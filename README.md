@@ -94,8 +94,9 @@ row for it. A row either waives it with a reason, for at most two mutants,
 or names an eqy setup that proves the mutant equivalent to the original.
 The proof runs in the stage, and `make mutant-eqy` runs the proofs alone.
 Rows M010 and M011 of `bth_enc` survive the encoder test and are proved
-equivalent by `formal/eqy/bth_enc_cache.eqy`, so no waiver is in use. The
-proof starts both designs from the state after one reset cycle.
+equivalent by `formal/eqy/bth_enc_m010.eqy` and `formal/eqy/bth_enc_m011.eqy`,
+so no waiver is in use. Each proof starts both designs from the state after
+one reset cycle.
 
 Rows are drawn per unit once its tests pass, up to 30 rows in all. The draw
 leaves the existing rows alone and appends the new ones, for example
