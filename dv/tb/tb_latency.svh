@@ -50,7 +50,6 @@ always @(posedge clk) begin
   end
 end
 
-`ifdef TB_SOFT_WIRED
 // A decision starts where sel_out_valid rises
 logic sel_out_last;
 always @(posedge clk) begin
@@ -61,7 +60,6 @@ always @(posedge clk) begin
     sel_out_last <= u_dut.sel_out_valid;
   end
 end
-`endif
 
 function automatic void latency_arm();
   latency_probes.delete();
@@ -104,7 +102,6 @@ function automatic void latency_check(longint unsigned target);
       fail($sformatf("%s %s: the word never entered bth_syn", kind, probe.label));
       continue;
     end
-`ifdef TB_SOFT_WIRED
     if (i >= decision_cycles.size() || decision_cycles[i] <= syn_last_cycles[i]) begin
       fail($sformatf("%s %s: no decision offered on sel_out_valid", kind, probe.label));
       continue;
@@ -112,11 +109,6 @@ function automatic void latency_check(longint unsigned target);
     inner = decision_cycles[i] - syn_last_cycles[i];
     $display("[%0d] %s %s: %0d cycles from the last symbol into bth_syn to the decision, target %0d",
              cycle, kind, probe.label, inner, limit);
-`else
-    inner = 0;
-    fail($sformatf("%s %s: bth_top has no sel_out_valid in this build, so the decision cannot be timed",
-                   kind, probe.label));
-`endif
     $display("[%0d] %s %s: %0d cycles from the last read beat to the first AWVALID, target %0d",
              cycle, kind, probe.label, outer, limit);
     if (inner > limit || outer > limit) begin

@@ -54,16 +54,57 @@ engine. See the known issues.
 ## Running the tests
 
 The test command is `.ci/run`. It checks the tools, makes a Python virtual
-environment in `build/venv` with pinned galois, reedsolo and NumPy, and runs
+environment in `build/venv` with pinned galois, reedsolo and NumPy, runs
 
 ```
-make lint test elab formal mutants
+make lint test elab mutants
 ```
+
+and ends with the time and result of each stage. A missing tool fails the
+run before any stage starts.
 
 You can also run one part, for example `make test-hdd`, `make test-top
-TESTS=top_smoke`, `make perf-hard` or `make formal`. `make synth` and
-`make pnr` run outside CI. Pass `PYTHON=<python>` to use another environment
-with the same packages.
+TESTS=top_smoke` or `make perf-hard`. `make synth` and `make pnr` run
+outside CI. Pass `PYTHON=<python>` to use another environment with the same
+packages.
+
+`make formal` is not part of CI yet. It takes about five minutes, and CI is
+kept near ten minutes while the soft engine is not wired into `bth_top`. You
+must run it by hand after any change to a unit that has a proof (`bth_cmdq`,
+`bth_ctx`, the GF multiplier and inverter, `bth_gmd` and the Q-Channel of
+`bth_regs`).
+
+### Mutants
+
+`make mutants` applies each row of `dv/mutants/table.tsv` to its own copy of
+the RTL in `build/mutants`, builds the test named in the row and runs it. The
+mutant is killed only when its test fails, which includes the testbench's
+cycle watchdog. A mutant that does not build or that runs past its
+wall-clock limit is not killed. A row leaves the table only when it no
+longer builds or its line is gone, and the stage lists such rows.
+
+Every test first runs once on the unchanged RTL. Its mutants then reuse the
+baseline's vectors and Verilator runtime objects, and every model is compiled
+with `-O0` (`MUTANT_OPT`), because the C++ compile takes far longer than the
+run. The rows run on every core by default, and `MUTANT_JOBS` sets another
+number.
+
+A surviving mutant fails the stage unless `dv/mutants/waivers.tsv` holds a
+row for it. A row either waives it with a reason, for at most two mutants,
+or names an eqy setup that proves the mutant equivalent to the original.
+The proof runs in the stage, and `make mutant-eqy` runs the proofs alone.
+Rows M010 and M011 of `bth_enc` survive the encoder test and are proved
+equivalent by `formal/eqy/bth_enc_m010.eqy` and `formal/eqy/bth_enc_m011.eqy`,
+so no waiver is in use. Each proof starts both designs from the state after
+one reset cycle.
+
+Rows are drawn per unit once its tests pass, up to 30 rows in all. The draw
+leaves the existing rows alone and appends the new ones, for example
+
+```
+python3 scripts/mutants_draw.py --unit sel --count 3 --dry-run
+python3 scripts/mutants_draw.py --unit sel --count 3
+```
 
 ## Measured results
 
@@ -108,8 +149,6 @@ parking and the toggle count are not wired at the top level.
   RS(255,223), so at the reset value of `ACCEPT` the soft path would accept
   almost nothing. The scale of the reliabilities or of the bound must be
   settled before the soft engine is wired in.
-- Mutant rows M010 and M011 (in `bth_enc`) are waived as not observable, with
-  the reason in `dv/mutants/waivers.tsv`, and no equivalence proof.
 - Top-level tests listed in `dv/known_failing.txt` fail for the reason given
   there and do not fail CI.
 
@@ -122,7 +161,7 @@ parking and the toggle count are not wired at the top level.
 | `dv/tb/`, `dv/model/`, `dv/tests/cases/` | top-level testbench, Python reference model, test cases |
 | `dv/algo/` | bit-exact algorithm model of the soft engine, used by its unit testbenches |
 | `dv/mutants/` | mutant table and waivers |
-| `formal/` | SymbiYosys proofs |
+| `formal/` | SymbiYosys proofs, and eqy proofs of mutant equivalence in `formal/eqy/` |
 | `syn/` | synthesis and layout setup for IHP SG13G2 |
 | `doc/` | specification, architecture, design review and test plan |
 | `sw/include/` | register header for software |
