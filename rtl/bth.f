@@ -1,6 +1,7 @@
 rtl/pkg/bth_pkg.sv
 rtl/pkg/bth_gf_tables_pkg.sv
 rtl/pkg/bth_gf_pkg.sv
+rtl/pkg/bth_gmd_pkg.sv
 -f rtl/common/common.f
 -f rtl/regs/bth_regs.f
 -f rtl/cmdq/bth_cmdq.f

@@ -1,6 +1,5 @@
 +incdir+dv/tb
 dv/tb/tb_top.vlt
-rtl/gmd/bth_gmd_pkg.sv
 dv/tb/bth_axi_mem.sv
 dv/tb/bth_apb_bfm.sv
 dv/tb/tb_gmd_link_mon.sv

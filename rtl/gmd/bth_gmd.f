@@ -1,4 +1,3 @@
-rtl/gmd/bth_gmd_pkg.sv
 rtl/gmd/bth_gmd_ctrl.sv
 rtl/gmd/bth_gmd_tail.sv
 rtl/gmd/bth_gmd_script.sv

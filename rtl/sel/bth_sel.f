@@ -1,4 +1,3 @@
-rtl/gmd/bth_gmd_pkg.sv
 rtl/sel/bth_sel_pkg.sv
 rtl/sel/bth_sel_rows.sv
 rtl/sel/bth_sel_score.sv

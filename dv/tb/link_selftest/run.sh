@@ -15,7 +15,7 @@ mkdir -p "$out"
 echo "link-selftest: building the link monitor on bth_gmd"
 verilator --binary --assert --timing -Wall --timescale 1ns/1ps --x-assign unique --x-initial unique -j 2 \
   lint/verilator.vlt --top-module tb_top --Mdir "$out/obj" \
-  rtl/pkg/bth_pkg.sv rtl/pkg/bth_gf_tables_pkg.sv rtl/pkg/bth_gf_pkg.sv -f rtl/common/common.f \
+  rtl/pkg/bth_pkg.sv rtl/pkg/bth_gf_tables_pkg.sv rtl/pkg/bth_gf_pkg.sv rtl/pkg/bth_gmd_pkg.sv -f rtl/common/common.f \
   -f rtl/gmd/bth_gmd.f dv/tb/tb_top.vlt dv/tb/tb_gmd_link_mon.sv dv/tb/link_selftest/tb_top.sv \
   > "$out/build.log" 2>&1 || { tail -n 40 "$out/build.log"; echo "link-selftest: build failed"; exit 1; }
 
