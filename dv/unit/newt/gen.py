@@ -10,21 +10,12 @@ import reedsolo
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "algo"))
 import gmd_algo as algo  # noqa: E402
+from words import encode  # noqa: E402
 
 SEED = 20260313
 LANES = algo.LANES
 SLOTS = 24
 
-reedsolo.init_tables(prim=algo.PRIM, generator=2, c_exp=8)
-
-
-def encode(code, data):
-    """Systematic codeword, reedsolo's for n <= 255 and the cyclic part plus its extension for n = 256."""
-    if not code.ext:
-        return list(reedsolo.rs_encode_msg(bytearray(data), code.check, fcr=code.first_root))
-    cyclic = list(reedsolo.rs_encode_msg(bytearray(data), code.check - 1, fcr=code.first_root))
-    last_root = reedsolo.gf_pow(2, (code.first_root + code.check - 1) % 255)
-    return cyclic + [reedsolo.gf_poly_eval(bytearray(cyclic), last_root)]
 
 
 def reference_syndromes(code, word):

@@ -11,8 +11,8 @@ import reedsolo
 REPO = pathlib.Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(REPO / "dv" / "algo"))
 import gmd_algo as algo  # noqa: E402
+from words import codeword, corrupt, least_reliable  # noqa: E402
 
-reedsolo.init_tables(prim=algo.PRIM, generator=2, c_exp=8)
 
 SEED = 20261221
 LANES = algo.LANES
@@ -31,35 +31,6 @@ def fail(text):
 
 
 # ---------------------------------------------------------------- codes and words
-
-def encode(code, data):
-    """Systematic codeword in position order, extended for n = 256."""
-    if not code.ext:
-        word = list(reedsolo.rs_encode_msg(bytearray(data), code.check, fcr=code.first_root))
-    else:
-        cyclic = list(reedsolo.rs_encode_msg(bytearray(data), code.check - 1, fcr=code.first_root))
-        last = reedsolo.gf_pow(2, (code.first_root + code.check - 1) % 255)
-        word = cyclic + [reedsolo.gf_poly_eval(bytearray(cyclic), last)]
-    if any(algo.syndromes(code, word)):
-        fail("encoder gave a word with a nonzero syndrome")
-    return word
-
-
-def codeword(code, rng):
-    return encode(code, [rng.randrange(256) for _ in range(code.k)])
-
-
-def corrupt(word, positions, rng):
-    for t in positions:
-        word[t] ^= rng.randrange(1, 256)
-
-
-def least_reliable(code, rel, count):
-    """Received positions of the lowest reliability, the least reliable first."""
-    order = algo.newton_order(code, rel)
-    received = order[:code.n - len(code.held())]
-    return list(reversed(received))[:count]
-
 
 def channel_rel(code, rng, wrong, uniform=False, noise=0.15):
     """Reliabilities of a word: mostly 15 with low values at the errors, or uniform."""
