@@ -189,6 +189,17 @@ slots, so the input stalls when the store is full and nothing is dropped. The
 soft queue serves the highest-priority queue first and the oldest word within
 a queue.
 
+bth_hdd hands a word to the soft queue with its header, its word store slot
+and its syndromes, and keeps no outcome for it. The hand-off leaves from the
+output stage after the word's rows have drained, so no read of the slot is
+still in flight. The queue sits on the core clock and holds up to eight
+words, one for every stream slot, so it never refuses one. bth_sort,
+bth_newt, bth_gmd and bth_sel run on the soft engine's clock, whose gate is
+enabled while the queue holds a word, while any of the four units is busy
+and while bth_sel still has an output, a slot free or a word store access
+pending. An aborted word still flows through bth_sort and bth_newt, whose
+times are bounded, and bth_gmd ends its pass at once.
+
 Order and tail
 ~~~~~~~~~~~~~~
 

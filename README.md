@@ -37,8 +37,9 @@ These work at the top level and are covered by its tests:
 - APB4 register file with eight code profiles, four queue rings, interrupts
   and an AMBA Q-Channel that grants quiescence only when the core is idle.
 - Descriptor fetch on four strict-priority queues with per-queue in-order
-  status records, abort, descriptor checks with a reason code, and a queue
-  error state with drain and restart.
+  status records (up to four status writes of a queue in flight), abort,
+  descriptor checks with a reason code, and a queue error state with drain
+  and restart.
 - AXI4 64-bit manager with eight reads outstanding, unaligned buffers, bursts
   split at 4 KB, and status records written only after their data.
 - ENCODE and RELEASE: systematic encoding with the generator computed at job
@@ -46,10 +47,16 @@ These work at the top level and are covered by its tests:
 - DECODE on the hard path: syndromes, errors-and-erasures Berlekamp-Massey,
   Chien search and Forney at one symbol per cycle, with the failure rules of
   the specification.
+- DECODE on the soft path, for words that fail hard under policy 1 and for
+  every word under policy 2: a soft queue served by queue priority, the
+  stable counting sort into the Newton order, the erasure decoder on 32
+  lanes, the time-domain modified Berlekamp-Massey engine with every GMD
+  attempt in one pass, and selection by generalized distance under the
+  profile's acceptance limit with a syndrome check before any write.
+- A clock gate of its own for the soft engine, open only while a word waits
+  or a pass runs, and operand isolation of the Forney stage.
 
-These units are built and pass their own testbenches, but are not yet
-wired into `bth_top`: `bth_sort`, `bth_newt` and `bth_gmd` of the soft
-engine. See the known issues.
+Parking and RESUME are not built yet. See the known issues.
 
 ## Running the tests
 
@@ -69,7 +76,8 @@ outside CI. Pass `PYTHON=<python>` to use another environment with the same
 packages.
 
 `make formal` is not part of CI yet. It takes about five minutes, and CI is
-kept near ten minutes while the soft engine is not wired into `bth_top`. You
+kept near ten minutes while parking and RESUME are not built, so not every
+unit runs at the top level. You
 must run it by hand after any change to a unit that has a proof (`bth_cmdq`,
 `bth_ctx`, the GF multiplier and inverter, `bth_gmd` and the Q-Channel of
 `bth_regs`).
@@ -98,57 +106,64 @@ equivalent by `formal/eqy/bth_enc_m010.eqy` and `formal/eqy/bth_enc_m011.eqy`,
 so no waiver is in use. Each proof starts both designs from the state after
 one reset cycle.
 
-Rows are drawn per unit once its tests pass, up to 30 rows in all. The draw
-leaves the existing rows alone and appends the new ones, for example
-
-```
-python3 scripts/mutants_draw.py --unit sel --count 3 --dry-run
-python3 scripts/mutants_draw.py --unit sel --count 3
-```
+Rows are drawn per unit once its tests pass, up to 30 rows in all, and the
+table now holds all 30. The draw leaves the existing rows alone and appends
+the new ones, as `python3 scripts/mutants_draw.py --unit sel --count 3` did
+for the last three. A row whose line an edit moves follows its line.
 
 ## Measured results
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Hard-path throughput, 200 back-to-back RS(255,223), 40-cycle memory | >= 0.95 symbols per cycle | 0.985 symbols per cycle (51,000 symbols in 51,734 cycles) | `make perf-hard` |
-| Hard decoder alone, 200 back-to-back RS(255,223) words | >= 0.95 symbols per cycle | 0.9961 symbols per cycle | `make test-hdd` |
-| Synthesis of `bth_top` at 64 MHz, slow corner (1.08 V, 125 C), before placement | no negative setup slack | +4.196 ns worst setup slack, 120,637 cells, 2 SRAM macros | `make synth` |
-| Soft pass of `bth_gmd` alone, worst-case RS(255,223) | part of the 1,200-cycle budget | 322 cycles from tail record to last body row | `make test-gmd` |
-| Starting values of `bth_newt` alone, d-1 = 32 | part of the 1,200-cycle budget | 66 cycles | `make test-newt` |
+| Hard-path throughput, 200 back-to-back RS(255,223), 40-cycle memory | >= 0.95 symbols per cycle | 0.985 symbols per cycle | `make perf-hard` |
+| Soft decision, worst-case RS(255,223), soft engine idle, last read beat to first AWVALID | <= 1,200 cycles | 967 cycles (758 to 769 from the last symbol into `bth_syn` to the decision) | `make perf-soft` |
+| Queued soft decision, one pass ahead | <= 2,400 cycles | 1,395 cycles | `make perf-soft` |
+| Flop toggles per symbol, 200 error-free RS(255,223) words against the same count at Es/N0 = 5.0 dB with policy 2 | <= 20% | 19.5% (244.8 against 1,254.2 per symbol); 68.0% against policy 2 on error-free words | `make perf-toggle` |
+| Selection alone, end of pass to first output beat, worst-case RS(255,223) | part of the 1,200-cycle budget | at most 107 cycles | `make test-sel` |
+| Synthesis of `bth_top` at 64 MHz, slow corner (1.08 V, 125 C), before placement | no negative setup slack | SYNTH_RESULT | `make synth` |
 
-The soft-decision latency (1,200 cycles), the resume latency (300 cycles)
-and the toggle ratio (20%) are not measured yet, because the soft engine,
-parking and the toggle count are not wired at the top level.
+The resume latency (300 cycles) is not measured, because parking and RESUME
+are not built.
 
 ## Known issues
 
-- The soft engine is not complete. `bth_sel` is not built, and `bth_sort`,
-  `bth_newt` and `bth_gmd` are not wired into `bth_top`. A word that the hard
-  path cannot correct completes as FAILED whatever the policy, and policy 2
-  (soft always) takes the hard path.
 - Parking and RESUME are not built. A DECODE with PARK claims its context and
-  frees it at completion, so no context is ever parked and every RESUME
-  completes CTX_NOT_FREE. `bth_gmd` has no state-bank save and load.
-- The soft engine has no clock gate of its own yet, and the toggle count is
-  not wired.
-- The soft-latency, resume-latency and toggle figures are not measured.
-- `make pnr` has not completed a layout of the design. A unit-level run of
-  `bth_enc` reached global route with +3.05 ns slack but detailed route did
-  not finish in the time allowed, and no gate-level simulation from X has run.
+  frees it at completion, so a word that fails completes FAILED instead of
+  FAILED_PARKED, no context is ever parked and every RESUME completes
+  CTX_NOT_FREE. The soft engine has no state-bank save and load. The
+  algorithm model of a resume is built and checked against a fresh decode
+  (`dv/algo`), and `top_resume` and `top_ctx_claims` fail as listed.
+- The Q-Channel test of quiescence with contexts parked waits for parking.
+- Back-to-back DECODE of RS(64,48) takes about 66.5 cycles per word against
+  the 64 that the specification's rate rule allows (`top_short_codes`). The
+  input stream carries a header beat and 64 symbols per word, and the
+  measured window adds about 256 cycles of fill and drain, so one symbol per
+  cycle cannot reach the rule. RS(16,14) takes about 25.5 cycles per word and
+  meets it.
+- The soft decision takes the candidate with the lowest generalized
+  distance, so with `ACCEPT` at 0x1FFF a word whose pattern one attempt
+  corrects is still decided for another codeword when that one has a lower
+  distance. The tests check every attempt's candidate against reedsolo and
+  the decision against the model. A reference-model test of the stronger
+  claim runs as an expected failure.
+- The toggle ratio meets its target by a small margin (19.5% against 20%),
+  on one seed.
+- `perf_soft` measures one profile. Jobs of interleaved profiles are not in
+  it yet.
+- The hard-path hand-off to the soft queue carries the header and syndromes
+  through the three stages of `bth_hdd`, about 1,100 flops.
+- Synthesis of the whole block has grown to about 377,000 cells with the
+  soft engine. `make pnr` has not completed a layout of the design, and no
+  gate-level simulation from X has run. A unit-level run of `bth_enc`
+  reached global route with +3.05 ns slack, but detailed route did not
+  finish in the time allowed.
 - `make coverage` is wired but not run in CI, and the 90% line and branch
   target is not measured.
-- Back-to-back DECODE jobs of short codes miss the specification's rate rule
-  (about 49 cycles per RS(16,14) word and 66.5 per RS(64,48) word against 32
-  and 64), because each job pays its descriptor and status overheads.
 - The hard path holds up to four words (syndromes, Berlekamp-Massey, Chien
-  search and output), one more than the architecture planned, and its
-  decision comes about 136 cycles after the last symbol of an RS(255,223)
-  word against the 120 the soft-latency budget allows for it.
-- With the test plan's reliability quantizer, a typical word's generalized
-  distance is about 2,000 against Forney's bound of 15d = 495 for
-  RS(255,223), so at the reset value of `ACCEPT` the soft path would accept
-  almost nothing. The scale of the reliabilities or of the bound must be
-  settled before the soft engine is wired in.
+  search and output), one more than the architecture planned.
+- A soft word that the queue has offered to `bth_sort` stays at its head
+  until taken, so a more urgent word that arrives during a pass waits
+  behind that one word.
 - Top-level tests listed in `dv/known_failing.txt` fail for the reason given
   there and do not fail CI.
 
