@@ -116,11 +116,12 @@ for the last three. A row whose line an edit moves follows its line.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Hard-path throughput, 200 back-to-back RS(255,223), 40-cycle memory | >= 0.95 symbols per cycle | 0.985 symbols per cycle | `make perf-hard` |
-| Soft decision, worst-case RS(255,223), soft engine idle, last read beat to first AWVALID | <= 1,200 cycles | 967 cycles (758 to 769 from the last symbol into `bth_syn` to the decision) | `make perf-soft` |
+| Soft decision, worst-case RS(255,223), soft engine idle, last read beat to first AWVALID | <= 1,200 cycles | 967 cycles at most over three words (676 to 769 from the last symbol into `bth_syn` to the decision) | `make perf-soft` |
 | Queued soft decision, one pass ahead | <= 2,400 cycles | 1,395 cycles | `make perf-soft` |
 | Flop toggles per symbol, 200 error-free RS(255,223) words against the same count at Es/N0 = 5.0 dB with policy 2 | <= 20% | 19.5% (244.8 against 1,254.2 per symbol); 68.0% against policy 2 on error-free words | `make perf-toggle` |
+| Soft pass of `bth_gmd` alone, worst-case RS(255,223) | part of the 1,200-cycle budget | 322 cycles from tail record to last body row | `make test-gmd` |
 | Selection alone, end of pass to first output beat, worst-case RS(255,223) | part of the 1,200-cycle budget | at most 107 cycles | `make test-sel` |
-| Synthesis of `bth_top` at 64 MHz, slow corner (1.08 V, 125 C), before placement | no negative setup slack | SYNTH_RESULT | `make synth` |
+| Synthesis of `bth_top` at 64 MHz, slow corner (1.08 V, 125 C), before placement | no negative setup slack | +4.572 ns worst setup slack, 375,338 cells, 8 SRAM macros | `make synth` |
 
 The resume latency (300 cycles) is not measured, because parking and RESUME
 are not built.
@@ -152,7 +153,7 @@ are not built.
   it yet.
 - The hard-path hand-off to the soft queue carries the header and syndromes
   through the three stages of `bth_hdd`, about 1,100 flops.
-- Synthesis of the whole block has grown to about 377,000 cells with the
+- Synthesis of the whole block has grown to about 375,000 cells with the
   soft engine. `make pnr` has not completed a layout of the design, and no
   gate-level simulation from X has run. A unit-level run of `bth_enc`
   reached global route with +3.05 ns slack, but detailed route did not
