@@ -427,6 +427,27 @@ def body_rows(code, script, checkpoints):
     return {m: [np.concatenate([row[i] for row in parts]) for i in range(3)] for m, parts in results.items()}
 
 
+def body_beats(code, tail, checkpoints, body):
+    """Body beats as bth_gmd sends them: row by row, one per checkpoint, with the head roots.
+
+    Yields (row, checkpoint, roots, values), roots a 32-bit lane mask of the head lanes whose
+    locator value is zero when the attempt has a locator, values the locator, its derivative
+    and K of the row's lanes.
+    """
+    tail_set = set(tail)
+    rows = (code.n + LANES - 1) // LANES
+    for row in range(rows):
+        lanes = range(row * LANES, (row + 1) * LANES)
+        for checkpoint in checkpoints:
+            values = body[checkpoint.m]
+            roots = 0
+            for lane, t in enumerate(lanes):
+                head = t < code.n and t not in tail_set
+                if head and checkpoint.has_locator and values[BODY_LAMBDA][t] == 0:
+                    roots |= 1 << lane
+            yield row, checkpoint, roots, [[values[i][t] for t in lanes] for i in range(3)]
+
+
 # ---------------------------------------------------------------- candidates
 
 @dataclass

@@ -88,18 +88,8 @@ class Expected:
             values = run.values[checkpoint.m]
             out.append(f"tv {checkpoint.m} {checkpoint.steps} {checkpoint.low} {checkpoint.order} "
                        + " ".join(lane_hex(v) for v in values))
-        tail_set = set(start.tail)
-        for row in range(rows):
-            lanes = range(row * LANES, (row + 1) * LANES)
-            for checkpoint in run.checkpoints:
-                body = result.body[checkpoint.m]
-                roots = 0
-                for lane, t in enumerate(lanes):
-                    head = t < code.n and t not in tail_set
-                    if head and checkpoint.has_locator and body[algo.BODY_LAMBDA][t] == 0:
-                        roots |= 1 << lane
-                out.append(f"bv {row} {checkpoint.m} {roots:08x} "
-                           + " ".join(lane_hex([body[i][t] for t in lanes]) for i in range(3)))
+        for row, checkpoint, roots, values in algo.body_beats(code, start.tail, run.checkpoints, result.body):
+            out.append(f"bv {row} {checkpoint.m} {roots:08x} " + " ".join(lane_hex(v) for v in values))
         return out
 
 

@@ -70,7 +70,6 @@ class Pass:
         run = result.tail
         rows = (code.n + LANES - 1) // LANES
         tail = list(start.tail) + [0] * (LANES - len(start.tail))
-        tail_set = set(start.tail)
 
         out.append(f"pass {self.name}")
         out.append(f"code {code.n} {code.ext} {code.check} {code.first_root} {code.punct:08x} "
@@ -88,17 +87,8 @@ class Pass:
         for checkpoint in run.checkpoints:
             values = run.values[checkpoint.m]
             out.append(f"tv {checkpoint.m} " + " ".join(hexes(v) for v in values))
-        for row in range(rows):
-            for checkpoint in run.checkpoints:
-                body = result.body[checkpoint.m]
-                lanes = range(row * LANES, (row + 1) * LANES)
-                roots = 0
-                for lane, t in enumerate(lanes):
-                    head = t < code.n and t not in tail_set
-                    if head and checkpoint.has_locator and body[algo.BODY_LAMBDA][t] == 0:
-                        roots |= 1 << lane
-                values = [[body[i][t] for t in lanes] for i in range(3)]
-                out.append(f"bv {row} {checkpoint.m} {roots:08x} " + " ".join(hexes(v) for v in values))
+        for row, checkpoint, roots, values in algo.body_beats(code, start.tail, run.checkpoints, result.body):
+            out.append(f"bv {row} {checkpoint.m} {roots:08x} " + " ".join(hexes(v) for v in values))
         for candidate in result.candidates:
             fields = [f"cand {candidate.m} {int(candidate.valid)}"]
             errors = sorted(candidate.errors.items()) if candidate.valid else []

@@ -277,7 +277,6 @@ class Pass:
         start = result.start
         run = result.tail
         rows = (code.n + LANES - 1) // LANES
-        tail_set = set(start.tail)
         synd = algo.syndromes(code, self.word)
         tail_rel = [self.rel[t] for t in start.tail]
 
@@ -298,17 +297,8 @@ class Pass:
             values = run.values[checkpoint.m]
             out.append(f"tv {checkpoint.m} {checkpoint.steps} {checkpoint.low} {checkpoint.order} "
                        + " ".join(hexes(v) for v in values))
-        for row in range(rows):
-            for checkpoint in run.checkpoints:
-                body = result.body[checkpoint.m]
-                lanes = range(row * LANES, (row + 1) * LANES)
-                roots = 0
-                for lane, t in enumerate(lanes):
-                    head = t < code.n and t not in tail_set
-                    if head and checkpoint.has_locator and body[algo.BODY_LAMBDA][t] == 0:
-                        roots |= 1 << lane
-                values = [[body[i][t] for t in lanes] for i in range(3)]
-                out.append(f"bv {row} {checkpoint.m} {roots:08x} " + " ".join(hexes(v) for v in values))
+        for row, checkpoint, roots, values in algo.body_beats(code, start.tail, run.checkpoints, result.body):
+            out.append(f"bv {row} {checkpoint.m} {roots:08x} " + " ".join(hexes(v) for v in values))
         out.append("word " + hexes(self.word))
         out.append("rel " + hexes(self.rel, 1))
         chosen = self.expected
