@@ -193,11 +193,15 @@ bth_hdd hands a word to the soft queue with its header, its word store slot
 and its syndromes, and keeps no outcome for it. The hand-off leaves from the
 output stage after the word's rows have drained, so no read of the slot is
 still in flight. The queue sits on the core clock and holds up to eight
-words, one for every stream slot, so it never refuses one. bth_sort,
-bth_newt, bth_gmd and bth_sel run on the soft engine's clock, whose gate is
-enabled while the queue holds a word, while any of the four units is busy
-and while bth_sel still has an output, a slot free or a word store access
-pending. An aborted word still flows through bth_sort and bth_newt, whose
+words, one for every stream slot. Words of jobs that may park sit in context
+slots, so more than eight words can wait. The queue then refuses the next
+one and bth_hdd's output stage stalls until the engine takes a word. This
+cannot deadlock, because the soft engine waits on nothing behind bth_hdd.
+bth_sort, bth_ctx_resume, bth_newt, bth_gmd and bth_sel run on the soft
+engine's clock, whose gate is enabled while the queue holds a word, while a
+RESUME is offered or held, while any of these units is busy and while
+bth_sel or bth_ctx_resume still has an output, a slot free or a word store
+access pending. An aborted word still flows through bth_sort and bth_newt, whose
 times are bounded, and bth_gmd ends its pass at once.
 
 Order and tail
@@ -304,23 +308,41 @@ Contexts and incremental redundancy
 
 bth_ctx owns every context state change and runs every timer, so a claim,
 a resume, an expiry and a release of one context are ordered in one place.
-A DECODE that may park claims a free context at acceptance. On failure with
-held-back positions left the context is parked with the job's profile copy,
-the word and reliabilities, the tail order, the tail row and its starting
-values, the body rows, the step counters and degrees, and a valid bit and the
-distance of every attempt.
+A DECODE that may park claims a free context at acceptance, and bth_syn
+writes its word into the context's own slot of the word store (slot 8 + c)
+instead of a stream slot. The store ignores a free of a context slot by
+bth_hdd or bth_sel, so the word stays in place while the context is parked.
 
-A RESUME claims its context by compare-and-set, and an expiry or a release in
-the same cycle wins. The new symbols are sorted among themselves and appended
-after the old order. The tail row continues with the extra steps, and each
-body row is loaded, runs only those steps and is checked. An old attempt
-keeps its codeword, because the new symbols sit in the lanes that it erases,
-but its distance changes: a held-back position counted 15 and now counts
-15 - r or 15 + r. An old candidate that the acceptance limit rejected can
-therefore come under it, so every old attempt that had a candidate is scored
-again. A new symbol agrees with that candidate exactly when its discrepancy at
-the attempt's checkpoint is zero, so the new distances need no division. The
-algorithm model checks this against a fresh decode of the combined word.
+bth_ctx_resume sits on the tail stream between bth_sort and bth_newt. For
+every pass whose job holds a context it records the syndromes, the tail of
+the Newton order, the tail reliabilities and the reliability sum in the
+context's record. When such a pass fails with held-back positions left,
+bth_sel reports FAILED_PARKED, and bth_cmdq parks the context when the
+status write is answered instead of freeing it.
+
+A RESUME claims its context by compare-and-set, and an expiry or a release
+in the same cycle wins. bth_cmdq gives the job the context's profile copy,
+with the positions still held back after this RESUME in place of the
+puncture mask. bth_ctx_resume adds the syndromes of the new check symbols to
+the recorded ones by a Horner run over the check positions and builds the
+tail: the recorded tail's received places, then the new symbols sorted among
+themselves, then the positions still held back. Only held-back positions
+receive symbols, so the tail of a RESUME holds the same positions as the
+first pass's tail. The soft pass reads no tail symbol from the word store,
+so the new symbols are never written there.
+
+The request then runs through bth_newt, bth_gmd and bth_sel as a full pass
+over the combined word. Its result is a fresh decode in the RESUME order by
+construction, every old attempt is scored again with the new symbols, and
+the acceptance limit applies as in a first pass. A RESUME with a read error,
+or one aborted before its request leaves bth_ctx_resume, completes from
+bth_ctx_resume with an outcome beat of its own.
+
+The plan had a resume continue the saved state instead: the tail row and
+every body row kept in state banks, only the extra steps run and only the
+new attempts checked. That is not built. A full pass takes about as long as
+a first soft decision, so the resume latency misses its target, as the
+README states.
 
 
 Memories
@@ -346,12 +368,12 @@ behavioral models in simulation.
      - 72 kbit
      - RM_IHPSG13_1P_1024x64 (symbols) and RM_IHPSG13_1P_1024x32
        (reliabilities)
-   * - State banks
+   * - Context records
      - bth_ctx
-     - per context 8 body rows of six 256-bit lane vectors, the tail row,
-       its starting values and scalars, 896 rows of 256 bits
-     - about 240 kbit
-     - four RM_IHPSG13_1P_1024x64 side by side, one row per access
+     - per context the syndromes, the tail order, the tail reliabilities
+       and the reliability sum of its last pass, four rows of 256 bits
+     - 16 kbit
+     - four RM_IHPSG13_1P_64x64 side by side, one row per access
    * - Head-root queue
      - bth_sel
      - head roots of every candidate with K and derivative values, 16 per

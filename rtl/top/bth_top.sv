@@ -150,6 +150,7 @@ module bth_top
   logic           [    NUM_TAGS-1:0] abort_tags;
   logic                              tag_free_valid;
   tag_t                              tag_free;
+  logic                              tag_free_park;
   logic                              cmdq_busy;
 
   // Context claims
@@ -166,12 +167,9 @@ module bth_top
   logic                              dec_in_valid;
   logic                              dec_in_ready;
   in_beat_t                          dec_in;
-  // The resume stream has no consumer until contexts can park
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                              res_in_valid;
-  in_beat_t                          res_in;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                              res_in_ready;
+  in_beat_t                          res_in;
 
   // Output streams
   logic                              enc_out_valid;
@@ -183,6 +181,9 @@ module bth_top
   logic                              sel_out_valid;
   logic                              sel_out_ready;
   out_beat_t                         sel_out;
+  logic                              res_out_valid;
+  logic                              res_out_ready;
+  out_beat_t                         res_out;
   logic                              dma_busy;
   logic                              enc_busy;
 
@@ -222,6 +223,13 @@ module bth_top
   rel_t           [     CHK_MAX-1:0] sort_tail_rel;
   chk_t                              sort_tail_count;
   rel_sum_t                          sort_rel_sum;
+  logic                              newt_req_valid;
+  logic                              newt_req_ready;
+  soft_req_t                         newt_req;
+  pos_t           [     CHK_MAX-1:0] newt_tail;
+  rel_t           [     CHK_MAX-1:0] newt_tail_rel;
+  chk_t                              newt_tail_count;
+  rel_sum_t                          newt_rel_sum;
   logic                              tail_rec_valid;
   logic                              tail_rec_ready;
   tail_rec_t                         tail_rec;
@@ -243,15 +251,16 @@ module bth_top
   logic                              newt_busy;
   logic                              gmd_busy;
   logic                              sel_busy;
+  logic                              resume_busy;
 
   assign core_busy = cmdq_busy || dma_busy || enc_busy || syn_busy || hdd_busy ||
-      soft_queue_busy || sort_busy || newt_busy || gmd_busy || sel_busy;
+      soft_queue_busy || sort_busy || newt_busy || gmd_busy || sel_busy || resume_busy;
 
   // Run the soft engine while a word waits or any unit of it works. The engine's own outputs
   // toward the core clock and its read responses also hold the clock open, so that a stopped
   // engine never holds a valid, a free pulse or an unanswered read.
-  assign soft_clk_enable = soft_queue_busy || sort_busy || newt_busy || gmd_busy || sel_busy ||
-      sel_out_valid || ws_free_valid[FREE_SEL] || ws_rd_valid[READER_SORT] ||
+  assign soft_clk_enable = soft_queue_busy || res_in_valid || resume_busy || sort_busy ||
+      newt_busy || gmd_busy || sel_busy || sel_out_valid || res_out_valid || ws_free_valid[FREE_SEL] || ws_rd_valid[READER_SORT] ||
       ws_rd_valid[READER_SEL] || ws_rd_rsp_valid[READER_SORT] || ws_rd_rsp_valid[READER_SEL];
 
   // Registers and Q-Channel
@@ -331,6 +340,7 @@ module bth_top
       .o_abort_tags          (abort_tags),
       .o_tag_free_valid      (tag_free_valid),
       .o_tag_free            (tag_free),
+      .o_tag_free_park       (tag_free_park),
       .o_evt_done            (evt_done),
       .o_evt_abort_done      (evt_abort_done),
       .o_evt_status_err      (evt_status_err),
@@ -407,6 +417,9 @@ module bth_top
       .i_sel_out_valid (sel_out_valid),
       .o_sel_out_ready (sel_out_ready),
       .i_sel_out       (sel_out),
+      .i_res_out_valid (res_out_valid),
+      .o_res_out_ready (res_out_ready),
+      .i_res_out       (res_out),
       .i_stat_wr_valid (stat_wr_valid),
       .o_stat_wr_ready (stat_wr_ready),
       .i_stat_wr       (stat_wr),
@@ -460,6 +473,7 @@ module bth_top
       .o_claim_rsp      (claim_rsp),
       .i_tag_free_valid (tag_free_valid),
       .i_tag_free       (tag_free),
+      .i_tag_free_park  (tag_free_park),
       .i_release_valid  (ctx_release_valid),
       .i_release_ctx    (ctx_release_ctx),
       .i_timeout        (ctx_timeout),
@@ -547,17 +561,45 @@ module bth_top
       .o_busy        (sort_busy)
   );
 
+  // Resume input, and the record of every pass that may park, on the way to bth_newt
+  bth_ctx_resume u_ctx_resume (
+      .i_clk            (soft_clk),
+      .i_rst_n          (i_rst_n),
+      .i_res_valid      (res_in_valid),
+      .o_res_ready      (res_in_ready),
+      .i_res            (res_in),
+      .i_sort_valid     (sort_tail_valid),
+      .o_sort_ready     (sort_tail_ready),
+      .i_sort_req       (sort_tail_req),
+      .i_sort_tail      (sort_tail),
+      .i_sort_tail_rel  (sort_tail_rel),
+      .i_sort_tail_count(sort_tail_count),
+      .i_sort_rel_sum   (sort_rel_sum),
+      .o_tail_valid     (newt_req_valid),
+      .i_tail_ready     (newt_req_ready),
+      .o_tail_req       (newt_req),
+      .o_tail           (newt_tail),
+      .o_tail_rel       (newt_tail_rel),
+      .o_tail_count     (newt_tail_count),
+      .o_rel_sum        (newt_rel_sum),
+      .o_out_valid      (res_out_valid),
+      .i_out_ready      (res_out_ready),
+      .o_out            (res_out),
+      .i_abort_tags     (abort_tags),
+      .o_busy           (resume_busy)
+  );
+
   // Erasure decoder
   bth_newt u_newt (
       .i_clk       (soft_clk),
       .i_rst_n     (i_rst_n),
-      .i_req_valid (sort_tail_valid),
-      .o_req_ready (sort_tail_ready),
-      .i_req       (sort_tail_req),
-      .i_tail      (sort_tail),
-      .i_tail_rel  (sort_tail_rel),
-      .i_tail_count(sort_tail_count),
-      .i_rel_sum   (sort_rel_sum),
+      .i_req_valid (newt_req_valid),
+      .o_req_ready (newt_req_ready),
+      .i_req       (newt_req),
+      .i_tail      (newt_tail),
+      .i_tail_rel  (newt_tail_rel),
+      .i_tail_count(newt_tail_count),
+      .i_rel_sum   (newt_rel_sum),
       .o_rec_valid (tail_rec_valid),
       .i_rec_ready (tail_rec_ready),
       .o_rec       (tail_rec),
@@ -619,9 +661,6 @@ module bth_top
       .o_busy        (sel_busy)
   );
 
-  // Resume input has no consumer until contexts can park
-  assign res_in_ready = 1'b0;
-
 `ifndef SYNTHESIS
   logic soft_stopped_r;
 
@@ -638,6 +677,9 @@ module bth_top
     @(posedge core_clk) disable iff (!i_rst_n) soft_stopped_r |-> $stable(
         {
           sort_req_ready,
+          res_in_ready,
+          res_out_valid,
+          res_out,
           ws_rd_valid[READER_SORT],
           ws_rd[READER_SORT],
           ws_rd_valid[READER_SEL],
@@ -648,7 +690,8 @@ module bth_top
           sort_busy,
           newt_busy,
           gmd_busy,
-          sel_busy
+          sel_busy,
+          resume_busy
         }
     );
   endproperty
