@@ -11,11 +11,9 @@ module ctx_owner_props
     input ctx_claim_t        i_claim,
     input logic              i_tag_free_valid,
     input tag_t              i_tag_free,
+    input logic              i_tag_free_park,
     input logic              i_release_valid,
     input ctx_t              i_release_ctx,
-    input logic              i_park_valid,
-    input ctx_t              i_park_ctx,
-    input tag_t              i_park_tag,
     input logic       [31:0] i_timeout
 );
 
@@ -38,11 +36,9 @@ module ctx_owner_props
       .o_claim_rsp      (rsp),
       .i_tag_free_valid (i_tag_free_valid),
       .i_tag_free       (i_tag_free),
+      .i_tag_free_park  (i_tag_free_park),
       .i_release_valid  (i_release_valid),
       .i_release_ctx    (i_release_ctx),
-      .i_park_valid     (i_park_valid),
-      .i_park_ctx       (i_park_ctx),
-      .i_park_tag       (i_park_tag),
       .i_timeout        (i_timeout),
       .o_ctx_state      (state),
       .o_ctx_owner      (owner),
@@ -107,8 +103,6 @@ module ctx_owner_props
   logic release_q;
   ctx_t release_ctx_q;
   logic park_q;
-  ctx_t park_ctx_q;
-  tag_t park_tag_q;
   logic timeout_set_q;
 
   always_ff @(posedge i_clk) begin
@@ -120,9 +114,7 @@ module ctx_owner_props
     tag_free_data_q <= i_tag_free;
     release_q <= i_release_valid;
     release_ctx_q <= i_release_ctx;
-    park_q <= i_park_valid;
-    park_ctx_q <= i_park_ctx;
-    park_tag_q <= i_park_tag;
+    park_q <= i_tag_free_park;
     timeout_set_q <= (i_timeout != '0);
   end
 
@@ -236,7 +228,7 @@ module ctx_owner_props
     always_comb begin
       if (check_step) begin
         assert (!((state_q[c] == CTX_BUSY) && (state[c] == CTX_FREE)) ||
-                (tag_free_q && (tag_free_data_q == owner_tag_r[c])));
+                (tag_free_q && !park_q && (tag_free_data_q == owner_tag_r[c])));
       end
     end
 
@@ -244,7 +236,7 @@ module ctx_owner_props
     always_comb begin
       if (check_step) begin
         assert (!((state_q[c] == CTX_BUSY) && (state[c] == CTX_PARKED)) ||
-                (park_q && (park_ctx_q == ctx_t'(c)) && (park_tag_q == owner_tag_r[c])));
+                (tag_free_q && park_q && (tag_free_data_q == owner_tag_r[c])));
       end
     end
 
@@ -256,9 +248,10 @@ module ctx_owner_props
       end
     end
 
-    // Reach resume, expiry and the resume lost to an expiry
+    // Reach parking, resume, expiry and the resume lost to an expiry
     always_comb begin
       if (check_step) begin
+        cover ((state_q[c] == CTX_BUSY) && (state[c] == CTX_PARKED));
         cover (grant_resume);
         cover ((state_q[c] == CTX_PARKED) && (state[c] == CTX_FREE) && evt_expired);
         cover (rsp_valid && (claim_data_q.ctx == ctx_t'(c)) && (rsp.result == RES_CTX_EXPIRED) &&

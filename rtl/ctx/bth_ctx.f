@@ -1,3 +1,4 @@
 rtl/ctx/bth_ctx_store.sv
 rtl/ctx/bth_ctx_table.sv
+rtl/ctx/bth_ctx_resume.sv
 rtl/ctx/bth_ctx.sv

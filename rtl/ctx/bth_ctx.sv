@@ -29,6 +29,7 @@ module bth_ctx
     output ctx_claim_rsp_t                    o_claim_rsp,
     input  logic                              i_tag_free_valid,
     input  tag_t                              i_tag_free,
+    input  logic                              i_tag_free_park,
     input  logic                              i_release_valid,
     input  ctx_t                              i_release_ctx,
     input  logic           [            31:0] i_timeout,
@@ -59,7 +60,6 @@ module bth_ctx
       .o_rd_rsp_data (o_rd_rsp_data)
   );
 
-  // Tie off parking until the soft engine requests it
   bth_ctx_table #(
       .NUM_CONTEXTS(NUM_CONTEXTS)
   ) u_table (
@@ -72,11 +72,9 @@ module bth_ctx
       .o_claim_rsp      (o_claim_rsp),
       .i_tag_free_valid (i_tag_free_valid),
       .i_tag_free       (i_tag_free),
+      .i_tag_free_park  (i_tag_free_park),
       .i_release_valid  (i_release_valid),
       .i_release_ctx    (i_release_ctx),
-      .i_park_valid     (1'b0),
-      .i_park_ctx       ('0),
-      .i_park_tag       ('0),
       .i_timeout        (i_timeout),
       .o_ctx_state      (o_ctx_state),
       .o_ctx_owner      (o_ctx_owner),

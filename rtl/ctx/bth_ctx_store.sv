@@ -255,10 +255,13 @@ module bth_ctx_store
   a_alloc_once :
   assert property (p_alloc_once);
 
+  // A context slot free is taken and ignored
   for (genvar f = 0; f < NUM_FREES; f++) begin : g_free_sva
     property p_free_allocated;
       @(posedge i_clk) disable iff (!i_rst_n)
-      i_free_valid[f] |-> (free_hit[f] && slot_busy_any[i_free_slot[f]]);
+      i_free_valid[f] |-> (free_hit[f] ? slot_busy_any[i_free_slot[f]] : slot_in_use(
+          i_free_slot[f]
+      ));
     endproperty
     a_free_allocated :
     assert property (p_free_allocated);

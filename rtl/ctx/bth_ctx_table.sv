@@ -14,11 +14,9 @@ module bth_ctx_table
     output ctx_claim_rsp_t                    o_claim_rsp,
     input  logic                              i_tag_free_valid,
     input  tag_t                              i_tag_free,
+    input  logic                              i_tag_free_park,
     input  logic                              i_release_valid,
     input  ctx_t                              i_release_ctx,
-    input  logic                              i_park_valid,
-    input  ctx_t                              i_park_ctx,
-    input  tag_t                              i_park_tag,
     input  logic           [            31:0] i_timeout,
     output ctx_state_e     [NUM_CONTEXTS-1:0] o_ctx_state,
     output queue_t         [NUM_CONTEXTS-1:0] o_ctx_owner,
@@ -49,6 +47,7 @@ module bth_ctx_table
   logic [NUM_CONTEXTS-1:0] release_hit;
   logic [NUM_CONTEXTS-1:0] drop;
   logic [NUM_CONTEXTS-1:0] tag_hit;
+  logic [NUM_CONTEXTS-1:0] free_hit;
   logic [NUM_CONTEXTS-1:0] park_hit;
 
   // Claim response
@@ -74,8 +73,8 @@ module bth_ctx_table
           (state_r[c] == CTX_PARKED);
       drop[c] = expire[c] || release_hit[c];
       tag_hit[c] = i_tag_free_valid && (state_r[c] == CTX_BUSY) && (tag_r[c] == i_tag_free);
-      park_hit[c] = i_park_valid && (i_park_ctx == ctx_t'(c)) && (state_r[c] == CTX_BUSY) &&
-          (tag_r[c] == i_park_tag) && !tag_hit[c];
+      free_hit[c] = tag_hit[c] && !i_tag_free_park;
+      park_hit[c] = tag_hit[c] && i_tag_free_park;
       take_free[c] = claim_hit[c] && !claim_resume && (state_r[c] == CTX_FREE);
       take_resume[c] = claim_hit[c] && claim_resume && (state_r[c] == CTX_PARKED) &&
           owner_match[c] && mask_held[c] && !drop[c];
@@ -93,7 +92,8 @@ module bth_ctx_table
           end
         end
         CTX_BUSY: begin
-          if (tag_hit[c]) begin
+          // Free or park by the owner tag
+          if (free_hit[c]) begin
             state_nxt[c] = CTX_FREE;
           end else if (park_hit[c]) begin
             state_nxt[c] = CTX_PARKED;
@@ -232,6 +232,13 @@ module bth_ctx_table
   a_claim_stable :
   assert property (p_claim_stable);
 
+  // A parking tag free names the job that owns a busy context
+  property p_park_by_owner;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_tag_free_valid && i_tag_free_park) |-> (|park_hit);
+  endproperty
+  a_park_by_owner :
+  assert property (p_park_by_owner);
+
   property p_no_ready_in_reset;
     @(posedge i_clk) !i_rst_n |-> !o_claim_ready;
   endproperty
@@ -246,13 +253,6 @@ module bth_ctx_table
     endproperty
     a_claim_tag_fresh :
     assert property (p_claim_tag_fresh);
-
-    property p_park_by_owner;
-      @(posedge i_clk) disable iff (!i_rst_n)
-      (i_park_valid && (i_park_ctx == ctx_t'(c))) |-> park_hit[c];
-    endproperty
-    a_park_by_owner :
-    assert property (p_park_by_owner);
 
     property p_one_state;
       @(posedge i_clk) disable iff (!i_rst_n)
@@ -316,7 +316,7 @@ module bth_ctx_table
       @(posedge i_clk) disable iff (!i_rst_n) (($past(
           state_r[c]
       ) == CTX_BUSY) && (state_r[c] == CTX_FREE)) |-> $past(
-          i_tag_free_valid && (i_tag_free == tag_r[c])
+          i_tag_free_valid && !i_tag_free_park && (i_tag_free == tag_r[c])
       );
     endproperty
     a_busy_frees_by_owner :
@@ -326,7 +326,7 @@ module bth_ctx_table
       @(posedge i_clk) disable iff (!i_rst_n) (($past(
           state_r[c]
       ) == CTX_BUSY) && (state_r[c] == CTX_PARKED)) |-> $past(
-          i_park_valid && (i_park_ctx == ctx_t'(c)) && (i_park_tag == tag_r[c])
+          i_tag_free_valid && i_tag_free_park && (i_tag_free == tag_r[c])
       );
     endproperty
     a_parks_by_owner :
