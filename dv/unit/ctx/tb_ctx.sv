@@ -35,9 +35,7 @@ module tb_ctx #(
     tag_t        tag_free;
     bit          release_valid;
     ctx_t        release_ctx;
-    bit          park_valid;
-    ctx_t        park_ctx;
-    tag_t        park_tag;
+    bit          tag_free_park;
     logic [31:0] timeout;
   } ctx_stim_s;
 
@@ -119,6 +117,7 @@ module tb_ctx #(
   int expiries;
   int releases;
   int parks;
+  int ctx_frees;
 
   bth_ctx #(
       .NUM_READERS(READERS),
@@ -146,6 +145,7 @@ module tb_ctx #(
       .o_claim_rsp      (claim_rsp),
       .i_tag_free_valid (stim.tag_free_valid),
       .i_tag_free       (stim.tag_free),
+      .i_tag_free_park  (stim.tag_free_park),
       .i_release_valid  (stim.release_valid),
       .i_release_ctx    (stim.release_ctx),
       .i_timeout        (stim.timeout),
@@ -154,7 +154,7 @@ module tb_ctx #(
       .o_evt_expired    (evt_expired)
   );
 
-  // Drive the table alone as well, since only it takes park requests
+  // Drive the table alone as well, to check it without the word store
   bth_ctx_table u_table (
       .i_clk            (clk),
       .i_rst_n          (rst_n),
@@ -165,11 +165,9 @@ module tb_ctx #(
       .o_claim_rsp      (table_rsp),
       .i_tag_free_valid (stim.tag_free_valid),
       .i_tag_free       (stim.tag_free),
+      .i_tag_free_park  (stim.tag_free_park),
       .i_release_valid  (stim.release_valid),
       .i_release_ctx    (stim.release_ctx),
-      .i_park_valid     (stim.park_valid),
-      .i_park_ctx       (stim.park_ctx),
-      .i_park_tag       (stim.park_tag),
       .i_timeout        (stim.timeout),
       .o_ctx_state      (table_state),
       .o_ctx_owner      (table_owner),
@@ -273,10 +271,12 @@ module tb_ctx #(
     for (int i = 0; i < NUM_CTX; i++) begin
       if (m.state[i] == CTX_BUSY) begin
         if (s.tag_free_valid && m.tag[i] == int'(s.tag_free)) begin
-          next.state[i] = CTX_FREE;
-        end else if (s.park_valid && s.park_ctx == ctx_t'(i) && m.tag[i] == int'(s.park_tag)) begin
-          next.state[i] = CTX_PARKED;
-          next.age[i]   = 0;
+          if (s.tag_free_park) begin
+            next.state[i] = CTX_PARKED;
+            next.age[i]   = 0;
+          end else begin
+            next.state[i] = CTX_FREE;
+          end
         end
       end
       if (leaving[i]) begin
@@ -322,7 +322,6 @@ module tb_ctx #(
   // Check both devices every cycle, then step their models
   initial
     forever begin
-      ctx_stim_s dut_stim;
       @(posedge clk);
       if (!rst_n) begin
         model_reset(model_dut);
@@ -349,13 +348,12 @@ module tb_ctx #(
             model_table.state[c] == CTX_PARKED) begin
             releases++;
           end
-          if (stim.park_valid && stim.park_ctx == ctx_t'(c)) begin
+          if (stim.tag_free_valid && stim.tag_free_park && model_table.state[c] == CTX_BUSY &&
+              model_table.tag[c] == int'(stim.tag_free)) begin
             parks++;
           end
         end
-        dut_stim = stim;
-        dut_stim.park_valid = 1'b0;
-        model_step(model_dut, dut_stim);
+        model_step(model_dut, stim);
         model_step(model_table, stim);
       end
     end
@@ -406,9 +404,7 @@ module tb_ctx #(
     stim.tag_free = '0;
     stim.release_valid = 1'b0;
     stim.release_ctx = '0;
-    stim.park_valid = 1'b0;
-    stim.park_ctx = '0;
-    stim.park_tag = '0;
+    stim.tag_free_park = 1'b0;
   endfunction
 
   // Build a claim, keeping tags unique among live jobs
@@ -464,10 +460,15 @@ module tb_ctx #(
     end
   endtask
 
+  // Park the context that the tag owns as its job ends
   task automatic park(int ctx, int tag);
-    stim.park_valid = 1'b1;
-    stim.park_ctx   = ctx_t'(ctx);
-    stim.park_tag   = tag_t'(tag);
+    if (model_table.state[ctx] != CTX_BUSY || model_table.tag[ctx] != tag) begin
+      $fatal(1, "FAIL: directed park of context %0d by a tag that does not own it", ctx);
+    end
+    stim.tag_free_valid = 1'b1;
+    stim.tag_free = tag_t'(tag);
+    stim.tag_free_park = 1'b1;
+    tag_live[tag] = 1'b0;
     ctx_cycle();
   endtask
 
@@ -503,11 +504,9 @@ module tb_ctx #(
     release_ctx(3);
     expect_state(3, CTX_BUSY);
 
-    // Park by the owner, then resumes that must fail
+    // Park by the owner's tag free, then resumes that must fail
     held = model_table.held[3];
     park(3, job);
-    expect_state(3, CTX_PARKED);
-    free_tag(job);
     expect_state(3, CTX_PARKED);
     claim_and_check(CLAIM_RESUME, 3, 2, held, 1'b0, RES_CTX_NOT_FREE, tag);
     free_tag(tag);
@@ -515,6 +514,7 @@ module tb_ctx #(
     free_tag(tag);
     claim_and_check(CLAIM_FREE, 3, 1, '0, 1'b0, RES_CTX_NOT_FREE, tag);
     free_tag(tag);
+    expect_state(3, CTX_PARKED);
 
     // Resume with the held symbols, then resume again with the same mask
     claim_and_check(CLAIM_RESUME, 3, 1, held, 1'b1, RES_OK, job);
@@ -523,7 +523,6 @@ module tb_ctx #(
       fail("resume response does not carry the held-back mask");
     end
     park(3, job);
-    free_tag(job);
     if (held != '0) begin
       claim_and_check(CLAIM_RESUME, 3, 1, held, 1'b0, RES_MALFORMED, tag);
       free_tag(tag);
@@ -533,6 +532,39 @@ module tb_ctx #(
     claim_and_check(CLAIM_RESUME, 3, 1, '0, 1'b0, RES_CTX_EXPIRED, tag);
     free_tag(tag);
 
+    // A plain tag free of the owner frees a busy context
+    claim_and_check(CLAIM_FREE, 4, 2, '0, 1'b1, RES_OK, job);
+    free_tag(job);
+    expect_state(4, CTX_FREE);
+    claim_and_check(CLAIM_RESUME, 4, 2, '0, 1'b0, RES_CTX_NOT_FREE, tag);
+    free_tag(tag);
+
+    // Resume claim in the cycle of the park sees a busy context
+    claim_and_check(CLAIM_FREE, 4, 2, '0, 1'b1, RES_OK, job);
+    held = model_table.held[4];
+    stim.tag_free_valid = 1'b1;
+    stim.tag_free = tag_t'(job);
+    stim.tag_free_park = 1'b1;
+    tag_live[job] = 1'b0;
+    claim_and_check(CLAIM_RESUME, 4, 2, held, 1'b0, RES_CTX_NOT_FREE, tag);
+    expect_state(4, CTX_PARKED);
+    free_tag(tag);
+    claim_and_check(CLAIM_RESUME, 4, 2, held, 1'b1, RES_OK, job);
+    expect_state(4, CTX_BUSY);
+
+    // Release and free claim in the cycle of the park are refused, the park holds
+    stim.release_valid = 1'b1;
+    stim.release_ctx = ctx_t'(4);
+    stim.tag_free_valid = 1'b1;
+    stim.tag_free = tag_t'(job);
+    stim.tag_free_park = 1'b1;
+    tag_live[job] = 1'b0;
+    claim_and_check(CLAIM_FREE, 4, 1, '0, 1'b0, RES_CTX_NOT_FREE, tag);
+    expect_state(4, CTX_PARKED);
+    free_tag(tag);
+    release_ctx(4);
+    expect_state(4, CTX_FREE);
+
     // Expire after exactly the timeout, then resume late
     for (int timeout = 1; timeout <= 6; timeout++) begin
       claim_and_check(CLAIM_FREE, 5, 2, '0, 1'b1, RES_OK, job);
@@ -540,11 +572,7 @@ module tb_ctx #(
       park(5, job);
       for (int i = 1; i <= timeout; i++) begin
         expect_state(5, CTX_PARKED);
-        if (i == 1) begin
-          free_tag(job);
-        end else begin
-          ctx_cycle();
-        end
+        ctx_cycle();
       end
       expect_state(5, CTX_FREE);
       claim_and_check(CLAIM_RESUME, 5, 2, '0, 1'b0, RES_CTX_EXPIRED, tag);
@@ -558,9 +586,6 @@ module tb_ctx #(
       held = model_table.held[6];
       stim.timeout = 10;
       park(6, job);
-      tag_live[job] = 1'b0;
-      stim.tag_free_valid = 1'b1;
-      stim.tag_free = tag_t'(job);
       for (int i = 1; i < 10 - early; i++) begin
         ctx_cycle();
       end
@@ -574,7 +599,7 @@ module tb_ctx #(
     stim.timeout = 0;
     claim_and_check(CLAIM_FREE, 7, 0, '0, 1'b1, RES_OK, job);
     park(7, job);
-    free_tag(job);
+    ctx_cycle();
     stim.release_valid = 1'b1;
     stim.release_ctx   = ctx_t'(7);
     claim_and_check(CLAIM_RESUME, 7, 0, '0, 1'b0, RES_CTX_EXPIRED, tag);
@@ -632,19 +657,16 @@ module tb_ctx #(
           live.push_back(t);
         end
       end
-      if ($urandom % 6 == 0 && live.size() != 0) begin
+      // Free a live tag, parking half of the contexts that it owns
+      if ($urandom % 4 == 0 && live.size() != 0) begin
         tag = live[$urandom%live.size()];
         stim.tag_free_valid = 1'b1;
         stim.tag_free = tag_t'(tag);
         tag_live[tag] = 1'b0;
-      end
-      if ($urandom % 6 == 0) begin
-        ctx = pick_ctx(CTX_BUSY);
-        if (model_table.state[ctx] == CTX_BUSY &&
-            !(stim.tag_free_valid && stim.tag_free == tag_t'(model_table.tag[ctx]))) begin
-          stim.park_valid = 1'b1;
-          stim.park_ctx   = ctx_t'(ctx);
-          stim.park_tag   = tag_t'(model_table.tag[ctx]);
+        for (int c = 0; c < NUM_CTX; c++) begin
+          if (model_table.state[c] == CTX_BUSY && model_table.tag[c] == tag) begin
+            stim.tag_free_park = ($urandom % 2 == 0);
+          end
         end
       end
       if ($urandom % 12 == 0) begin
@@ -706,7 +728,7 @@ module tb_ctx #(
           end
         end
         for (int f = 0; f < FREES; f++) begin
-          if (free_valid[f]) begin
+          if (free_valid[f] && int'(free_slot[f]) < STREAM_SLOTS) begin
             slot_busy[int'(free_slot[f])] = 1'b0;
           end
         end
@@ -867,7 +889,8 @@ module tb_ctx #(
         while (rd_expect[r].size() != 0) begin
           @(negedge clk);
         end
-        if (word.slot < STREAM_SLOTS) begin
+        // Free half of the context slots as well, which the store must ignore
+        if (word.slot < STREAM_SLOTS || $urandom % 2 == 0) begin
           to_free.push_back(word.slot);
         end else begin
           ctx_slot_used[word.slot-STREAM_SLOTS] = 1'b0;
@@ -884,6 +907,10 @@ module tb_ctx #(
         if (to_free.size() != 0 && (f == 0 || $urandom % 2 == 0)) begin
           free_valid[f] = 1'b1;
           free_slot[f]  = ws_slot_t'(to_free.pop_front());
+          if (int'(free_slot[f]) >= STREAM_SLOTS) begin
+            ctx_slot_used[int'(free_slot[f])-STREAM_SLOTS] = 1'b0;
+            ctx_frees++;
+          end
         end else begin
           free_valid[f] = 1'b0;
         end
@@ -922,6 +949,7 @@ module tb_ctx #(
   task automatic store_directed();
     int lengths[8] = '{256, 255, 16, 17, 100, 24, 63, 129};
     word_s word;
+    int slot;
     $display("tb_ctx: directed word store writes and reads");
     for (int i = 0; i < 8; i++) begin
       write_word(lengths[i], i % 3 == 1, 1'b0);
@@ -936,6 +964,31 @@ module tb_ctx #(
         ctx_slot_used[word.slot-STREAM_SLOTS] = 1'b0;
       end
     end
+    while (to_free.size() != 0 || free_valid != '0) begin
+      @(negedge clk);
+    end
+
+    // Free a context slot beside a stream slot, then read the context word again
+    write_word(40, 1'b1, 1'b0);
+    word = readable.pop_front();
+    alloc_valid = 1'b1;
+    @(posedge clk);
+    slot = int'(alloc_slot);
+    if (!alloc_ready || slot != 0) begin
+      fail($sformatf("allocation beside a context word got slot %0d", slot));
+    end
+    @(negedge clk);
+    alloc_valid = 1'b0;
+    to_free.push_back(word.slot);
+    to_free.push_back(slot);
+    while (to_free.size() != 0 || free_valid != '0) begin
+      @(negedge clk);
+    end
+    read_rows(0, word.slot, (word.n + ROW_SYMS - 1) / ROW_SYMS);
+    while (rd_expect[0].size() != 0) begin
+      @(negedge clk);
+    end
+    to_free.push_back(word.slot);
     while (to_free.size() != 0 || free_valid != '0) begin
       @(negedge clk);
     end
@@ -1046,6 +1099,7 @@ module tb_ctx #(
     expiries = 0;
     releases = 0;
     parks = 0;
+    ctx_frees = 0;
     store_run = 1'b0;
     writer_gaps = 1'b0;
     rst_n = 1'b0;
@@ -1092,10 +1146,11 @@ module tb_ctx #(
     $display("tb_ctx: responses OK %0d, NOT_FREE %0d, EXPIRED %0d, MALFORMED %0d",
              rsp_count[RES_OK], rsp_count[RES_CTX_NOT_FREE], rsp_count[RES_CTX_EXPIRED],
              rsp_count[RES_MALFORMED]);
-    $display("tb_ctx: %0d parks, %0d expiries, %0d releases", parks, expiries, releases);
+    $display("tb_ctx: %0d parks, %0d expiries, %0d releases, %0d context slot frees", parks,
+             expiries, releases, ctx_frees);
     if (rows_checked == 0 || full_rate_cycles == 0 || rsp_count[RES_OK] == 0 ||
         rsp_count[RES_CTX_NOT_FREE] == 0 || rsp_count[RES_CTX_EXPIRED] == 0 ||
-        rsp_count[RES_MALFORMED] == 0 || parks == 0 || expiries == 0 || releases == 0) begin
+        rsp_count[RES_MALFORMED] == 0 || parks == 0 || expiries == 0 || releases == 0 || ctx_frees == 0) begin
       fail("a test category did not run");
     end
     if (errors != 0) begin
