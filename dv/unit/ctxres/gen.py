@@ -117,7 +117,7 @@ class Flow:
                         self.punct(self.held), 1, self.ctx, 0)
         synd, tail, tail_rel, rel_sum = self.expected(self.received, self.held)
         slot = STREAM_SLOTS + self.ctx
-        return f"sort 0 {header.text()} {request_text(slot, synd, tail, tail_rel, self.check, rel_sum)}\n"
+        return f"sort {header.text()} {request_text(slot, synd, tail, tail_rel, self.check, rel_sum)}\n"
 
     def resume_item(self, mask_positions, abort=ABORT_NONE, error_at=None, reset_after=None,
                     measure=False):
@@ -130,7 +130,7 @@ class Flow:
         header = Header(self.rng, OP_RESUME, self.n, self.check, self.first_root,
                         self.punct(held_after), self.rng.randrange(2), self.ctx,
                         self.punct(new))
-        lines = [f"resume 1 {abort} {reset_after if reset_after is not None else 0:x} "
+        lines = [f"resume {abort} {reset_after if reset_after is not None else 0:x} "
                  f"{int(reset_after is not None)} {int(measure)} {header.text()} {len(new):x}\n"]
         for index, t in enumerate(new):
             err = int(error_at is not None and index >= error_at)
@@ -174,7 +174,7 @@ def noise_item(rng):
     synd = [rng.randrange(256) for _ in range(CHK_MAX)]
     tail = [rng.randrange(256) for _ in range(CHK_MAX)]
     tail_rel = [rng.randrange(16) for _ in range(CHK_MAX)]
-    return (f"sort 0 {header.text()} "
+    return (f"sort {header.text()} "
             f"{request_text(rng.randrange(24), synd, tail, tail_rel, check, rng.randrange(4096))}\n")
 
 

@@ -1,0 +1,2 @@
+-f rtl/ctx/bth_ctx.f
+dv/unit/ctxres/tb_ctxres.sv

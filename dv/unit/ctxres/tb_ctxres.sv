@@ -1,0 +1,609 @@
+// Context resume unit testbench
+
+// Vector fields are read as int and only their low bits are used
+/* verilator lint_off UNUSEDSIGNAL */
+module tb_ctxres;
+  import bth_pkg::*;
+
+  localparam int unsigned RESET_CYCLES = RESET_CYCLES_MIN;
+  localparam int unsigned STALL_LIMIT = 5000;
+
+  // Abort modes of a resume
+  localparam int ABORT_NONE = 0;
+  localparam int ABORT_AT_HEADER = 1;
+  localparam int ABORT_AFTER_DATA = 2;
+  localparam int ABORT_AFTER_REQUEST = 3;
+
+  typedef pos_t [CHK_MAX-1:0] tail_t;
+  typedef rel_t [CHK_MAX-1:0] tail_rel_t;
+
+  // One record on the tail stream
+  typedef struct {
+    soft_req_t req;
+    tail_t     tail;
+    tail_rel_t tail_rel;
+    chk_t      count;
+    rel_sum_t  rel_sum;
+  } tail_rec_s;
+
+  // One resume job with its beats and expected result
+  typedef struct {
+    int        abort_mode;
+    bit        reset;
+    int        reset_after;
+    bit        measure;
+    job_hdr_t  hdr;
+    int        beats;
+    in_sym_t   data[CHK_MAX];
+    bit        last[CHK_MAX];
+    int        expect_kind;
+    tail_rec_s expect_req;
+    result_e   expect_result;
+  } resume_s;
+
+  localparam int EXPECT_NONE = 0;
+  localparam int EXPECT_REQ = 1;
+  localparam int EXPECT_OUT = 2;
+
+  logic clk;
+  logic rst_n;
+  int cycle;
+  int errors;
+
+  // Device ports
+  logic res_valid;
+  logic res_ready;
+  in_beat_t res_beat;
+  logic sort_valid;
+  logic sort_ready;
+  tail_rec_s sort_drive;
+  logic tail_valid;
+  logic tail_ready;
+  soft_req_t tail_req;
+  tail_t tail;
+  tail_rel_t tail_rel;
+  chk_t tail_count;
+  rel_sum_t rel_sum;
+  logic out_valid;
+  logic out_ready;
+  out_beat_t out_beat;
+  logic [NUM_TAGS-1:0] abort_tags;
+  logic busy;
+
+  // Expected outputs in order, per kind
+  tail_rec_s sort_expect[$];
+  tail_rec_s resume_expect[$];
+  out_beat_t out_expect[$];
+  tail_rec_s sort_send[$];
+  int outputs_due;
+  int outputs_seen;
+  int last_progress;
+
+  // Backpressure and figures
+  int tail_ready_pct;
+  int out_ready_pct;
+  int gap_pct;
+  bit measuring;
+  int last_beat_cycle;
+  logic tail_valid_q;
+  int latency_min;
+  int latency_max;
+  int latency_sum;
+  int latency_count;
+  int all_latency_max;
+  int sorts_checked;
+  int requests_checked;
+  int outcomes_checked;
+  int aborted_seen;
+  int read_errors_seen;
+  int late_aborts;
+  int resets_done;
+  int both_waiting;
+
+  bth_ctx_resume u_dut (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_res_valid      (res_valid),
+      .o_res_ready      (res_ready),
+      .i_res            (res_beat),
+      .i_sort_valid     (sort_valid),
+      .o_sort_ready     (sort_ready),
+      .i_sort_req       (sort_drive.req),
+      .i_sort_tail      (sort_drive.tail),
+      .i_sort_tail_rel  (sort_drive.tail_rel),
+      .i_sort_tail_count(sort_drive.count),
+      .i_sort_rel_sum   (sort_drive.rel_sum),
+      .o_tail_valid     (tail_valid),
+      .i_tail_ready     (tail_ready),
+      .o_tail_req       (tail_req),
+      .o_tail           (tail),
+      .o_tail_rel       (tail_rel),
+      .o_tail_count     (tail_count),
+      .o_rel_sum        (rel_sum),
+      .o_out_valid      (out_valid),
+      .i_out_ready      (out_ready),
+      .o_out            (out_beat),
+      .i_abort_tags     (abort_tags),
+      .o_busy           (busy)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  function automatic void fail(string message);
+    $display("FAIL: %s (cycle %0d)", message, cycle);
+    errors++;
+    if (errors >= 10) begin
+      $fatal(1, "FAIL: too many mismatches");
+    end
+  endfunction
+
+  function automatic tail_rec_s seen_tail();
+    tail_rec_s rec;
+    rec.req = tail_req;
+    rec.tail = tail;
+    rec.tail_rel = tail_rel;
+    rec.count = tail_count;
+    rec.rel_sum = rel_sum;
+    return rec;
+  endfunction
+
+  // Compare a tail record field by field
+  function automatic void compare_tail(string name, tail_rec_s seen, tail_rec_s expected);
+    if (seen.req.hdr != expected.req.hdr) begin
+      fail($sformatf("%s header %h, expected %h", name, seen.req.hdr, expected.req.hdr));
+    end
+    if (seen.req.slot != expected.req.slot) begin
+      fail($sformatf("%s slot %0d, expected %0d", name, seen.req.slot, expected.req.slot));
+    end
+    if (seen.req.synd != expected.req.synd) begin
+      fail($sformatf("%s syndromes %h, expected %h", name, seen.req.synd, expected.req.synd));
+    end
+    if (seen.tail != expected.tail) begin
+      fail($sformatf("%s tail %h, expected %h", name, seen.tail, expected.tail));
+    end
+    if (seen.tail_rel != expected.tail_rel) begin
+      fail($sformatf("%s tail reliabilities %h, expected %h", name, seen.tail_rel,
+                     expected.tail_rel));
+    end
+    if (seen.count != expected.count || seen.rel_sum != expected.rel_sum) begin
+      fail($sformatf("%s count %0d sum %0d, expected %0d and %0d", name, seen.count, seen.rel_sum,
+                     expected.count, expected.rel_sum));
+    end
+  endfunction
+
+  // Check every output handshake and the stability of a waiting output
+  initial
+    forever begin
+      tail_rec_s held_tail;
+      out_beat_t held_out;
+      out_beat_t expected_out;
+      bit tail_waiting;
+      bit out_waiting;
+      tail_waiting = 1'b0;
+      out_waiting = 1'b0;
+      forever begin
+        @(posedge clk);
+        cycle++;
+        if (!rst_n) begin
+          tail_waiting = 1'b0;
+          out_waiting = 1'b0;
+          tail_valid_q = 1'b0;
+          if (res_ready || sort_ready) begin
+            fail("ready during reset");
+          end
+          continue;
+        end
+        if (tail_waiting && (!tail_valid || seen_tail() != held_tail)) begin
+          fail("tail record changed while it waited");
+        end
+        if (out_waiting && (!out_valid || out_beat != held_out)) begin
+          fail("outcome beat changed while it waited");
+        end
+        if (sort_valid && !sort_ready && u_dut.resume_wait) begin
+          both_waiting++;
+        end
+
+        // Time the resume request from its last data beat
+        if (tail_valid && !tail_valid_q && tail_req.hdr.op == OP_RESUME) begin
+          if (measuring) begin
+            latency_min = (latency_count == 0 || cycle - last_beat_cycle < latency_min) ?
+                cycle - last_beat_cycle : latency_min;
+            latency_max = (cycle - last_beat_cycle > latency_max) ? cycle - last_beat_cycle :
+                latency_max;
+            latency_sum += cycle - last_beat_cycle;
+            latency_count++;
+          end
+          if (cycle - last_beat_cycle > all_latency_max) begin
+            all_latency_max = cycle - last_beat_cycle;
+          end
+        end
+        tail_valid_q = tail_valid;
+
+        if (tail_valid && tail_ready) begin
+          last_progress = cycle;
+          outputs_seen++;
+          if (tail_req.hdr.op == OP_RESUME) begin
+            if (resume_expect.size() == 0) begin
+              fail("resume request with none expected");
+            end else begin
+              compare_tail("resume request", seen_tail(), resume_expect.pop_front());
+              requests_checked++;
+            end
+          end else if (sort_expect.size() == 0) begin
+            fail("sort record with none expected");
+          end else begin
+            compare_tail("sort record", seen_tail(), sort_expect.pop_front());
+            sorts_checked++;
+          end
+        end
+        if (out_valid && out_ready) begin
+          last_progress = cycle;
+          outputs_seen++;
+          if (out_expect.size() == 0) begin
+            fail("outcome beat with none expected");
+          end else begin
+            expected_out = out_expect.pop_front();
+            if (out_beat != expected_out) begin
+              fail($sformatf("outcome beat %h, expected %h", out_beat, expected_out));
+            end
+            outcome_of_count(outcome_t'(out_beat.payload));
+            outcomes_checked++;
+          end
+        end
+        tail_waiting = tail_valid && !tail_ready;
+        held_tail = seen_tail();
+        out_waiting = out_valid && !out_ready;
+        held_out = out_beat;
+        if (cycle - last_progress > STALL_LIMIT) begin
+          $fatal(1, "FAIL: no progress for %0d cycles", STALL_LIMIT);
+        end
+      end
+    end
+
+  function automatic void outcome_of_count(outcome_t outcome);
+    if (outcome.result == RES_ABORTED) begin
+      aborted_seen++;
+    end else if (outcome.result == RES_DATA_READ_ERR) begin
+      read_errors_seen++;
+    end
+  endfunction
+
+  // Random readiness of the two outputs
+  initial
+    forever begin
+      @(negedge clk);
+      tail_ready = ($urandom % 100) < tail_ready_pct;
+      out_ready  = ($urandom % 100) < out_ready_pct;
+    end
+
+  // Drive the sort records in order with random gaps
+  initial
+    forever begin
+      @(negedge clk);
+      if (rst_n && sort_send.size() != 0 && ($urandom % 100) >= gap_pct) begin
+        sort_drive = sort_send[0];
+        sort_valid = 1'b1;
+        do begin
+          @(posedge clk);
+        end while (!(sort_ready && rst_n));
+        void'(sort_send.pop_front());
+        @(negedge clk);
+        sort_valid = 1'b0;
+      end
+    end
+
+  // Vector reading
+
+  task automatic read_header(int fd, output job_hdr_t hdr);
+    int tag, queue, op, n, ext, check, root, policy, thresh, accept, park, ctx;
+    logic [31:0] punct, mask;
+    if ($fscanf(
+            fd,
+            "%h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+            tag,
+            queue,
+            op,
+            n,
+            ext,
+            check,
+            root,
+            punct,
+            policy,
+            thresh,
+            accept,
+            park,
+            ctx,
+            mask
+        ) != 14) begin
+      $fatal(1, "FAIL: short header in the vectors");
+    end
+    hdr = '0;
+    hdr.tag = tag_t'(tag);
+    hdr.queue_id = queue_t'(queue);
+    hdr.op = op_e'(op);
+    hdr.profile.n = len_t'(n);
+    hdr.profile.ext = ext[0];
+    hdr.profile.check = chk_t'(check);
+    hdr.profile.first_root = sym_t'(root);
+    hdr.profile.punct = punct;
+    hdr.profile.policy = policy_e'(policy);
+    hdr.profile.erase_thresh = rel_t'(thresh);
+    hdr.profile.accept = gd_t'(accept);
+    hdr.park = park[0];
+    hdr.ctx = ctx_t'(ctx);
+    hdr.mask = mask;
+  endtask
+
+  task automatic read_request(int fd, job_hdr_t hdr, output tail_rec_s rec);
+    int slot, count, sum;
+    logic [CHK_MAX*SYM_W-1:0] synd;
+    logic [CHK_MAX*POS_W-1:0] positions;
+    logic [CHK_MAX*REL_W-1:0] rels;
+    if ($fscanf(fd, "%h %h %h %h %h %h", slot, synd, positions, rels, count, sum) != 6) begin
+      $fatal(1, "FAIL: short request in the vectors");
+    end
+    rec.req.hdr = hdr;
+    rec.req.slot = ws_slot_t'(slot);
+    rec.req.synd = synd;
+    rec.tail = positions;
+    rec.tail_rel = rels;
+    rec.count = chk_t'(count);
+    rec.rel_sum = rel_sum_t'(sum);
+  endtask
+
+  task automatic read_resume(int fd, output resume_s job);
+    int reset_flag, measure, beats, sym, rel, err, last, result;
+    string keyword;
+    if ($fscanf(
+            fd, "%d %h %d %d", job.abort_mode, job.reset_after, reset_flag, measure
+        ) != 4) begin
+      $fatal(1, "FAIL: short resume line in the vectors");
+    end
+    job.reset = reset_flag != 0;
+    job.measure = measure != 0;
+    read_header(fd, job.hdr);
+    if ($fscanf(fd, "%h", beats) != 1) begin
+      $fatal(1, "FAIL: resume without a beat count");
+    end
+    job.beats = beats;
+    for (int b = 0; b < beats; b++) begin
+      if ($fscanf(fd, "%s %h %h %h %h", keyword, sym, rel, err, last) != 5 || keyword != "beat")
+      begin
+        $fatal(1, "FAIL: bad beat line in the vectors");
+      end
+      job.data[b].sym = sym_t'(sym);
+      job.data[b].rel = rel_t'(rel);
+      job.data[b].err = err[0];
+      job.last[b] = last[0];
+    end
+    void'($fscanf(fd, "%s", keyword));
+    if (keyword == "expect_req") begin
+      job.expect_kind = EXPECT_REQ;
+      read_request(fd, job.hdr, job.expect_req);
+    end else if (keyword == "expect_out") begin
+      job.expect_kind = EXPECT_OUT;
+      void'($fscanf(fd, "%h", result));
+      job.expect_result = result_e'(result);
+    end else if (keyword == "expect_none") begin
+      job.expect_kind = EXPECT_NONE;
+    end else begin
+      $fatal(1, "FAIL: unknown expectation %s", keyword);
+    end
+  endtask
+
+  // Resume driving
+
+  task automatic wait_outputs();
+    while (outputs_seen != outputs_due || sort_send.size() != 0) begin
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic send_beat(in_beat_t beat);
+    while (($urandom % 100) < gap_pct) begin
+      @(negedge clk);
+    end
+    res_beat  = beat;
+    res_valid = 1'b1;
+    do begin
+      @(posedge clk);
+    end while (!res_ready);
+    @(negedge clk);
+    res_valid = 1'b0;
+  endtask
+
+  task automatic run_resume(resume_s job);
+    int sent;
+    wait_outputs();
+    if (job.expect_kind == EXPECT_REQ) begin
+      resume_expect.push_back(job.expect_req);
+      outputs_due++;
+    end else if (job.expect_kind == EXPECT_OUT) begin
+      out_expect.push_back(out_outcome_beat(job.hdr.tag, outcome_of(job.expect_result, '0)));
+      outputs_due++;
+    end
+    if (job.abort_mode == ABORT_AT_HEADER) begin
+      abort_tags[job.hdr.tag] = 1'b1;
+    end
+    send_beat(in_hdr_beat(job.hdr));
+    sent = 0;
+    for (int b = 0; b < job.beats && !(job.reset && sent == job.reset_after); b++) begin
+      send_beat(in_data_beat(job.data[b], job.last[b]));
+      last_beat_cycle = cycle;
+      sent++;
+    end
+    if (job.abort_mode == ABORT_AFTER_DATA) begin
+      abort_tags[job.hdr.tag] = 1'b1;
+    end
+    if (job.abort_mode == ABORT_AFTER_REQUEST) begin
+      while (!(tail_valid && tail_req.hdr.op == OP_RESUME)) begin
+        @(negedge clk);
+      end
+      abort_tags[job.hdr.tag] = 1'b1;
+      late_aborts++;
+    end
+
+    // Cut the job with a reset and check that nothing of it leaves
+    if (job.reset) begin
+      repeat ($urandom % 6) @(negedge clk);
+      rst_n = 1'b0;
+      repeat (RESET_CYCLES) @(negedge clk);
+      rst_n = 1'b1;
+      @(negedge clk);
+      if (busy || tail_valid || out_valid) begin
+        fail("busy or output valid after reset");
+      end
+      resets_done++;
+    end
+
+    // Hold an abort until its job has answered, and let later sort records overlap otherwise
+    if (job.abort_mode != ABORT_NONE) begin
+      wait_outputs();
+      abort_tags = '0;
+    end
+  endtask
+
+  // Run one vector file
+  task automatic run_file(string name);
+    int fd;
+    string keyword;
+    string path;
+    resume_s job;
+    tail_rec_s rec;
+    job_hdr_t hdr;
+    int items;
+    if (!$value$plusargs("VEC_DIR=%s", path)) begin
+      $fatal(1, "FAIL: +VEC_DIR not given");
+    end
+    fd = $fopen({path, "/", name, ".vec"}, "r");
+    if (fd == 0) begin
+      $fatal(1, "FAIL: cannot open %s/%s.vec", path, name);
+    end
+    items = 0;
+    forever begin
+      if ($fscanf(fd, "%s", keyword) != 1) begin
+        $fatal(1, "FAIL: %s.vec ends without an end line", name);
+      end
+      if (keyword == "end") begin
+        break;
+      end else if (keyword == "sort") begin
+        read_header(fd, hdr);
+        read_request(fd, hdr, rec);
+
+        // A context is taken only once the job that held it before has left
+        if (hdr.op == OP_DECODE && hdr.park) begin
+          wait_outputs();
+        end
+        sort_expect.push_back(rec);
+        sort_send.push_back(rec);
+        outputs_due++;
+      end else if (keyword == "resume") begin
+        read_resume(fd, job);
+        run_resume(job);
+      end else begin
+        $fatal(1, "FAIL: unknown item %s", keyword);
+      end
+      items++;
+      if (items % 50 == 0) begin
+        $display("tb_ctxres: %s item %0d, %0d requests and %0d sort records checked", name, items,
+                 requests_checked, sorts_checked);
+      end
+    end
+    $fclose(fd);
+    wait_outputs();
+    repeat (8) @(negedge clk);
+    if (busy) begin
+      fail($sformatf("busy after %s", name));
+    end
+    $display("tb_ctxres: %s done, %0d items", name, items);
+  endtask
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    outputs_due = 0;
+    outputs_seen = 0;
+    last_progress = 0;
+    latency_min = 0;
+    latency_max = 0;
+    latency_sum = 0;
+    latency_count = 0;
+    all_latency_max = 0;
+    sorts_checked = 0;
+    requests_checked = 0;
+    outcomes_checked = 0;
+    aborted_seen = 0;
+    read_errors_seen = 0;
+    late_aborts = 0;
+    resets_done = 0;
+    both_waiting = 0;
+    measuring = 1'b0;
+    last_beat_cycle = 0;
+    tail_valid_q = 1'b0;
+    rst_n = 1'b0;
+    res_valid = 1'b0;
+    res_beat = '0;
+    sort_valid = 1'b0;
+    sort_drive = '{default: '0};
+    abort_tags = '0;
+    tail_ready_pct = 100;
+    out_ready_pct = 100;
+    gap_pct = 0;
+    repeat (RESET_CYCLES) @(negedge clk);
+    rst_n = 1'b1;
+
+    $display("tb_ctxres: directed resumes at full rate");
+    run_file("directed");
+    $display("tb_ctxres: flows with backpressure and gaps");
+    tail_ready_pct = 40;
+    out_ready_pct = 50;
+    gap_pct = 30;
+    run_file("main");
+    $display("tb_ctxres: flows with a stalled output");
+    tail_ready_pct = 5;
+    out_ready_pct = 10;
+    gap_pct = 10;
+    run_file("main");
+    $display("tb_ctxres: resets in the middle of a resume");
+    tail_ready_pct = 70;
+    out_ready_pct = 70;
+    gap_pct = 20;
+    run_file("reset");
+    $display("tb_ctxres: latency with d-1 = 32 and 8 new symbols");
+    tail_ready_pct = 100;
+    out_ready_pct = 100;
+    gap_pct = 0;
+    measuring = 1'b1;
+    run_file("measure");
+    measuring = 1'b0;
+
+    $display("tb_ctxres: %0d resume requests, %0d sort records, %0d outcomes checked",
+             requests_checked, sorts_checked, outcomes_checked);
+    $display("tb_ctxres: %0d aborted, %0d read errors, %0d late aborts, %0d resets", aborted_seen,
+             read_errors_seen, late_aborts, resets_done);
+    $display("tb_ctxres: %0d cycles with a sort record and a resume request both waiting",
+             both_waiting);
+    if (latency_count != 0) begin
+      $display("tb_ctxres: last data beat to request valid, d-1 = 32, 8 symbols: min %0d max %0d mean %0.1f cycles over %0d",
+               latency_min, latency_max, real'(latency_sum) / latency_count, latency_count);
+    end
+    $display("tb_ctxres: longest last data beat to request valid with backpressure: %0d cycles",
+             all_latency_max);
+    if (requests_checked == 0 || sorts_checked == 0 || aborted_seen == 0 ||
+        read_errors_seen == 0 || late_aborts == 0 || resets_done == 0 || both_waiting == 0 ||
+        latency_count == 0) begin
+      fail("a test category did not run");
+    end
+    if (latency_max >= 100) begin
+      fail($sformatf("resume latency %0d cycles", latency_max));
+    end
+    if (errors != 0) begin
+      $fatal(1, "FAIL: %0d mismatches", errors);
+    end
+    $display("PASS: tb_ctxres");
+    $finish;
+  end
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */
