@@ -42,7 +42,8 @@ module bth_ctx_resume
   } record_t;
 
   localparam int unsigned RECORD_W = $bits(record_t);
-  localparam int unsigned RECORD_ROWS = 4;
+  // Sixteen narrow rows a context fit one 256 x 48 macro, half the area of 64 deeper rows
+  localparam int unsigned RECORD_ROWS = 16;
   localparam int unsigned ROW_W = (RECORD_W + RECORD_ROWS - 1) / RECORD_ROWS;
   localparam int unsigned PADDED_W = ROW_W * RECORD_ROWS;
   localparam int unsigned ROW_IDX_W = $clog2(RECORD_ROWS);
@@ -318,7 +319,7 @@ module bth_ctx_resume
     end
   end
 
-  // Read the four record rows of the context
+  // Read the record rows of the context
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       load_next_r <= '0;

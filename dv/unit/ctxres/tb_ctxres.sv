@@ -7,6 +7,7 @@ module tb_ctxres;
 
   localparam int unsigned RESET_CYCLES = RESET_CYCLES_MIN;
   localparam int unsigned STALL_LIMIT = 5000;
+  localparam int unsigned BUSY_AFTER_MAX = 24;
 
   // Abort modes of a resume
   localparam int ABORT_NONE = 0;
@@ -512,7 +513,13 @@ module tb_ctxres;
     end
     $fclose(fd);
     wait_outputs();
-    repeat (8) @(negedge clk);
+
+    // Allow the last record capture to finish
+    repeat (BUSY_AFTER_MAX) begin
+      if (busy) begin
+        @(negedge clk);
+      end
+    end
     if (busy) begin
       fail($sformatf("busy after %s", name));
     end
