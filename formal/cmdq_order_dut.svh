@@ -14,6 +14,7 @@
   logic [TAG_COUNT-1:0] abort_tags;
   logic tag_free_valid;
   tag_t tag_free;
+  logic tag_free_park;
   logic [QUEUE_COUNT-1:0] evt_done;
   logic [QUEUE_COUNT-1:0] evt_abort_done;
   logic evt_status_err;
@@ -62,6 +63,7 @@
       .o_abort_tags          (abort_tags),
       .o_tag_free_valid      (tag_free_valid),
       .o_tag_free            (tag_free),
+      .o_tag_free_park       (tag_free_park),
       .o_evt_done            (evt_done),
       .o_evt_abort_done      (evt_abort_done),
       .o_evt_status_err      (evt_status_err),

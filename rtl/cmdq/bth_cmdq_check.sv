@@ -34,10 +34,7 @@ module bth_cmdq_check
     input  logic                                               i_ctx_claim_ready,
     output ctx_claim_t                                         o_ctx_claim,
     input  logic                                               i_ctx_claim_rsp_valid,
-    // The held-back set of a resumed context is for the datapath only
-    /* verilator lint_off UNUSEDSIGNAL */
     input  ctx_claim_rsp_t                                     i_ctx_claim_rsp,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                                               o_idle
 );
 
@@ -224,8 +221,10 @@ module bth_cmdq_check
             o_done_valid = 1'b1;
             state_nxt = STAGE_IDLE;
           end else begin
+            // Run a RESUME with the context's profile, holding back what this job leaves out
             if (job_r.op == OP_RESUME) begin
               job_nxt.profile = i_ctx_claim_rsp.profile;
+              job_nxt.profile.punct = i_ctx_claim_rsp.held & ~job_r.mask;
             end
             state_nxt = STAGE_ISSUE;
           end

@@ -4,6 +4,7 @@ package bth_cmdq_pkg;
 
   import bth_pkg::desc_word0_t;
   import bth_pkg::addr_t;
+  import bth_pkg::queue_t;
   import bth_pkg::ring_idx_t;
   import bth_pkg::RING_IDX_W;
 
@@ -31,6 +32,12 @@ package bth_cmdq_pkg;
     logic        rel_high;
     logic        dst_high;
   } pf_desc_t;
+
+  // Status write awaiting its response
+  typedef struct packed {
+    logic   parked;
+    queue_t queue_id;
+  } open_wr_t;
 
   // Index mask of a ring with 2^size_log2 entries
   function automatic ring_idx_t ring_mask(logic [3:0] size_log2);

@@ -36,6 +36,7 @@ module bth_cmdq_status
     output tag_t                                            o_retire_tag,
     output logic                                            o_tag_free_valid,
     output tag_t                                            o_tag_free,
+    output logic                                            o_tag_free_park,
     output logic        [QUEUE_COUNT-1:0][ TAG_COUNT_W-1:0] o_queue_tags,
     output logic        [QUEUE_COUNT-1:0]                   o_fetch_enable,
     output logic        [QUEUE_COUNT-1:0]                   o_start,
@@ -88,6 +89,12 @@ module bth_cmdq_status
 
   logic open_valid;
   logic open_push_ready;
+  // Only PARKED of the record being sent is kept for its response
+  /* verilator lint_off UNUSEDSIGNAL */
+  status_word0_t stat_word0;
+  /* verilator lint_on UNUSEDSIGNAL */
+  open_wr_t open_push;
+  open_wr_t open_head;
   queue_t rsp_queue;
   logic [OPEN_COUNT_W-1:0] open_count;
 
@@ -103,6 +110,7 @@ module bth_cmdq_status
 
   logic tag_free_valid_r;
   tag_t tag_free_r;
+  logic tag_free_park_r;
   logic [QUEUE_COUNT-1:0] evt_done_r;
   logic [QUEUE_COUNT-1:0] evt_abort_done_r;
   logic evt_status_err_r;
@@ -230,9 +238,13 @@ module bth_cmdq_status
   assign o_stat_wr = stat_r;
   assign stat_accept = stat_valid_r && i_stat_wr_ready;
 
-  // Queues of the status writes awaiting a response
+  // Queues and parked flags of the status writes awaiting a response
+  assign stat_word0 = status_word0_t'(stat_r.record[63:0]);
+  assign open_push.parked = stat_word0.parked;
+  assign open_push.queue_id = stat_r.queue_id;
+
   bth_fifo #(
-      .WIDTH($bits(queue_t)),
+      .WIDTH($bits(open_wr_t)),
       .DEPTH(OPEN_DEPTH)
   ) u_open (
       .i_clk       (i_clk),
@@ -240,12 +252,14 @@ module bth_cmdq_status
       .i_clear     (1'b0),
       .i_push_valid(stat_accept),
       .o_push_ready(open_push_ready),
-      .i_push_data (stat_r.queue_id),
+      .i_push_data (open_push),
       .o_pop_valid (open_valid),
       .i_pop_ready (i_stat_rsp_valid),
-      .o_pop_data  (rsp_queue),
+      .o_pop_data  (open_head),
       .o_count     (open_count)
   );
+
+  assign rsp_queue = open_head.queue_id;
 
   // Retire one tag a cycle, a status response ahead of a drain
   always_comb begin
@@ -384,6 +398,7 @@ module bth_cmdq_status
     if (!i_rst_n) begin
       tag_free_valid_r <= 1'b0;
       tag_free_r <= '0;
+      tag_free_park_r <= 1'b0;
       evt_done_r <= '0;
       evt_abort_done_r <= '0;
       evt_status_err_r <= 1'b0;
@@ -392,6 +407,7 @@ module bth_cmdq_status
     end else begin
       tag_free_valid_r <= retire;
       tag_free_r <= head_tag[retire_queue];
+      tag_free_park_r <= rsp_ok && open_head.parked;
       evt_done_r <= '0;
       evt_done_r[rsp_queue] <= rsp_ok;
       evt_abort_done_r <= aborted_r & empty & ~i_queue_abort;
@@ -406,6 +422,7 @@ module bth_cmdq_status
 
   assign o_tag_free_valid = tag_free_valid_r;
   assign o_tag_free = tag_free_r;
+  assign o_tag_free_park = tag_free_park_r;
   assign o_evt_done = evt_done_r;
   assign o_evt_abort_done = evt_abort_done_r;
   assign o_evt_status_err = evt_status_err_r;
@@ -444,6 +461,12 @@ module bth_cmdq_status
   endproperty
   a_response_expected :
   assert property (p_response_expected);
+
+  property p_park_with_free;
+    @(posedge i_clk) disable iff (!i_rst_n) o_tag_free_park |-> o_tag_free_valid;
+  endproperty
+  a_park_with_free :
+  assert property (p_park_with_free);
 
   property p_open_push_ready;
     @(posedge i_clk) disable iff (!i_rst_n) stat_accept |-> open_push_ready;

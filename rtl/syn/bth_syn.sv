@@ -117,6 +117,7 @@ module bth_syn
   sym_t                       sym;
   rel_t                       rel;
   logic                       erased;
+  logic                       park_hdr;
   logic                       wr_last_push;
   logic                       wr_last_pop;
 
@@ -131,14 +132,16 @@ module bth_syn
   assign cyclic = !(hdr_r.profile.ext && (pos_r == pos_t'(FIELD_ORDER)));
   assign last_pos = len_t'(pos_r) == code_len - len_t'(1);
 
-  // Accept the header together with its slot
-  assign o_alloc_valid = i_rst_n && !walking_r && i_in_valid && i_in.is_hdr;
-  assign hdr_fire = o_alloc_valid && i_alloc_ready;
+  // Accept the header together with its slot. A word that may park is kept in its context's
+  // slot from the start, so it takes no stream slot.
+  assign park_hdr = (in_hdr.op == OP_DECODE) && in_hdr.park;
+  assign o_alloc_valid = i_rst_n && !walking_r && i_in_valid && i_in.is_hdr && !park_hdr;
+  assign hdr_fire = i_rst_n && !walking_r && i_in_valid && i_in.is_hdr && (park_hdr || i_alloc_ready);
 
   // Take one position per cycle, held-back positions without a beat
   assign step_ok = walking_r && wr_push_ready && (!last_pos || !rec_full_r);
   assign fire = step_ok && (held || i_in_valid);
-  assign o_in_ready = i_rst_n && (walking_r ? (step_ok && !held) : i_alloc_ready);
+  assign o_in_ready = i_rst_n && (walking_r ? (step_ok && !held) : (i_alloc_ready || park_hdr));
 
   assign sym = held ? '0 : in_data.sym;
   assign rel = held ? '0 : in_data.rel;
@@ -164,7 +167,7 @@ module bth_syn
   always_ff @(posedge i_clk) begin
     if (hdr_fire) begin
       hdr_r <= in_hdr;
-      slot_r <= i_alloc_slot;
+      slot_r <= park_hdr ? ws_slot_t'(STREAM_SLOTS) + ws_slot_t'(in_hdr.ctx) : i_alloc_slot;
       prod_r <= exp_product(
           in_hdr.profile.first_root,
           in_hdr.profile.ext ? sym_t'(FIELD_ORDER) : in_hdr.profile.n[SYM_W-1:0],
@@ -384,6 +387,13 @@ module bth_syn
   endproperty
   a_alloc_held :
   assert property (p_alloc_held);
+
+  property p_park_slot;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    hdr_fire |=> (slot_r >= ws_slot_t'(STREAM_SLOTS)) == (hdr_r.op == OP_DECODE && hdr_r.park);
+  endproperty
+  a_park_slot :
+  assert property (p_park_slot);
 
   property p_header_first;
     @(posedge i_clk) disable iff (!i_rst_n) (!walking_r && i_in_valid) |-> i_in.is_hdr;

@@ -90,6 +90,7 @@ module tb_cmdq;
   int unsigned stat_err_pct;
   int unsigned claim_ready_pct;
   int unsigned claim_ok_pct;
+  int unsigned parked_pct;
   bit hold_queue[QUEUE_COUNT];
 
   // Software view of each queue
@@ -116,6 +117,10 @@ module tb_cmdq;
   int unsigned drained;
   int unsigned late_drained;
   int unsigned tag_frees;
+  int unsigned park_frees;
+  int unsigned parked_err_frees;
+  int unsigned parked_drain_frees;
+  int unsigned resumes_checked;
   int unsigned issue_log[$];
   int unsigned aborted_unissued;
   int unsigned result_count[256];
@@ -291,7 +296,12 @@ module tb_cmdq;
                   "queue %0d issued index %0d after an abort or status error", q, rec.index));
     end
 
-    expected_profile = (rec.word[0][3:0] == REF_RESUME) ? rec.claim_profile : rec.profile_copy;
+    if (rec.word[0][3:0] == REF_RESUME) begin
+      expected_profile = ref_resume_profile(rec.claim_profile, rec.claim_held, rec.word[0][63:32]);
+      resumes_checked++;
+    end else begin
+      expected_profile = rec.profile_copy;
+    end
     expect_true(32'(job.tag) < TAG_COUNT && tag_owner[job.tag] == null, $sformatf(
                 "job tag %0d already in use", job.tag));
     expect_true(job.op == op_e'(rec.word[0][3:0]), "job op");
@@ -318,12 +328,23 @@ module tb_cmdq;
     issue_log.push_back(q);
   endtask
 
+  // Remember the job on offer when a queue stops. This runs ahead of the issue check in the same
+  // block, because a job first seen in the cycle it is taken must already be remembered.
+  task automatic remember_offer();
+    for (int q = 0; q < QUEUE_COUNT; q++) begin
+      if (stopped[q] && cycle <= stop_cycle[q] + 3 && job_valid && job.queue_id == queue_t'(q)) begin
+        stop_allowed_src[q] = job.src;
+      end
+    end
+  endtask
+
   initial begin
     forever begin
       @(posedge clk);
       if (!rst_n) begin
         job_ready <= 1'b0;
       end else begin
+        remember_offer();
         if (job_valid && job_ready) begin
           accept_job();
         end
@@ -335,6 +356,12 @@ module tb_cmdq;
   function automatic outcome_t random_outcome();
     outcome_t outcome;
     logic [7:0] results[7];
+    if (chance(parked_pct)) begin
+      outcome = outcome_of(result_e'(REF_FAILED_PARKED), 8'd0);
+      outcome.soft_path = 1'b1;
+      outcome.parked = 1'b1;
+      return outcome;
+    end
     results = '{
         REF_OK,
         REF_CORRECTED,
@@ -385,19 +412,6 @@ module tb_cmdq;
           end else begin
             cpl_valid <= 1'b0;
           end
-        end
-      end
-    end
-  end
-
-  // Remember the job on offer when a queue stops
-  initial begin
-    forever begin
-      @(posedge clk);
-      for (int q = 0; q < QUEUE_COUNT; q++) begin
-        if (rst_n && stopped[q] && cycle <= stop_cycle[q] + 3 && job_valid
-            && job.queue_id == queue_t'(q)) begin
-          stop_allowed_src[q] = job.src;
         end
       end
     end
@@ -550,6 +564,8 @@ module tb_cmdq;
           status_t write;
           write = status_writes.pop_front();
           write.rec.answered = 1'b1;
+          write.rec.answered_late = queue_err[write.rec.queue_id];
+          write.rec.answered_ok = !queue_err[write.rec.queue_id] && !write.err;
           stat_rsp_valid <= 1'b1;
           stat_rsp_err   <= write.err;
           responses++;
@@ -583,6 +599,7 @@ module tb_cmdq;
     logic ok;
     result_e result;
     profile_t profile;
+    logic [31:0] held;
     int unsigned ready_at;
   } claim_t;
   claim_t claims[$];
@@ -634,6 +651,7 @@ module tb_cmdq;
           result_e'((ctx_claim.kind == CLAIM_RESUME) ? failures[urange(0, 2)] : REF_CTX_NOT_FREE);
     end
     answer.profile  = ctx_profile[ctx_claim.ctx];
+    answer.held     = 32'(urand());
     answer.ready_at = cycle + urange(1, 6);
     claims.push_back(answer);
   endtask
@@ -658,11 +676,12 @@ module tb_cmdq;
           answer.rec.claim_failed = !answer.ok;
           answer.rec.claim_result = answer.result;
           answer.rec.claim_profile = answer.profile;
+          answer.rec.claim_held = answer.held;
           ctx_claim_rsp_valid <= 1'b1;
           ctx_claim_rsp.ok <= answer.ok;
           ctx_claim_rsp.result <= answer.result;
           ctx_claim_rsp.profile <= answer.profile;
-          ctx_claim_rsp.held <= 32'(urand());
+          ctx_claim_rsp.held <= answer.held;
         end else begin
           ctx_claim_rsp_valid <= 1'b0;
         end
@@ -699,15 +718,33 @@ module tb_cmdq;
                 ));
           end
         end
+        expect_true(tag_free_valid || !tag_free_park, "park flag without a tag free");
         if (tag_free_valid) begin
+          bit park;
           tag_frees++;
+          park = 1'b0;
           if (tag_owner[tag_free] != null) begin
             fetch_rec rec;
             rec = tag_owner[tag_free];
             expect_true(rec.completed, $sformatf("tag %0d freed before its completion", tag_free));
             expect_true(queue_err[rec.queue_id] || rec.answered, $sformatf(
                         "tag %0d freed before its status response", tag_free));
+
+            // Park only a parked outcome whose status write was answered OKAY before any failure
+            park = rec.outcome.parked && rec.answered && rec.answered_ok;
+            if (rec.outcome.parked && !park) begin
+              if (rec.answered && !rec.answered_late) begin
+                parked_err_frees++;
+              end else begin
+                parked_drain_frees++;
+              end
+            end
             tag_owner[tag_free] = null;
+          end
+          expect_true(tag_free_park == park, $sformatf(
+                      "tag %0d freed with park %0d, expected %0d", tag_free, tag_free_park, park));
+          if (park) begin
+            park_frees++;
           end
         end
       end
@@ -1062,6 +1099,10 @@ module tb_cmdq;
     result_count = '{default: 0};
     detail_count = '{default: 0};
     tag_frees = 0;
+    park_frees = 0;
+    parked_err_frees = 0;
+    parked_drain_frees = 0;
+    resumes_checked = 0;
     aborted_unissued = 0;
     desc_rd_ready_pct = 100;
     desc_rsp_pct = 100;
@@ -1074,6 +1115,7 @@ module tb_cmdq;
     stat_err_pct = 0;
     claim_ready_pct = 100;
     claim_ok_pct = 100;
+    parked_pct = 0;
     set_profiles();
     wait_cycles(RESET_CYCLES_MIN + 2);
     rst_n <= 1'b1;
@@ -1113,6 +1155,10 @@ module tb_cmdq;
         detail_count[4], detail_count[5], detail_count[6], detail_count[7],
         result_count[REF_DESC_READ_ERR], result_count[REF_ABORTED],
         result_count[REF_CTX_NOT_FREE] + result_count[REF_CTX_EXPIRED]);
+    $display(
+        "[%0d] %s: %0d tag frees, %0d parked, %0d parked outcomes freed after a failed write, %0d drained, %0d RESUME profile copies",
+        cycle, test_name, tag_frees, park_frees, parked_err_frees, parked_drain_frees,
+        resumes_checked);
     $display("[%0d] %s: done, %0d checks, %0d errors so far", cycle, test_name, checks, errors);
   endtask
 
@@ -1462,6 +1508,46 @@ module tb_cmdq;
     expect_true(queue_stat[0].cons == 12'd12, "queue did not finish after re-enable");
   endtask
 
+  // Parked outcomes: answered OKAY, a failed status write and the drain behind it, and RESUME
+  // profile copies
+  task automatic test_park();
+    begin_test("park", 64'd10);
+    parked_pct = 100;
+    enable_queue(0, 1'b1);
+    for (int i = 0; i < 6; i++) begin
+      post(0, control_word(REF_DECODE, 3'(i % 6), 1'b1, 4'(i), 32'd0), next_src(), 64'h100,
+           64'h200);
+    end
+    for (int i = 0; i < 4; i++) begin
+      post(0, control_word(REF_RESUME, 2, 1'b0, 4'(8 + i), 32'h0000_00ff << (4 * i)), next_src(),
+           64'h100, 64'h200);
+    end
+    wait_idle(20000);
+    expect_true(park_frees == 10, $sformatf("%0d of 10 parked jobs parked", park_frees));
+    expect_true(resumes_checked == 4, $sformatf("%0d of 4 RESUME jobs checked", resumes_checked));
+
+    // Fail the first status write of a full queue, the rest drain
+    hold_queue[1] = 1'b1;
+    enable_queue(1, 1'b1);
+    for (int i = 0; i < 8; i++) begin
+      post(1, control_word(REF_DECODE, 1, 1'b1, 4'(i), 32'd0), next_src(), 64'h100, 64'h200);
+    end
+    wait_cycles(300);
+    expect_true(issued_on(1) == 8, $sformatf("%0d of 8 jobs issued on queue 1", issued_on(1)));
+    stat_err_once[queue_cfg[1].status_base] = 1'b1;
+    hold_queue[1] = 1'b0;
+    for (int t = 0; t < TAG_COUNT; t++) begin
+      tag_held[t] = 1'b0;
+    end
+    wait_state(1, QSTATE_ERROR, 5000);
+    recover_error(1, 1'b1);
+    end_test(20000);
+    // The restart runs the 8 descriptors of queue 1 again from CONS, and they park then
+    expect_true(park_frees == 18 && parked_err_frees == 1 && parked_drain_frees == 7, $sformatf(
+                "parked %0d, failed write %0d, drained %0d, expected 18, 1 and 7", park_frees,
+                parked_err_frees, parked_drain_frees));
+  endtask
+
   // Random traffic on every queue, with aborts and status errors
   task automatic traffic(int unsigned q, int unsigned total, bit allow_abort);
     int unsigned count;
@@ -1587,6 +1673,7 @@ module tb_cmdq;
     test_abort();
     test_status_error();
     test_enable_off();
+    test_park();
     test_reset();
     foreach (seeds[i]) begin
       test_random(seeds[i]);

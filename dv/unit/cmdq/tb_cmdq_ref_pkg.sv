@@ -125,13 +125,25 @@ package tb_cmdq_ref_pkg;
     bit claim_failed;
     logic [7:0] claim_result;
     profile_t claim_profile;
+    logic [31:0] claim_held;
     tag_t tag;
     bit completed;
     outcome_t outcome;
     bit answered;
+    bit answered_ok;
+    bit answered_late;
   endclass
   /* verilator lint_on DECLFILENAME */
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Profile copy of a granted RESUME: the context's copy, holding back only what the job leaves
+  function automatic profile_t ref_resume_profile(profile_t context_profile, logic [31:0] held,
+                                                  logic [31:0] mask);
+    profile_t profile;
+    profile = context_profile;
+    profile.punct = held & ~mask;
+    return profile;
+  endfunction
 
   // Status record as two little-endian words
   function automatic logic [127:0] ref_record(logic [7:0] result, logic [7:0] detail,

@@ -438,13 +438,20 @@ def sweep_words(rng, count):
 
 def write_words(path, words, tag_base=0):
     lines = []
+    parked = 0
     for index, word in enumerate(words):
         code = word.code
         sent = [t for t in range(code.n) if t not in code.held]
         tag = (tag_base + index) % 16
+
+        # Contexts in turn, so that no two words in flight share one
+        ctx = 0
+        if word.park:
+            ctx = parked % 16
+            parked += 1
         lines.append(
             f"word {word.name} {tag} {code.n} {code.ext} {code.check} {code.first_root} "
-            f"{code.punct:08x} {code.thresh} {word.abort} {word.policy} {word.park} {len(sent)}"
+            f"{code.punct:08x} {code.thresh} {word.abort} {word.policy} {word.park} {ctx} {len(sent)}"
         )
         for position, t in enumerate(sent):
             err = 1 if position == word.err_at else 0
@@ -468,7 +475,8 @@ def summary(name, words):
         result = RES_ABORTED if word.abort != ABORT_NONE else word.result
         results[result] = results.get(result, 0) + 1
     text = ", ".join(f"{key:02x}:{value}" for key, value in sorted(results.items()))
-    print(f"gen: {name}: {len(words)} words (results {text}, {handed} to the soft path)")
+    parks = sum(1 for word in words if word.park)
+    print(f"gen: {name}: {len(words)} words (results {text}, {handed} to the soft path, {parks} with PARK)")
 
 
 def main():

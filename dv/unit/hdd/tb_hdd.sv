@@ -6,6 +6,7 @@ module tb_hdd;
   localparam int RESET_CYCLES = int'(RESET_CYCLES_MIN) + 2;
   localparam int WATCHDOG_CYCLES = 40000;
   localparam int SLOT_COUNT = int'(STREAM_SLOTS);
+  localparam int STORE_SLOTS = int'(WS_SLOTS);
   localparam int MAX_MISMATCHES = 10;
   localparam int SWEEP_FIRST = 28;
   localparam int SWEEP_LAST = 47;
@@ -23,6 +24,7 @@ module tb_hdd;
     int abort;
     int policy;
     int park;
+    int ctx;
     bit handed;
     byte unsigned synd[$];
     byte unsigned sent_sym[$];
@@ -93,6 +95,8 @@ module tb_hdd;
   int first_hdr_cycle;
   int last_beat_cycle;
   int stall_cycles;
+  int park_headers;
+  int park_headers_unoffered;
 
   // Traffic knobs, percentages of cycles
   int gap_pct;
@@ -104,13 +108,13 @@ module tb_hdd;
   int latency_min;
   int latency_max;
 
-  // Word store model
-  bit slot_used[SLOT_COUNT];
-  bit slot_done[SLOT_COUNT];
-  int slot_word[SLOT_COUNT];
-  int slot_written[SLOT_COUNT];
-  byte unsigned slot_sym[SLOT_COUNT][N_MAX];
-  byte unsigned slot_rel[SLOT_COUNT][N_MAX];
+  // Word store model, stream slots first, then one slot per context
+  bit slot_used[STORE_SLOTS];
+  bit slot_done[STORE_SLOTS];
+  int slot_word[STORE_SLOTS];
+  int slot_written[STORE_SLOTS];
+  byte unsigned slot_sym[STORE_SLOTS][N_MAX];
+  byte unsigned slot_rel[STORE_SLOTS][N_MAX];
   read_s reads[$];
   int last_due;
 
@@ -202,7 +206,7 @@ module tb_hdd;
       word.hdr_cycle = -1;
       if ($fscanf(
               fd,
-              "%s %d %d %d %d %d %h %d %d %d %d %d",
+              "%s %d %d %d %d %d %h %d %d %d %d %d %d",
               word.name,
               word.tag,
               word.n,
@@ -214,8 +218,9 @@ module tb_hdd;
               word.abort,
               word.policy,
               word.park,
+              word.ctx,
               count
-          ) != 12) begin
+          ) != 13) begin
         $fatal(1, "FAIL: bad word line %0d in %s", words.size(), name);
       end
       for (int i = 0; i < count; i++) begin
@@ -288,6 +293,7 @@ module tb_hdd;
     hdr.profile.policy = policy_e'(words[index].policy);
     hdr.profile.erase_thresh = rel_t'(words[index].thresh);
     hdr.park = words[index].park[0];
+    hdr.ctx = ctx_t'(words[index].ctx);
     return hdr;
   endfunction
 
@@ -339,24 +345,41 @@ module tb_hdd;
     end
   endtask
 
+  // Take a slot for the word whose header is accepted, with stale contents
+  function automatic void open_slot(int slot);
+    if (slot_used[slot]) begin
+      fail($sformatf("slot %0d taken while still held", slot));
+    end
+    slot_used[slot] = 1'b1;
+    slot_done[slot] = 1'b0;
+    slot_word[slot] = send_index;
+    slot_written[slot] = 0;
+    for (int t = 0; t < int'(N_MAX); t++) begin
+      slot_sym[slot][t] = 8'($urandom);
+      slot_rel[slot][t] = 8'($urandom % 16);
+    end
+  endfunction
+
   // Word store: slots, symbol writes, row reads and frees
   task automatic model_store();
     int free_count;
     int pick;
+    bit park_offered;
 
+    // A DECODE with PARK never asks for a stream slot and uses its context's slot
+    park_offered = in_valid && in_beat.is_hdr && beat_hdr(in_beat.payload).park;
+    if (alloc_valid && park_offered) begin
+      fail($sformatf("%s (word %0d): stream slot requested for a word with PARK",
+                     words[send_index].name, send_index));
+    end
     if (alloc_valid && alloc_ready) begin
-      int slot;
-      slot = int'(alloc_slot);
-      if (slot_used[slot]) begin
-        fail($sformatf("slot %0d allocated twice", slot));
-      end
-      slot_used[slot] = 1'b1;
-      slot_done[slot] = 1'b0;
-      slot_word[slot] = send_index;
-      slot_written[slot] = 0;
-      for (int t = 0; t < int'(N_MAX); t++) begin
-        slot_sym[slot][t] = 8'($urandom);
-        slot_rel[slot][t] = 8'($urandom % 16);
+      open_slot(int'(alloc_slot));
+    end
+    if (park_offered && in_ready) begin
+      open_slot(SLOT_COUNT + words[send_index].ctx);
+      park_headers++;
+      if (!alloc_ready) begin
+        park_headers_unoffered++;
       end
     end
 
@@ -365,7 +388,7 @@ module tb_hdd;
       int pos;
       slot = int'(wr.slot);
       pos  = int'(wr.pos);
-      if (!slot_used[slot] || slot_done[slot]) begin
+      if (slot >= STORE_SLOTS || !slot_used[slot] || slot_done[slot]) begin
         fail($sformatf("write to slot %0d that is not being filled", slot));
       end else begin
         int index;
@@ -405,7 +428,7 @@ module tb_hdd;
         request.due = last_due + 1;
       end
       last_due = request.due;
-      if (!slot_used[request.slot] || !slot_done[request.slot]) begin
+      if (request.slot >= STORE_SLOTS || !slot_used[request.slot] || !slot_done[request.slot]) begin
         fail($sformatf("read of slot %0d before its word is stored", request.slot));
       end
       reads.push_back(request);
@@ -428,7 +451,7 @@ module tb_hdd;
     if (free_valid) begin
       int slot;
       slot = int'(free_slot);
-      if (!slot_used[slot]) begin
+      if (slot >= STORE_SLOTS || !slot_used[slot]) begin
         fail($sformatf("free of slot %0d that is not held", slot));
       end
       foreach (reads[i]) begin
@@ -499,7 +522,7 @@ module tb_hdd;
             soft_req.hdr.op != OP_DECODE) begin
           fail($sformatf("%s (word %0d): soft request header differs", words[index].name, index));
         end
-        if (slot >= SLOT_COUNT || !slot_used[slot] || !slot_done[slot] || slot_word[slot] != index) begin
+        if (slot >= STORE_SLOTS || !slot_used[slot] || !slot_done[slot] || slot_word[slot] != index) begin
           fail($sformatf("%s (word %0d): soft request names slot %0d", words[index].name, index, slot));
         end
         for (int j = 0; j < words[index].check; j++) begin
@@ -519,7 +542,7 @@ module tb_hdd;
             fail($sformatf("slot %0d handed on with a read outstanding", slot));
           end
         end
-        if (slot < SLOT_COUNT) begin
+        if (slot < STORE_SLOTS) begin
           slot_used[slot] = 1'b0;
         end
         soft_index++;
@@ -638,7 +661,7 @@ module tb_hdd;
     abort_tags <= '0;
     reads.delete();
     last_due = 0;
-    for (int s = 0; s < SLOT_COUNT; s++) begin
+    for (int s = 0; s < STORE_SLOTS; s++) begin
       slot_used[s] = 1'b0;
       slot_done[s] = 1'b0;
     end
@@ -729,7 +752,7 @@ module tb_hdd;
     if (syn_busy || hdd_busy) begin
       fail("busy after the last outcome");
     end
-    for (int s = 0; s < SLOT_COUNT; s++) begin
+    for (int s = 0; s < STORE_SLOTS; s++) begin
       if (slot_used[s]) begin
         fail($sformatf("slot %0d still held after the set", s));
       end
@@ -787,6 +810,8 @@ module tb_hdd;
     checked_words = 0;
     checked_symbols = 0;
     checked_soft = 0;
+    park_headers = 0;
+    park_headers_unoffered = 0;
     last_due = 0;
     apply_reset();
 
@@ -814,6 +839,11 @@ module tb_hdd;
     run_set("sweep", 0);
     report_sweep();
 
+    $display("tb_hdd: %0d words with PARK kept in their context slots, %0d taken with no slot offered",
+             park_headers, park_headers_unoffered);
+    if (park_headers == 0 || park_headers_unoffered == 0) begin
+      fail("no word with PARK was taken without a stream slot on offer");
+    end
     if (mismatches != 0) begin
       $fatal(1, "FAIL: %0d mismatches", mismatches);
     end
