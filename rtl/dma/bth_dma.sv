@@ -4,7 +4,8 @@ module bth_dma
   import bth_pkg::*;
 #(
     parameter int unsigned STREAM_BYTES = 128,
-    parameter int unsigned READ_BURST_BEATS = 8
+    parameter int unsigned READ_BURST_BEATS = 8,
+    parameter int unsigned RES_BEAT_DEPTH = 2
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -90,6 +91,9 @@ module bth_dma
     input  logic      i_sel_out_valid,
     output logic      o_sel_out_ready,
     input  out_beat_t i_sel_out,
+    input  logic      i_res_out_valid,
+    output logic      o_res_out_ready,
+    input  out_beat_t i_res_out,
 
     // Status records
     input  logic       i_stat_wr_valid,
@@ -112,10 +116,12 @@ module bth_dma
 
   localparam int unsigned BEAT_BYTES = AXI_STRB_W;
   localparam int unsigned LANE_W = $clog2(BEAT_BYTES);
-  localparam int unsigned NUM_PACKERS = 3;
+  localparam int unsigned NUM_PACKERS = 4;
   localparam int unsigned PACK_ENC = 0;
   localparam int unsigned PACK_HDD = 1;
   localparam int unsigned PACK_SEL = 2;
+  localparam int unsigned PACK_RES = 3;
+  localparam int unsigned DATA_BEAT_DEPTH = AXI_BURST_MAX + 4;
   localparam int unsigned BURST_LEN_W = $clog2(AXI_BURST_MAX);
   localparam int unsigned STREAM_COUNT_W = $clog2(STREAM_BYTES + 1);
 
@@ -174,6 +180,7 @@ module bth_dma
   assign o_enc_out_ready = out_ready[PACK_ENC] && i_rst_n;
   assign o_hdd_out_ready = out_ready[PACK_HDD] && i_rst_n;
   assign o_sel_out_ready = out_ready[PACK_SEL] && i_rst_n;
+  assign o_res_out_ready = out_ready[PACK_RES] && i_rst_n;
   assign o_stat_wr_ready = stat_wr_ready && i_rst_n;
   assign job_take = i_job_valid && o_job_ready;
 
@@ -308,13 +315,19 @@ module bth_dma
     out_valid[PACK_ENC] = i_enc_out_valid && i_rst_n;
     out_valid[PACK_HDD] = i_hdd_out_valid && i_rst_n;
     out_valid[PACK_SEL] = i_sel_out_valid && i_rst_n;
+    out_valid[PACK_RES] = i_res_out_valid && i_rst_n;
     out_beat[PACK_ENC]  = i_enc_out;
     out_beat[PACK_HDD]  = i_hdd_out;
     out_beat[PACK_SEL]  = i_sel_out;
+    out_beat[PACK_RES]  = i_res_out;
   end
 
+  // The resume unit sends outcomes only, so its packer keeps a token beat buffer
   for (genvar p = 0; p < NUM_PACKERS; p++) begin : g_pack
-    bth_dma_pack u_pack (
+    bth_dma_pack #(
+        .BEAT_DEPTH  ((p == PACK_RES) ? RES_BEAT_DEPTH : DATA_BEAT_DEPTH),
+        .OUTCOME_ONLY(p == PACK_RES)
+    ) u_pack (
         .i_clk             (i_clk),
         .i_rst_n           (i_rst_n),
         .i_out_valid       (out_valid[p]),
@@ -414,7 +427,7 @@ module bth_dma
   property p_no_ready_in_reset;
     @(posedge i_clk) !i_rst_n |->
         !(o_rready || o_bready || o_desc_rd_ready || o_job_ready || o_enc_out_ready ||
-          o_hdd_out_ready || o_sel_out_ready || o_stat_wr_ready);
+          o_hdd_out_ready || o_sel_out_ready || o_res_out_ready || o_stat_wr_ready);
   endproperty
   a_no_ready_in_reset :
   assert property (p_no_ready_in_reset);

@@ -3,11 +3,12 @@
 module bth_dma_pack
   import bth_pkg::*;
 #(
-    parameter  int unsigned BURST_BEATS = AXI_BURST_MAX,
-    parameter  int unsigned BEAT_DEPTH  = AXI_BURST_MAX + 4,
-    parameter  int unsigned ENTRY_DEPTH = 4,
-    localparam int unsigned BEAT_BYTES  = AXI_STRB_W,
-    localparam int unsigned BURST_LEN_W = $clog2(BURST_BEATS)
+    parameter  int unsigned BURST_BEATS  = AXI_BURST_MAX,
+    parameter  int unsigned BEAT_DEPTH   = AXI_BURST_MAX + 4,
+    parameter  int unsigned ENTRY_DEPTH  = 4,
+    parameter  bit          OUTCOME_ONLY = 1'b0,
+    localparam int unsigned BEAT_BYTES   = AXI_STRB_W,
+    localparam int unsigned BURST_LEN_W  = $clog2(BURST_BEATS)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -80,8 +81,9 @@ module bth_dma_pack
   logic  [ $clog2(BEAT_DEPTH + 1)-1:0] beat_count;
   logic  [$clog2(ENTRY_DEPTH + 1)-1:0] entry_count;
 
-  // Classify the incoming beat
-  assign data_beat = i_out_valid && !i_out.is_outcome;
+  // Classify the incoming beat. An outcome-only producer never sends data, so its data path is
+  // left to be trimmed by synthesis.
+  assign data_beat = i_out_valid && !i_out.is_outcome && !OUTCOME_ONLY;
   assign outcome_beat = i_out_valid && i_out.is_outcome;
   assign pending = (beat_strb_r != '0) || (burst_beats_r != '0);
   assign space = beat_push_ready && entry_push_ready;
@@ -217,7 +219,7 @@ module bth_dma_pack
   end
 
   initial begin
-    assert (BEAT_DEPTH >= BURST_BEATS && BURST_BEATS <= AXI_BURST_MAX)
+    assert ((BEAT_DEPTH >= BURST_BEATS || OUTCOME_ONLY) && BURST_BEATS <= AXI_BURST_MAX)
     else $fatal(1, "bth_dma_pack: beat buffer must hold a whole burst");
   end
 
@@ -232,6 +234,12 @@ module bth_dma_pack
   endproperty
   a_data_payload :
   assert property (p_data_payload);
+
+  property p_outcome_only;
+    @(posedge i_clk) disable iff (!i_rst_n) (OUTCOME_ONLY && i_out_valid) |-> i_out.is_outcome;
+  endproperty
+  a_outcome_only :
+  assert property (p_outcome_only);
 
   property p_burst_bounded;
     @(posedge i_clk) disable iff (!i_rst_n) 32'(burst_beats_r) < BURST_BEATS;

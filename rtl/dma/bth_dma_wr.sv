@@ -79,6 +79,7 @@ module bth_dma_wr
   // Write requesters, the status writer last
   localparam int unsigned NUM_REQ = NUM_PACKERS + 1;
   localparam int unsigned REQ_W = $clog2(NUM_REQ);
+  localparam int unsigned PACKER_W = (NUM_PACKERS > 1) ? $clog2(NUM_PACKERS) : 1;
   localparam int unsigned REQ_STATUS = NUM_PACKERS;
   localparam int unsigned STATUS_BEATS = STATUS_BYTES / BEAT_BYTES;
 
@@ -198,7 +199,7 @@ module bth_dma_wr
   assign can_issue = (!aw_valid_r || i_awready) && order_push_ready && owner_push_ready;
   assign issue = can_issue && grant_valid;
   assign grant_status = grant_index == REQ_W'(REQ_STATUS);
-  assign issue_tag = grant_status ? '0 : i_entry_tag[grant_index];
+  assign issue_tag = grant_status ? '0 : i_entry_tag[grant_index[PACKER_W-1:0]];
 
   bth_dma_arb #(
       .WIDTH(NUM_REQ)
@@ -228,8 +229,8 @@ module bth_dma_wr
         aw_addr_r <= stat_addr;
         aw_len_r  <= AXI_LEN_W'(STATUS_BEATS - 1);
       end else begin
-        aw_addr_r <= i_entry_addr[grant_index];
-        aw_len_r  <= AXI_LEN_W'(i_entry_len[grant_index]);
+        aw_addr_r <= i_entry_addr[grant_index[PACKER_W-1:0]];
+        aw_len_r  <= AXI_LEN_W'(i_entry_len[grant_index[PACKER_W-1:0]]);
       end
     end else if (i_awready) begin
       aw_valid_r <= 1'b0;
@@ -269,7 +270,8 @@ module bth_dma_wr
       .i_push_valid(issue),
       .o_push_ready(order_push_ready),
       .i_push_data({
-        grant_index, grant_status ? BURST_LEN_W'(STATUS_BEATS - 1) : i_entry_len[grant_index]
+        grant_index,
+        grant_status ? BURST_LEN_W'(STATUS_BEATS - 1) : i_entry_len[grant_index[PACKER_W-1:0]]
       }),
       .o_pop_valid(order_valid),
       .i_pop_ready(w_done),
@@ -285,9 +287,9 @@ module bth_dma_wr
       o_wdata  = w_beat_r[0] ? stat_record[2*AXI_DATA_W-1:AXI_DATA_W] : stat_record[AXI_DATA_W-1:0];
       o_wstrb  = '1;
     end else begin
-      o_wvalid = order_valid && i_beat_valid[w_source];
-      o_wdata  = i_beat_data[w_source];
-      o_wstrb  = i_beat_strb[w_source];
+      o_wvalid = order_valid && i_beat_valid[w_source[PACKER_W-1:0]];
+      o_wdata  = i_beat_data[w_source[PACKER_W-1:0]];
+      o_wstrb  = i_beat_strb[w_source[PACKER_W-1:0]];
     end
   end
 
@@ -464,7 +466,7 @@ module bth_dma_wr
     end else begin
       if (issue) begin
         check_len_q.push_back(
-            grant_status ? AXI_LEN_W'(STATUS_BEATS - 1) : AXI_LEN_W'(i_entry_len[grant_index]));
+            grant_status ? AXI_LEN_W'(STATUS_BEATS - 1) : AXI_LEN_W'(i_entry_len[grant_index[PACKER_W-1:0]]));
       end
       if (w_fire) begin
         if (check_len_q.size() == 0) begin
@@ -526,7 +528,7 @@ module bth_dma_wr
 
   property p_w_data_ready;
     @(posedge i_clk) disable iff (!i_rst_n)
-    (order_valid && w_source != REQ_W'(REQ_STATUS)) |-> i_beat_valid[w_source];
+    (order_valid && w_source != REQ_W'(REQ_STATUS)) |-> i_beat_valid[w_source[PACKER_W-1:0]];
   endproperty
   a_w_data_ready :
   assert property (p_w_data_ready);

@@ -59,7 +59,7 @@ module bth_sel
   state_e state_r;
   result_e result_r;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Queue, opcode and context fields of the job header are not needed here
+  // Queue, mask and context fields of the job header are not needed here
   gmd_hdr_t hdr_r;
   /* verilator lint_on UNUSEDSIGNAL */
   logic aborted_r;
@@ -356,11 +356,18 @@ module bth_sel
   assign write_row_pop = data_push && ((pos_r[ROW_SYM_W-1:0] == '1) || last_data);
   assign outcome_push = (state_r == ST_OUTCOME) && out_push_ready && rows_idle && !row_valid;
 
+  // A job that may park parks when no candidate is accepted and a position is still held back
+  logic may_park;
+
+  assign may_park = ((hdr_r.hdr.op == OP_RESUME) || ((hdr_r.hdr.op == OP_DECODE) && hdr_r.hdr.park)) &&
+      (hdr_r.held != '0);
+
   always_comb begin
     outcome = outcome_of(RES_ABORTED, '0);
     if (!aborted_r && !abort_now) begin
       outcome.result = result_r;
       outcome.soft_path = 1'b1;
+      outcome.parked = result_r == RES_FAILED_PARKED;
       if (result_r == RES_CORRECTED_SOFT) begin
         outcome.errors = 8'(score[best_r].degree);
         outcome.erasures = 8'(hdr_r.hdr.profile.check) - 8'({best_r, 1'b0});
@@ -454,7 +461,7 @@ module bth_sel
             aborted_r <= 1'b1;
             state_r   <= ST_DRAIN;
           end else if (!found_r) begin
-            result_r <= RES_FAILED;
+            result_r <= may_park ? RES_FAILED_PARKED : RES_FAILED;
             state_r  <= ST_RELEASE;
           end else if (pick_fits) begin
             state_r <= ST_FIX;
@@ -605,6 +612,12 @@ module bth_sel
   endproperty
   a_start_row_held :
   assert property (p_start_row_held);
+
+  property p_parked_only_if_held;
+    @(posedge i_clk) disable iff (!i_rst_n) (outcome_push && outcome.parked) |-> (hdr_r.held != '0);
+  endproperty
+  a_parked_only_if_held :
+  assert property (p_parked_only_if_held);
 
   property p_write_in_order;
     @(posedge i_clk) disable iff (!i_rst_n) data_push |-> pos_r < data_n;

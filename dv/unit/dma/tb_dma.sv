@@ -13,6 +13,8 @@ module tb_dma;
   localparam int PROD_ENC = 0;
   localparam int PROD_HDD = 1;
   localparam int PROD_SEL = 2;
+  localparam int PROD_RES = 3;
+  localparam int PRODUCERS = 4;
   localparam int STREAM_ENC = 0;
   localparam int STREAM_DEC = 1;
   localparam int STREAM_RES = 2;
@@ -47,6 +49,7 @@ module tb_dma;
     byte unsigned out_data     [$];
     outcome_t     outcome;
     bit           abort;
+    bit           outcome_only;
     int unsigned  abort_at;
     bit           write_err;
     bit           outcome_sent;
@@ -121,9 +124,9 @@ module tb_dma;
   in_beat_t                      enc_beat;
   in_beat_t                      dec_beat;
   in_beat_t                      res_beat;
-  logic         [           2:0] out_valid;
-  logic         [           2:0] out_ready;
-  out_beat_t                     out_beat           [       3];
+  logic         [ PRODUCERS-1:0] out_valid;
+  logic         [ PRODUCERS-1:0] out_ready;
+  out_beat_t                     out_beat           [PRODUCERS];
   logic                          stat_wr_valid;
   logic                          stat_wr_ready;
   status_wr_t                    stat_wr;
@@ -172,11 +175,11 @@ module tb_dma;
   // Scoreboard
   job_c                          job_cur;
   job_c                          stream_q           [       3]     [$];
-  job_c                          prod_q             [       3]     [$];
+  job_c                          prod_q             [PRODUCERS]     [$];
   job_c                          open_jobs          [NUM_TAGS];
   bit           [  NUM_TAGS-1:0] tag_used;
   bit           [  NUM_TAGS-1:0] tag_accepted;
-  int unsigned                   prod_index         [       3];
+  int unsigned                   prod_index         [PRODUCERS];
   desc_beat_s                    desc_exp           [       $];
   stat_s                         stat_cur;
   stat_s                         stat_exp           [       $];
@@ -205,6 +208,9 @@ module tb_dma;
   int unsigned                   stats_checked;
   int unsigned                   stat_err_count;
   int unsigned                   multi_open_cycles;
+  int unsigned                   res_outcomes;
+  int unsigned                   res_aborted;
+  int unsigned                   res_beside_others;
   longint                        dec_first_cycle;
   longint                        dec_last_cycle;
   int unsigned                   dec_data_beats;
@@ -334,6 +340,9 @@ module tb_dma;
       .i_sel_out_valid (out_valid[PROD_SEL]),
       .o_sel_out_ready (out_ready[PROD_SEL]),
       .i_sel_out       (out_beat[PROD_SEL]),
+      .i_res_out_valid (out_valid[PROD_RES]),
+      .o_res_out_ready (out_ready[PROD_RES]),
+      .i_res_out       (out_beat[PROD_RES]),
       .i_stat_wr_valid (stat_wr_valid),
       .o_stat_wr_ready (stat_wr_ready),
       .i_stat_wr       (stat_wr),
@@ -560,7 +569,10 @@ module tb_dma;
         j.in_len = $countones(j.mask);
         j.has_rel = 1'b1;
         j.stream = STREAM_RES;
-        j.producer = PROD_SEL;
+
+        // A RESUME that never reaches the soft engine completes with an outcome beat alone
+        j.outcome_only = chance(40);
+        j.producer = j.outcome_only ? PROD_RES : PROD_SEL;
       end
     endcase
     if (j.in_len > 200) long_jobs++;
@@ -620,7 +632,14 @@ module tb_dma;
       j.out_data.push_back(8'(rand32()));
     end
     j.abort = chance(abort_pct);
-    if (j.abort) begin
+    if (j.outcome_only) begin
+      out_len = 0;
+      j.out_data.delete();
+      j.abort = chance(50);
+      j.outcome = outcome_of(j.abort ? RES_ABORTED : RES_DATA_READ_ERR, 8'd0);
+      j.abort_at = 0;
+      if (j.abort) res_aborted++;
+    end else if (j.abort) begin
       j.outcome.result = RES_ABORTED;
       j.abort_at = chance(50) ? 0 : rand32() % (out_len + 1);
       if (j.abort_at == 0 && out_len > 0) early_abort_jobs++;
@@ -760,11 +779,11 @@ module tb_dma;
   always @(posedge clk) begin
     if (agent_reset()) begin
       out_valid <= '0;
-      for (int p = 0; p < 3; p++) begin
+      for (int p = 0; p < PRODUCERS; p++) begin
         prod_index[p] = 0;
       end
     end else begin
-      for (int p = 0; p < 3; p++) begin
+      for (int p = 0; p < PRODUCERS; p++) begin
         if (out_valid[p] && out_ready[p]) begin
           if (out_beat[p].is_outcome) begin
             prod_q[p][0].outcome_sent = 1'b1;
@@ -978,10 +997,19 @@ module tb_dma;
   always @(posedge clk) begin
     int producers;
     producers = 0;
-    for (int p = 0; p < 3; p++) begin
+    for (int p = 0; p < PRODUCERS; p++) begin
       if (prod_q[p].size() > 0) producers++;
     end
     if (producers >= 2) multi_open_cycles++;
+
+    // Outcome-only beats taken while another producer has a job open
+    if (rst_n && out_valid[PROD_RES] && out_ready[PROD_RES]) begin
+      if (!out_beat[PROD_RES].is_outcome) fail("data beat on the outcome-only port");
+      res_outcomes++;
+      if (prod_q[PROD_ENC].size() + prod_q[PROD_HDD].size() + prod_q[PROD_SEL].size() != 0) begin
+        res_beside_others++;
+      end
+    end
   end
 
   // Count AXI traffic and check the rules the memory model leaves to this test
@@ -1054,7 +1082,10 @@ module tb_dma;
   function automatic bit traffic_done();
     if (jobs_left != 0 || job_cur != null || tag_used != '0) return 1'b0;
     for (int s = 0; s < 3; s++) begin
-      if (stream_q[s].size() != 0 || prod_q[s].size() != 0) return 1'b0;
+      if (stream_q[s].size() != 0) return 1'b0;
+    end
+    for (int p = 0; p < PRODUCERS; p++) begin
+      if (prod_q[p].size() != 0) return 1'b0;
     end
     if (desc_left != 0 || desc_rd_valid || desc_exp.size() != 0) return 1'b0;
     if (stat_left != 0 || stat_wr_valid || stat_exp.size() != 0) return 1'b0;
@@ -1103,9 +1134,10 @@ module tb_dma;
       waited++;
       if (waited > PHASE_CYCLES_MAX) begin
         $display(
-            "FAIL: %s hung: jobs left %0d, open tags %h, streams %0d/%0d/%0d, producers %0d/%0d/%0d, desc %0d, status %0d",
+            "FAIL: %s hung: jobs left %0d, open tags %h, streams %0d/%0d/%0d, producers %0d/%0d/%0d/%0d, desc %0d, status %0d",
             name, jobs_left, tag_used, stream_q[0].size(), stream_q[1].size(), stream_q[2].size(),
-            prod_q[0].size(), prod_q[1].size(), prod_q[2].size(), desc_exp.size(), stat_exp.size());
+            prod_q[0].size(), prod_q[1].size(), prod_q[2].size(), prod_q[3].size(), desc_exp.size(),
+            stat_exp.size());
         $fatal(1, "FAIL: %s did not finish", name);
       end
     end
@@ -1189,7 +1221,9 @@ module tb_dma;
     job_cur = null;
     for (int s = 0; s < 3; s++) begin
       stream_q[s].delete();
-      prod_q[s].delete();
+    end
+    for (int p = 0; p < PRODUCERS; p++) begin
+      prod_q[p].delete();
     end
     desc_exp.delete();
     stat_exp.delete();
@@ -1226,6 +1260,9 @@ module tb_dma;
     stats_checked = 0;
     stat_err_count = 0;
     multi_open_cycles = 0;
+    res_outcomes = 0;
+    res_aborted = 0;
+    res_beside_others = 0;
     dec_data_beats = 0;
     dec_first_cycle = 0;
     dec_last_cycle = 0;
@@ -1377,9 +1414,13 @@ module tb_dma;
     $display(
         "Summary: %0d AXI reads, %0d AXI writes, at most %0d reads outstanding, %0d cycles with two or more producers busy",
         axi_reads, axi_writes, reads_open_max, multi_open_cycles);
+    $display(
+        "Summary: %0d outcome-only RESUME beats (%0d of them aborts), %0d taken while another producer had a job open",
+        res_outcomes, res_aborted, res_beside_others);
     if (read_errors_sent == 0 || write_errors_sent == 0 || err_symbols == 0 ||
         desc_err_beats == 0 || stat_err_count == 0 || write_err_jobs == 0 || early_abort_jobs == 0 ||
-        page_crossings == 0 || full_jobs == 0) begin
+        page_crossings == 0 || full_jobs == 0 || res_outcomes == 0 || res_aborted == 0 ||
+        res_beside_others == 0) begin
       fail("a fault case was never exercised");
     end
     errors += u_mem.violations;

@@ -20,6 +20,10 @@ RANDOM_PASSES = 200
 
 RES_CORRECTED_SOFT = 0x02
 RES_FAILED = 0x03
+RES_FAILED_PARKED = 0x04
+
+OP_DECODE = 3
+OP_RESUME = 4
 
 
 def say(text):
@@ -139,9 +143,12 @@ STATS = Stats()
 
 
 class Pass:
-    """One soft pass with its inputs and the expected output of bth_sel."""
+    """One soft pass with its inputs and the expected output of bth_sel.
 
-    def __init__(self, name, code, word, rel, rng, sent=None):
+    A RESUME pass comes with the Newton order of the combined word, which is not re-sorted.
+    """
+
+    def __init__(self, name, code, word, rel, rng, sent=None, order=None, op=OP_DECODE, mask=0, park=None):
         word = list(word)
         rel = list(rel)
         for t in code.held():
@@ -152,14 +159,22 @@ class Pass:
         self.word = word
         self.rel = rel
         self.sent = sent
-        self.result = algo.soft_pass(code, word, rel)
+        self.order = order if order is not None else algo.newton_order(code, rel)
+        self.result = algo.soft_pass_ordered(code, word, rel, self.order)
         self.tag = rng.randrange(16)
         self.queue = rng.randrange(4)
         self.policy = rng.choice([1, 2])
         self.thresh = rng.randrange(16)
-        self.park = rng.randrange(2)
+        self.op = op
+        self.mask = mask
+        self.park = (rng.randrange(2) if park is None else park) if op == OP_DECODE else 0
         self.ctx = rng.randrange(16)
         self.expected = self.chosen
+
+    def failed_result(self):
+        """FAILED_PARKED for a job that may park while a position is still held back, else FAILED."""
+        may_park = self.op == OP_RESUME or (self.op == OP_DECODE and self.park)
+        return RES_FAILED_PARKED if may_park and self.code.held() else RES_FAILED
 
     @property
     def chosen(self):
@@ -210,7 +225,7 @@ class Pass:
         """Every attempt against reedsolo, and the decision rebuilt from reedsolo's attempts."""
         code = self.code
         word = self.word
-        order = algo.newton_order(code, self.rel)
+        order = self.order
         STATS.passes += 1
         entries = []
         for candidate in self.result.candidates:
@@ -284,7 +299,8 @@ class Pass:
         out.append(f"code {code.n} {code.ext} {code.check} {code.first_root} {code.punct:08x} "
                    f"{len(code.held())} {algo.last_attempt(code)} {len(run.script)} {len(run.checkpoints)} "
                    f"{rows} {code.accept}")
-        out.append(f"job {self.tag} {self.queue} {self.policy} {self.thresh} {self.park} {self.ctx}")
+        out.append(f"job {self.tag} {self.queue} {self.policy} {self.thresh} {self.park} {self.ctx} "
+                   f"{self.op} {self.mask:08x}")
         out.append("synd " + hexes(padded(synd, LANES)))
         out.append(f"relsum {sum(self.rel)}")
         out.append("tailrel " + hexes(padded(tail_rel, LANES), 1))
@@ -303,7 +319,7 @@ class Pass:
         out.append("rel " + hexes(self.rel, 1))
         chosen = self.expected
         if chosen is None:
-            out.append(f"expect {RES_FAILED} 0 0 0 -1")
+            out.append(f"expect {self.failed_result()} 0 0 0 -1")
         else:
             out.append(f"expect {RES_CORRECTED_SOFT} {chosen.degree} {chosen.erasures} {chosen.gd} {chosen.m}")
             out.append("data " + hexes(chosen.word[:code.k]))
@@ -496,6 +512,112 @@ def random_passes(rng, count):
     return passes
 
 
+def failing_code(rng, punct_bits):
+    """A Forney-limited code with the given number of held-back check symbols."""
+    check = rng.choice([6, 8, 12, 16, 32])
+    n = rng.choice([64, 120, 255, 256])
+    punct = 0
+    for i in rng.sample(range(check), punct_bits):
+        punct |= 1 << i
+    return algo.Code(n, check, rng.randrange(256), punct, algo.ACCEPT_FORNEY)
+
+
+def decode_park_pass(rng, name, punct_bits, park, fail_wanted):
+    """A DECODE with or without PARK that fails, or is corrected, with some positions held back."""
+    for _ in range(500):
+        code = failing_code(rng, punct_bits)
+        sent = codeword(code, rng)
+        word = list(sent)
+        if fail_wanted:
+            wrong = rng.sample(range(code.n), min(code.check + 2, code.k))
+            rel = [rng.randrange(16) for _ in range(code.n)]
+        else:
+            wrong = rng.sample([t for t in range(code.k)], 1)
+            rel = channel_rel(code, rng, wrong, noise=0.0)
+        corrupt(word, wrong, rng)
+        one = Pass(name, code, word, rel, rng, sent, park=park)
+        if (one.chosen is None) == fail_wanted:
+            return one
+    fail(f"{name}: no word found")
+
+
+def resume_pass(rng, name, release_all, fail_wanted):
+    """A RESUME of a parked DECODE, the combined word in the resume order.
+
+    The decision of the fresh pass in that order is checked against the model's resume from
+    the parked state.
+    """
+    for _ in range(4000):
+        code = failing_code(rng, rng.randint(2, 4))
+        sent = codeword(code, rng)
+        word = list(sent)
+        if fail_wanted:
+            wrong = rng.sample(range(code.k), min(code.check + 2, code.k))
+            rel = [rng.randrange(16) for _ in range(code.n)]
+        else:
+            wrong = rng.sample(range(code.k), rng.randint(1, code.check // 2))
+            rel = channel_rel(code, rng, wrong, noise=0.05)
+        corrupt(word, wrong, rng)
+        held = code.held()
+        for t in held:
+            word[t] = 0
+            rel[t] = 0
+        first = algo.soft_pass(code, word, rel)
+        if not algo.parks(code, first):
+            continue
+
+        # Release every held-back symbol or only some of them
+        bits = [i for i in range(code.check) if (code.punct >> i) & 1]
+        chosen_bits = bits if release_all else rng.sample(bits, rng.randint(1, len(bits) - 1))
+        mask = sum(1 << i for i in chosen_bits)
+        positions = [code.k + i for i in sorted(chosen_bits)]
+        new_symbols = [sent[t] for t in positions]
+        new_rel = [rng.randrange(16) if fail_wanted else rng.randint(12, 15) for _ in positions]
+        resumed = algo.resume(algo.park(code, word, rel, first), new_symbols, new_rel, mask)
+
+        # Combined word and its resume order
+        new_code = resumed.code
+        combined = list(word)
+        combined_rel = list(rel)
+        for t, symbol, reliability in zip(positions, new_symbols, new_rel):
+            combined[t] = symbol
+            combined_rel[t] = reliability
+        received = [t for t in algo.newton_order(code, rel) if t not in held]
+        arrived = sorted(positions, key=lambda t: (-combined_rel[t], t))
+        still = [t for t in held if t not in positions]
+        order = received + arrived + still
+        if order[new_code.k:] != list(resumed.order):
+            fail(f"{name}: resume order differs from the model's")
+        one = Pass(name, new_code, combined, combined_rel, rng, sent, order=order, op=OP_RESUME,
+                   mask=mask)
+        fresh = None if one.chosen is None else (one.chosen.m, one.chosen.gd)
+        kept = None if resumed.decision.candidate is None else (resumed.decision.candidate.m,
+                                                                resumed.decision.candidate.gd)
+        if fresh != kept:
+            fail(f"{name}: fresh pass decides {fresh}, the model's resume {kept}")
+        if (one.chosen is None) == fail_wanted:
+            return one
+    fail(f"{name}: no word found")
+
+
+def park_passes(rng):
+    """DECODE with PARK and RESUME, with and without positions still held back."""
+    passes = []
+    for index in range(4):
+        passes.append(decode_park_pass(rng, f"park_held_{index}", rng.randint(1, 3), 1, True))
+    for index in range(2):
+        passes.append(decode_park_pass(rng, f"park_none_held_{index}", 0, 1, True))
+        passes.append(decode_park_pass(rng, f"no_park_held_{index}", rng.randint(1, 3), 0, True))
+        passes.append(decode_park_pass(rng, f"park_corrected_{index}", rng.randint(1, 3), 1, False))
+    for index in range(3):
+        passes.append(resume_pass(rng, f"resume_held_{index}", False, True))
+    for index in range(2):
+        passes.append(resume_pass(rng, f"resume_last_{index}", True, True))
+    for index in range(2):
+        passes.append(resume_pass(rng, f"resume_corrected_{index}", index == 1, False))
+    return passes
+
+
 def write_set(folder, name, passes):
     lines = [f"passes {len(passes)}"]
     for one in passes:
@@ -503,9 +625,10 @@ def write_set(folder, name, passes):
         one.write(lines)
     (folder / f"{name}.vec").write_text("\n".join(lines) + "\n")
     corrected = sum(1 for p in passes if p.expected is not None)
+    parked = sum(1 for p in passes if p.expected is None and p.failed_result() == RES_FAILED_PARKED)
     by_m = sorted({p.expected.m for p in passes if p.expected is not None})
-    say(f"{name}: {len(passes)} passes, {corrected} corrected, {len(passes) - corrected} failed, "
-        f"chosen m in {by_m}")
+    say(f"{name}: {len(passes)} passes, {corrected} corrected, {len(passes) - corrected - parked} failed, "
+        f"{parked} parked, chosen m in {by_m}")
 
 
 def main():
@@ -521,6 +644,7 @@ def main():
     write_set(args.out, "special", special_passes(rng))
     write_set(args.out, "tamper", tampered_passes(rng))
     write_set(args.out, "random", random_passes(rng, args.passes))
+    write_set(args.out, "park", park_passes(rng))
 
     # Report the reference check
     say(f"reedsolo: {STATS.passes} passes, {STATS.attempts} attempts, {STATS.reference_valid} decodable, "

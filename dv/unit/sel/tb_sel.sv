@@ -36,6 +36,8 @@ module tb_sel;
     int thresh;
     int park;
     int ctx;
+    int op;
+    logic [31:0] mask;
     sym_t [CHK_MAX-1:0] synd;
     int rel_sum;
     rel_t [CHK_MAX-1:0] tail_rel;
@@ -174,7 +176,9 @@ module tb_sel;
   int outcomes_checked;
   int corrected_seen;
   int failed_seen;
+  int parked_seen;
   int aborted_seen;
+  int park_aborted_seen;
   int reads_checked;
   int frees_checked;
   int latency_max;
@@ -287,8 +291,17 @@ module tb_sel;
       end
       expect_token(fd, "job");
       if ($fscanf(
-              fd, "%d %d %d %d %d %d", p.tag, p.queue, p.policy, p.thresh, p.park, p.ctx
-          ) != 6) begin
+              fd,
+              "%d %d %d %d %d %d %d %h",
+              p.tag,
+              p.queue,
+              p.policy,
+              p.thresh,
+              p.park,
+              p.ctx,
+              p.op,
+              p.mask
+          ) != 8) begin
         $fatal(1, "FAIL: bad job line in %s", p.name);
       end
       expect_token(fd, "synd");
@@ -389,7 +402,7 @@ module tb_sel;
     h = '0;
     h.hdr.tag = tag_t'(tag);
     h.hdr.queue_id = queue_t'(passes[index].queue);
-    h.hdr.op = OP_DECODE;
+    h.hdr.op = op_e'(passes[index].op);
     h.hdr.profile.n = len_t'(passes[index].n);
     h.hdr.profile.ext = passes[index].ext[0];
     h.hdr.profile.check = chk_t'(passes[index].check);
@@ -400,7 +413,7 @@ module tb_sel;
     h.hdr.profile.accept = gd_t'(passes[index].accept);
     h.hdr.park = passes[index].park[0];
     h.hdr.ctx = ctx_t'(passes[index].ctx);
-    h.hdr.mask = passes[index].punct;
+    h.hdr.mask = passes[index].mask;
     h.slot = ws_slot_t'(slot);
     h.held = chk_t'(passes[index].held);
     h.m_max = attempt_t'(passes[index].m_max);
@@ -418,7 +431,7 @@ module tb_sel;
     outcome.errors = 8'(errors);
     outcome.erasures = 8'(erasures);
     outcome.soft_path = (result != RES_ABORTED);
-    outcome.parked = 1'b0;
+    outcome.parked = (result == RES_FAILED_PARKED);
     outcome.gd = gd_t'(gd);
     return out_outcome_beat(tag_t'(tag), outcome);
   endfunction
@@ -428,7 +441,7 @@ module tb_sel;
       return outcome_beat(tag, RES_CORRECTED_SOFT, passes[index].errors, passes[index].erasures,
                           passes[index].gd);
     end
-    return outcome_beat(tag, RES_FAILED, 0, 0, 0);
+    return outcome_beat(tag, result_e'(passes[index].result), 0, 0, 0);
   endfunction
 
   // Drive the valids low with garbage payloads, the readies and the other tags' aborts
@@ -655,6 +668,9 @@ module tb_sel;
       aborted = outcome_beat(flight[0].tag, RES_ABORTED, 0, 0, 0);
       if (out_beat == aborted) begin
         aborted_seen++;
+        if (passes[index].result == int'(RES_FAILED_PARKED)) begin
+          park_aborted_seen++;
+        end
       end else if (out_beat == want && flight[0].data_seen == passes[index].data.size() &&
                    out_offer_cycle <= flight[0].abort_cycle + ABORT_LAG) begin
         count_result(index);
@@ -682,6 +698,8 @@ module tb_sel;
   function automatic void count_result(int index);
     if (passes[index].result == int'(RES_CORRECTED_SOFT)) begin
       corrected_seen++;
+    end else if (passes[index].result == int'(RES_FAILED_PARKED)) begin
+      parked_seen++;
     end else begin
       failed_seen++;
     end
@@ -1000,15 +1018,18 @@ module tb_sel;
     $display("tb_sel: [%s] %0d passes checked", name, passes_checked - start_passes);
   endtask
 
-  // Aborts of every kind, each pass alone
-  task automatic run_aborts();
-    set_name = "abort";
-    load_set("special");
+  // Aborts of every kind, each pass alone, of any pass or of those that would park
+  task automatic run_aborts(string name, int trials, bit parked_only);
+    set_name = {"abort ", name};
+    load_set(name);
     shape(20, 70, 3, 70, 2);
-    for (int trial = 0; trial < 30; trial++) begin
+    for (int trial = 0; trial < trials; trial++) begin
       int index;
       run_kind_e kind;
       index = int'($urandom % passes.size());
+      while (parked_only && passes[index].result != int'(RES_FAILED_PARKED)) begin
+        index = int'($urandom % passes.size());
+      end
       case (trial % 5)
         0: kind = RUN_ABORT_AT_HEADER;
         1: kind = RUN_ABORT_IN_INPUT;
@@ -1028,7 +1049,8 @@ module tb_sel;
       drain();
       abort_own = '0;
     end
-    $display("tb_sel: [abort] 30 aborted passes, %0d ABORTED outcomes so far", aborted_seen);
+    $display("tb_sel: [abort %s] %0d aborted passes, %0d ABORTED outcomes so far", name, trials,
+             aborted_seen);
   endtask
 
   // Reset in the middle of a pass, then a checked pass at once
@@ -1071,7 +1093,9 @@ module tb_sel;
     outcomes_checked = 0;
     corrected_seen = 0;
     failed_seen = 0;
+    parked_seen = 0;
     aborted_seen = 0;
+    park_aborted_seen = 0;
     reads_checked = 0;
     frees_checked = 0;
     latency_max = 0;
@@ -1092,7 +1116,9 @@ module tb_sel;
     run_set("worst", 1'b1);
     run_set("special", 1'b0);
     run_set("random", 1'b0);
-    run_aborts();
+    run_set("park", 1'b0);
+    run_aborts("special", 30, 1'b0);
+    run_aborts("park", 8, 1'b1);
     run_resets();
     run_set("worst", 1'b0);
 
@@ -1100,14 +1126,15 @@ module tb_sel;
     run_set("tamper", 1'b0);
 
     $display(
-        "tb_sel: %0d passes, %0d data beats, %0d outcomes (%0d corrected, %0d failed, %0d aborted)",
-        passes_checked, data_checked, outcomes_checked, corrected_seen, failed_seen, aborted_seen);
+        "tb_sel: %0d passes, %0d data beats, %0d outcomes (%0d corrected, %0d failed, %0d parked, %0d aborted, %0d of them parking jobs)",
+        passes_checked, data_checked, outcomes_checked, corrected_seen, failed_seen, parked_seen,
+        aborted_seen, park_aborted_seen);
     $display("tb_sel: %0d word store reads, %0d frees", reads_checked, frees_checked);
     $display(
         "tb_sel: worst RS(255,223) end beat to first output %0d cycles over %0d passes, aim %0d",
         latency_max, latency_count, LATENCY_AIM);
-    if (mismatches != 0 || corrected_seen == 0 || failed_seen == 0 || aborted_seen == 0 ||
-        latency_count == 0) begin
+    if (mismatches != 0 || corrected_seen == 0 || failed_seen == 0 || parked_seen == 0 ||
+        aborted_seen == 0 || park_aborted_seen == 0 || latency_count == 0) begin
       $fatal(1, "FAIL: %0d mismatches", mismatches);
     end
     $display("PASS: tb_sel");
