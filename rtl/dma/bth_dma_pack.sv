@@ -235,11 +235,13 @@ module bth_dma_pack
   a_data_payload :
   assert property (p_data_payload);
 
-  property p_outcome_only;
-    @(posedge i_clk) disable iff (!i_rst_n) (OUTCOME_ONLY && i_out_valid) |-> i_out.is_outcome;
-  endproperty
-  a_outcome_only :
-  assert property (p_outcome_only);
+  if (OUTCOME_ONLY) begin : g_outcome_only
+    property p_outcome_only;
+      @(posedge i_clk) disable iff (!i_rst_n) i_out_valid |-> i_out.is_outcome;
+    endproperty
+    a_outcome_only :
+    assert property (p_outcome_only);
+  end
 
   property p_burst_bounded;
     @(posedge i_clk) disable iff (!i_rst_n) 32'(burst_beats_r) < BURST_BEATS;

@@ -414,6 +414,12 @@ def directed_words(rng):
         ABORT_NONE, POLICY_SOFT_ON_FAIL, 0))
     words.append(make_word(rng, "soft_too_many", Code(100, 6, 1, 0, 8), 0, 7).with_route(
         ABORT_NONE, POLICY_SOFT_ON_FAIL, 0))
+    words.append(make_word(rng, "park_all_held", Code(64, 4, 9, 0b1111), 1, 0).with_route(
+        ABORT_NONE, POLICY_HARD_ONLY, 1))
+    words.append(make_word(rng, "park_too_many", Code(100, 6, 1, 0, 8), 0, 7).with_route(
+        ABORT_NONE, POLICY_HARD_ONLY, 1))
+    words.append(make_word(rng, "park_full_erasures", Code(40, 5, 200, 0b00011, 4), 0, 3, keep_erased=False).with_route(
+        ABORT_NONE, POLICY_HARD_ONLY, 1))
     words.append(make_word(rng, "soft_read_error", over, 20, 0, in_err=True).with_route(
         ABORT_NONE, POLICY_SOFT_ALWAYS, 0))
     words.append(make_word(rng, "soft_abort", over, 20, 0).with_route(ABORT_AT_HEADER, POLICY_SOFT_ON_FAIL, 0))
