@@ -322,7 +322,7 @@ module bth_dma
     out_beat[PACK_RES]  = i_res_out;
   end
 
-  // The resume unit sends outcomes only, so its packer keeps a token beat buffer
+  // Give the outcome-only resume port a small beat buffer
   for (genvar p = 0; p < NUM_PACKERS; p++) begin : g_pack
     bth_dma_pack #(
         .BEAT_DEPTH  ((p == PACK_RES) ? RES_BEAT_DEPTH : DATA_BEAT_DEPTH),

@@ -81,8 +81,8 @@ module bth_dma_pack
   logic  [ $clog2(BEAT_DEPTH + 1)-1:0] beat_count;
   logic  [$clog2(ENTRY_DEPTH + 1)-1:0] entry_count;
 
-  // Classify the incoming beat. An outcome-only producer never sends data, so its data path is
-  // left to be trimmed by synthesis.
+  // Classify the incoming beat. The data path of an outcome-only producer is tied off here and
+  // removed by synthesis.
   assign data_beat = i_out_valid && !i_out.is_outcome && !OUTCOME_ONLY;
   assign outcome_beat = i_out_valid && i_out.is_outcome;
   assign pending = (beat_strb_r != '0) || (burst_beats_r != '0);

@@ -132,8 +132,8 @@ module bth_syn
   assign cyclic = !(hdr_r.profile.ext && (pos_r == pos_t'(FIELD_ORDER)));
   assign last_pos = len_t'(pos_r) == code_len - len_t'(1);
 
-  // Accept the header together with its slot. A word that may park is kept in its context's
-  // slot from the start, so it takes no stream slot.
+  // Accept the header together with its slot. A DECODE with PARK writes its context's slot from
+  // the start and takes no stream slot.
   assign park_hdr = (in_hdr.op == OP_DECODE) && in_hdr.park;
   assign o_alloc_valid = i_rst_n && !walking_r && i_in_valid && i_in.is_hdr && !park_hdr;
   assign hdr_fire = i_rst_n && !walking_r && i_in_valid && i_in.is_hdr && (park_hdr || i_alloc_ready);
