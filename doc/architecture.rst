@@ -371,9 +371,9 @@ behavioral models in simulation.
    * - Context records
      - bth_ctx
      - per context the syndromes, the tail order, the tail reliabilities
-       and the reliability sum of its last pass, four rows of 256 bits
-     - 16 kbit
-     - four RM_IHPSG13_1P_64x64 side by side, one row per access
+       and the reliability sum of its last pass, 16 rows of 41 bits
+     - 10.5 kbit
+     - RM_IHPSG13_1P_256x48, one row per access
    * - Head-root queue
      - bth_sel
      - head roots of every candidate with K and derivative values, 16 per

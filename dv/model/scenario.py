@@ -1,5 +1,6 @@
 """Scenario files for the top-level testbench."""
 
+import dataclasses
 import random
 from dataclasses import dataclass, field as dataclass_field
 
@@ -363,6 +364,8 @@ class Scenario:
         elif desc.op == rec.OP_RESUME:
             if fault:
                 raise GenerationError(f"{label}: faults on RESUME are not generated")
+            # The soft pass of a RESUME sees the positions still held back as the profile's puncture mask
+            held_after = self.contexts.contexts[desc.ctx].parked.held_mask() & ~desc.mask
             outcome, parked = soft.resume(self.contexts.contexts[desc.ctx].parked, desc.mask, src_data,
                                           rel_data)
             codeword = self.contexts.contexts[desc.ctx].codeword
@@ -370,7 +373,7 @@ class Scenario:
             job.writes_data = outcome.writes_data
             job.dst_data = outcome.data(parked_profile)
             job.needs_soft = True
-            soft_input = (parked_profile, None, None)
+            soft_input = (dataclasses.replace(parked_profile, punct=held_after), None, None)
             self.contexts.finish(desc.ctx, parked, codeword)
         elif fault in ("src_read", "rel_read"):
             job.status = self.status_for(desc, ring_index, rec.RES_DATA_READ_ERR)

@@ -140,18 +140,13 @@ module bth_sort_queue
   end
 
 `ifndef SYNTHESIS
-  // A waiting word holds its own stream slot, so the queue never refuses one
-  property p_never_full;
-    @(posedge i_clk) disable iff (!i_rst_n) i_in_valid |-> o_in_ready;
+  // A waiting word holds a stream slot, or the slot of the context that its job claimed
+  property p_word_slot;
+    @(posedge i_clk) disable iff (!i_rst_n) i_in_valid |-> ((32'(i_in.slot) < STREAM_SLOTS) ||
+        (i_in.hdr.park && (32'(i_in.slot) == STREAM_SLOTS + 32'(i_in.hdr.ctx))));
   endproperty
-  a_never_full :
-  assert property (p_never_full);
-
-  property p_stream_slot;
-    @(posedge i_clk) disable iff (!i_rst_n) i_in_valid |-> (32'(i_in.slot) < STREAM_SLOTS);
-  endproperty
-  a_stream_slot :
-  assert property (p_stream_slot);
+  a_word_slot :
+  assert property (p_word_slot);
 
   logic slot_shared;
 
