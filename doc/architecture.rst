@@ -243,12 +243,10 @@ bth_gmd has one array of 32 lanes and runs a pass in two phases.
    scalars and location. After the step that completes an attempt, the row's
    values go to bth_sel as that candidate's tail values.
 2. The body rows hold 32 positions each in position order. Each row is
-   computed for a first pass or loaded from the context for a resume, runs
-   the whole script at two steps per cycle, sends its values at every
-   checkpoint to bth_sel and is stored to the context when the job may park.
-   The lanes carry the locator, K and derivative values of both polynomials.
-   A second register set holds the next row being loaded and the last row
-   being stored, so the single-port state accesses overlap the steps.
+   computed from its positions, runs the whole script at two steps per
+   cycle and sends its values at every checkpoint to bth_sel. The lanes
+   carry the locator, K and derivative values of both polynomials. A second
+   register set holds the next row while the current one steps.
 
 The attempts erase the last s = d-1-m places for m = 0, 2, 4 and so on, while
 s covers the held-back positions. For odd d-1 the erasure counts are odd,

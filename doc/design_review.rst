@@ -242,3 +242,31 @@ specification and the algorithm model, and found these cases.
        reedsolo and the decision against the model.
      - top_soft_correct and top_soft_tail_wrong (pass); the reference model
        test of the end-to-end claim runs as an expected failure
+   * - H
+     - A RESUME that runs a full soft pass with its context's profile copy
+       unchanged counts the positions that earlier RESUMEs filled as held
+       back, so its attempts stop too early and its distances count those
+       positions as 15.
+     - high
+     - bth_cmdq gives a RESUME the context's profile copy with the positions
+       still held back in place of the puncture mask, and the whole soft
+       engine works from that mask.
+     - top_resume, with two RESUMEs of one word (pass)
+   * - I
+     - Words of jobs that may park keep context slots, so more than eight
+       words can wait for the soft engine, and the soft queue of eight
+       entries fills.
+     - medium
+     - The queue refuses the next word and bth_hdd's output stage waits. The
+       soft engine waits on nothing behind bth_hdd, so this cannot
+       deadlock.
+     - top_ctx_claims and top_ctx_all_parked
+   * - J
+     - A RESUME decided by a full pass over the combined word takes about as
+       long as a first soft decision, far above the 300-cycle target for 8
+       more check symbols.
+     - high
+     - None in this release. The planned fix is the continuation from saved
+       state (tail row and body rows in state banks, only the extra steps
+       run), which is not built.
+     - perf_resume (fails, listed as known failing)

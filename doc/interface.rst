@@ -1209,13 +1209,13 @@ Your testbench must allow the expiry up to 2 cycles late. The timer stops
 while the Q-Channel has the core clock stopped.
 
 A parked context holds the job's profile copy, the received word and its
-reliabilities, the held-back set, the Newton order of the tail, the soft
-engine's state for every position, and a valid bit and the distance of every
-attempt. A RESUME is always decided by the soft path, and it runs with this profile copy,
-whatever the profile registers hold by then. Its result is the soft decision
-for the combined word in the RESUME order given above, so it equals a fresh
-soft decode of that word in the same order. An abort leaves parked contexts of
-the queue parked.
+reliabilities, the held-back set, the Newton order of the tail with its
+reliabilities, the syndromes and the sum of the received reliabilities. A
+RESUME is always decided by the soft path, and it runs with this profile
+copy, whatever the profile registers hold by then. Its result is the soft
+decision for the combined word in the RESUME order given above, so it equals
+a fresh soft decode of that word in the same order. An abort leaves parked
+contexts of the queue parked.
 
 
 Queues
