@@ -59,7 +59,8 @@ ifeq ($(COVERAGE),1)
 VERILATOR_SIM += --coverage
 OBJ := obj-coverage
 else ifeq ($(COVERAGE),toggle)
-VERILATOR_SIM += --coverage-toggle --coverage-max-width $(TOGGLE_MAX_WIDTH)
+VERILATOR_SIM += --coverage-toggle --coverage-max-width $(TOGGLE_MAX_WIDTH) \
+	-MAKEFLAGS VERILATOR_ROOT=$(abspath $(BUILD)/verilator-root)
 OBJ := obj-toggle
 else
 OBJ := obj
@@ -157,10 +158,12 @@ perf-hard:
 perf-soft:
 	@$(MAKE) test-top TESTS=perf_soft
 
-# Count flop toggles in a build of its own. The error-free run also checks that the soft
-# path never wakes, and it runs on past that check's errors so that its count is still printed.
+# Count flop toggles in a build of its own, compiled against a Verilator root whose toggle
+# counter of wide signals is fixed. The error-free run also checks that the soft path never
+# wakes, and it runs on past that check's errors so that its count is still printed.
 perf-toggle:
 	$(call check_python,perf-toggle)
+	@python3 scripts/toggle_root.py $(TOGGLE_BUILD)/verilator-root
 	@$(MAKE) top-build BUILD=$(TOGGLE_BUILD) COVERAGE=toggle
 	@status=0; \
 	for test in $(TOGGLE_TESTS); do \
