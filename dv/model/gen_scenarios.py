@@ -204,6 +204,33 @@ def reset_values(scenario):
         sc.apbr(rec.reg_pstatus(index), 1)
 
 
+def resume_rounds(scenario, step):
+    """Resume the named contexts batch by batch until each decodes or holds nothing back."""
+    sc = scenario
+    queue_index = step["queue"]
+    spec = {key: value for key, value in step.items() if key in ("batch", "rel", "errors", "straddle")}
+    spec.update(op="resume", mask=step.get("mask", "batch"))
+    rounds = 0
+    while True:
+        waiting = [index for index in step["ctx"] if sc.contexts.contexts[index].state == contexts.PARKED
+                   and sc.contexts.contexts[index].owner == queue_index]
+        if not waiting:
+            break
+        rounds += 1
+        if rounds > step.get("max_rounds", 32):
+            raise GenerationError(f"contexts {waiting} are still parked after {rounds - 1} rounds")
+        for index in waiting:
+            sc.new_job(queue_index, dict(spec, ctx=index))
+        sc.note(f"queue {queue_index}: round {rounds}, resuming contexts {waiting}")
+        sc.doorbell(queue_index)
+        sc.wait_queue(queue_index)
+        sc.check_queue(queue_index)
+        sc.check_contexts()
+    if rounds < step.get("min_rounds", 0):
+        raise GenerationError(f"contexts {step['ctx']} took only {rounds} rounds")
+    sc.note(f"queue {queue_index}: contexts {step['ctx']} hold nothing back after {rounds} rounds")
+
+
 def run_step(scenario, step, state):
     sc = scenario
     kind = step["do"]
@@ -258,9 +285,16 @@ def run_step(scenario, step, state):
         for queue_index in step["queues"]:
             sc.check_queue(queue_index, step.get("order", True))
     elif kind == "irq":
-        sc.check_irq(step.get("done", []), step.get("qerr", []), step.get("abort_done", []), step.get("clear", True))
+        sc.check_irq(step.get("done", []), step.get("qerr", []), step.get("abort_done", []), step.get("clear", True),
+                     step.get("ctx_expired", False))
     elif kind == "abort":
-        sc.abort(step["queue"], step.get("after_seq"), step.get("after_cycles"))
+        sc.abort(step["queue"], step.get("after_seq"), step.get("after_cycles"), step.get("must_abort", []))
+    elif kind == "resume_rounds":
+        resume_rounds(sc, step)
+    elif kind == "wait_record":
+        job = find_job(sc, step["queue"], step["seq"])
+        sc.note(f"waiting for the status record of {job.label}")
+        sc.emit("wait_write", *sc.hexs(job.stat_addr, 200000))
     elif kind == "restart":
         sc.restart(step["queue"])
     elif kind == "idle":
@@ -278,6 +312,12 @@ def run_step(scenario, step, state):
         sc.set_context_timeout(step["cycles"])
     elif kind == "ctx_expire":
         sc.expire_contexts(step.get("wait"))
+    elif kind == "ctx_expired":
+        sc.expire_named(step["ctx"])
+    elif kind == "ctx_release_busy":
+        if "after_cycles" in step:
+            sc.idle(step["after_cycles"])
+        sc.release_busy(step["ctx"], step["queue"])
     elif kind == "quiesce":
         sc.quiesce(step.get("accept", True))
     elif kind == "wake":
@@ -316,7 +356,9 @@ def run_step(scenario, step, state):
         if values:
             reset_values(sc)
     elif kind == "latency":
-        sc.emit("lat_check", *sc.hexs(step.get("limit", 1200)))
+        # A RESUME never passes through bth_syn, so only its outer figure is timed
+        command = "lat_check" if step.get("inner", True) else "lat_check_io"
+        sc.emit(command, *sc.hexs(step.get("limit", 1200)))
     elif kind == "perf":
         jobs = state["perf_jobs"]
         if step.get("rule") == "short":

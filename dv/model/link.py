@@ -32,7 +32,7 @@ def algo_code(profile):
 class Expected:
     """One soft pass as the model predicts it, keyed by its syndromes and tail."""
 
-    def __init__(self, label, queue, desc, profile, word=None, rel=None):
+    def __init__(self, label, queue, desc, profile, word=None, rel=None, combined=None):
         self.label = label
         self.queue = queue
         self.desc = desc
@@ -40,6 +40,11 @@ class Expected:
         self.required = False
         self.kind = KIND_RESUME if desc.op == rec.OP_RESUME else KIND_FIRST
         self.result = None
+        if self.kind == KIND_RESUME and combined is not None:
+            # Decide the combined word afresh in the RESUME order, with only the still-held positions punctured
+            still = sum(1 << (position - profile.k) for position in combined.held)
+            code = algo.Code(profile.n, profile.check, profile.first_root, still, profile.accept)
+            self.result = algo.soft_pass_ordered(code, combined.word, combined.rel, combined.order)
         if self.kind == KIND_FIRST:
             self.code = algo_code(profile)
             self.word = list(word)
@@ -53,12 +58,13 @@ class Expected:
 
     def check_decision(self, outcome):
         """Hold the bit-exact model's decision against the reference model's."""
-        if self.kind != KIND_FIRST:
+        if self.result is None:
             return
         decision = self.result.decision
         if outcome.result in (rec.RES_CORRECTED_SOFT,):
             chosen = decision.candidate
-            if not decision.accepted or chosen.word != outcome.word or chosen.gd != outcome.gd:
+            if (not decision.accepted or chosen.word != outcome.word or chosen.gd != outcome.gd
+                    or chosen.erasures != outcome.erasures or len(chosen.errors) != outcome.errors):
                 raise LinkError(f"{self.label}: the soft engine model and the reference model decide differently")
         elif outcome.result in (rec.RES_FAILED, rec.RES_FAILED_PARKED) and decision.accepted:
             raise LinkError(f"{self.label}: the soft engine model accepts a word the reference model fails")

@@ -22,6 +22,7 @@ ALL_ONES64 = (1 << 64) - 1
 CLASS_DONE = 0
 CLASS_ABORTED = 1
 CLASS_UNTOUCHED = 2
+CLASS_EXPIRED = 3
 
 # Conditions of an alternative on the consumer index saved at an abort
 COND_ALWAYS = 0
@@ -99,6 +100,8 @@ class Job:
     rel_len: int = 0
     symbols: int = 0
     link_pass: object = None
+    expiry_race: bool = False
+    must_abort: bool = False
 
     @property
     def dst_fill(self):
@@ -363,14 +366,21 @@ class Scenario:
         elif desc.op == rec.OP_RESUME:
             if fault:
                 raise GenerationError(f"{label}: faults on RESUME are not generated")
-            outcome, parked = soft.resume(self.contexts.contexts[desc.ctx].parked, desc.mask, src_data,
-                                          rel_data)
+            before = self.contexts.contexts[desc.ctx].parked
+            outcome, parked = soft.resume(before, desc.mask, src_data, rel_data)
             codeword = self.contexts.contexts[desc.ctx].codeword
+            self.check_resume(label, spec, outcome, codeword)
             job.status = self.status_for(desc, ring_index, outcome.result, outcome=outcome)
             job.writes_data = outcome.writes_data
             job.dst_data = outcome.data(parked_profile)
             job.needs_soft = True
-            soft_input = (parked_profile, None, None)
+            soft_input = (parked_profile, None, None, soft.combine(before, desc.mask, src_data, rel_data))
+            if spec.get("race_expiry"):
+                # Both outcomes must leave the context free, so later steps need not know which one came
+                if parked is not None:
+                    raise GenerationError(f"{label}: a RESUME that meets its expiry must not park again")
+                job.expiry_race = True
+                self.irq_unsure |= 1 << rec.IRQ_CTX_EXPIRED
             self.contexts.finish(desc.ctx, parked, codeword)
         elif fault in ("src_read", "rel_read"):
             job.status = self.status_for(desc, ring_index, rec.RES_DATA_READ_ERR)
@@ -441,7 +451,8 @@ class Scenario:
         wanted = spec.get("expect")
         if wanted is None:
             return
-        names = {"corrected": rec.RES_CORRECTED_SOFT, "hard": rec.RES_CORRECTED, "failed": rec.RES_FAILED}
+        names = {"corrected": rec.RES_CORRECTED_SOFT, "hard": rec.RES_CORRECTED, "failed": rec.RES_FAILED,
+                 "parked": rec.RES_FAILED_PARKED}
         if outcome.result != names[wanted]:
             raise GenerationError(f"{label}: model gives {rec.RESULT_NAMES.get(outcome.result, outcome.result)} "
                                   f"({outcome.reason}), the case wants {wanted}")
@@ -452,11 +463,24 @@ class Scenario:
             raise GenerationError(f"{label}: model takes the attempt with {outcome.erasures} erasures, "
                                   f"the case wants {spec['expect_erasures']}")
 
+    def check_resume(self, label, spec, outcome, codeword):
+        """Hold a RESUME to the result its case was built for."""
+        wanted = spec.get("expect")
+        if wanted is None:
+            return
+        names = {"corrected": rec.RES_CORRECTED_SOFT, "failed": rec.RES_FAILED, "parked": rec.RES_FAILED_PARKED}
+        if outcome.result != names[wanted]:
+            raise GenerationError(f"{label}: model gives {rec.RESULT_NAMES.get(outcome.result, outcome.result)} "
+                                  f"({outcome.reason}), the case wants {wanted}")
+        if wanted == "corrected" and outcome.word != codeword:
+            raise GenerationError(f"{label}: RESUME corrects to a word other than the one sent ({outcome.reason})")
+
     def expect_pass(self, job, outcome, soft_input):
         """Add the soft pass of a job to the list the link monitor matches against."""
-        profile, word, rel = soft_input
+        profile, word, rel = soft_input[:3]
+        combined = soft_input[3] if len(soft_input) > 3 else None
         try:
-            expected = link.Expected(job.label, job.queue, job.desc, profile, word, rel)
+            expected = link.Expected(job.label, job.queue, job.desc, profile, word, rel, combined)
             expected.check_decision(outcome)
         except link.LinkError as error:
             raise GenerationError(str(error)) from error
@@ -489,11 +513,12 @@ class Scenario:
             desc.mask = held
         else:
             bits = [i for i in range(profile.check) if (held >> i) & 1]
-            chosen = self.rng.sample(bits, self.rng.randint(1, len(bits)))
+            count = min(pick(self.rng, spec["batch"]), len(bits)) if "batch" in spec else self.rng.randint(1, len(bits))
+            chosen = self.rng.sample(bits, count)
             desc.mask = sum(1 << bit for bit in chosen)
         positions = [profile.k + i for i in range(32) if (desc.mask >> i) & 1]
         symbols = [context.codeword[position] if position < profile.n else 0 for position in positions]
-        for index in self.rng.sample(range(len(symbols)), min(spec.get("errors", 0), len(symbols))):
+        for index in self.rng.sample(range(len(symbols)), min(pick(self.rng, spec.get("errors", 0)), len(symbols))):
             symbols[index] ^= self.rng.randrange(1, 256)
         reliabilities = [pick(self.rng, spec.get("rel", [8, 15])) | self.rng.randrange(16) << 4 for _ in symbols]
         return symbols, reliabilities, profile
@@ -662,6 +687,28 @@ class Scenario:
         self.read_irq()
         self.set_context_timeout(0)
 
+    def expire_named(self, indices):
+        """The named contexts have reached CTX_TIMEOUT by now, and the others still wait."""
+        for index in indices:
+            if self.contexts.contexts[index].state != contexts.PARKED:
+                raise GenerationError(f"context {index} is not parked, so it cannot expire")
+            self.contexts.expire(index)
+        self.note(f"contexts {list(indices)} must have expired by now")
+        self.check_contexts()
+        self.irq_bits |= 1 << rec.IRQ_CTX_EXPIRED
+        self.read_irq()
+
+    def release_busy(self, index, queue_index):
+        """CTX_RELEASE of a context that a job of the queue holds busy is ignored."""
+        shift = 2 * index
+        state = self.contexts.state_register() & ~(3 << shift) | contexts.BUSY << shift
+        owner = self.contexts.owner_register() & ~(3 << shift) | (queue_index & 3) << shift
+        self.note(f"release context {index} while queue {queue_index} holds it busy")
+        self.apbr(rec.REG_CTX_STATE, state)
+        self.apbw(rec.REG_CTX_RELEASE, index)
+        self.apbr(rec.REG_CTX_STATE, state)
+        self.apbr(rec.REG_CTX_OWNER, owner)
+
     # Q-Channel
     def check_qactive(self, expected):
         """Check o_qactive once the last APB access, which raises it, has gone."""
@@ -752,8 +799,16 @@ class Scenario:
         self.irq_bits |= 1 << (rec.IRQ_QERR + queue_index)
         queue.mode = "error"
 
-    def abort(self, queue_index, after_seq=None, after_cycles=None):
+    def abort(self, queue_index, after_seq=None, after_cycles=None, must_abort=()):
         queue = self.queues[queue_index]
+        for job in queue.pending:
+            if job.seq in must_abort:
+                # The abort lands well inside this job, which then frees its context
+                job.must_abort = True
+                if rec.status_context(job.desc) and job.status.result not in (rec.RES_MALFORMED,
+                                                                               rec.RES_CTX_NOT_FREE):
+                    self.contexts.drop(job.desc.ctx)
+                self.note(f"queue {queue_index}: {job.label} must complete ABORTED")
         if after_seq is not None:
             job = next(job for job in queue.pending if job.seq == after_seq)
             self.note(f"queue {queue_index}: abort after the status record of {job.label}")
@@ -813,7 +868,12 @@ class Scenario:
         untouched = Alternative(CLASS_UNTOUCHED, COND_LEFT, fill0, fill1, dst=job.dst_fill)
 
         if queue.mode == "normal":
+            if job.expiry_race:
+                expired_status = self.status_for(job.desc, job.ring_index, rec.RES_CTX_EXPIRED)
+                return [done, Alternative(CLASS_EXPIRED, COND_ALWAYS, *expired_status.words(), dst=job.dst_fill)]
             return [done]
+        if job.must_abort and queue.mode in ("aborted", "restarted_abort"):
+            return [aborted]
         if queue.mode == "aborted":
             done.cond = COND_CONSUMED
             return [done, aborted, untouched]
@@ -860,7 +920,7 @@ class Scenario:
                 self.emit("noread", *self.hexs(job.desc.src, job.desc.src + max(job.src_len, 1)))
         if queue.mode in ("normal", "restarted_error"):
             for job in jobs:
-                if job.link_pass is not None:
+                if job.link_pass is not None and not job.expiry_race:
                     job.link_pass.required = True
         if order and queue.mode in ("normal", "restarted_error"):
             for first, second in zip(jobs, jobs[1:]):
@@ -872,9 +932,9 @@ class Scenario:
             queue.pending = []
             queue.mode = "normal"
 
-    def check_irq(self, done=(), qerr=(), abort_done=(), clear=True):
+    def check_irq(self, done=(), qerr=(), abort_done=(), clear=True, ctx_expired=False):
         """Check IRQ_STATUS and o_irq, with the bits a test names matching the ones tracked."""
-        named = 0
+        named = int(ctx_expired) << rec.IRQ_CTX_EXPIRED
         for queue_index in done:
             named |= 1 << (rec.IRQ_DONE + queue_index)
         for queue_index in qerr:

@@ -125,22 +125,40 @@ def resume_mask_ok(parked, mask):
     return mask != 0 and mask & ~parked.held_mask() == 0
 
 
-def resume(parked, mask, symbols, reliabilities):
-    """Soft decision of a RESUME, and the parked state that follows a second failure."""
+@dataclass
+class Combined:
+    """The word that a RESUME decides, in its Newton order."""
+    word: list
+    rel: list
+    received_order: list
+    held: list
+
+    @property
+    def order(self):
+        return self.received_order + self.held
+
+
+def combine(parked, mask, symbols, reliabilities):
+    """Put the carried check symbols into the parked word and extend the old order by them."""
     profile = parked.profile
     carried = [profile.k + i for i in range(profile.check) if (mask >> i) & 1]
     if not resume_mask_ok(parked, mask) or len(carried) != len(symbols) or len(carried) != len(reliabilities):
         raise ValueError("RESUME mask or buffers do not fit the parked context")
-
-    # Combine the word, then extend the old order by the new symbols
     word = list(parked.word)
     rel = list(parked.rel)
     for position, symbol, value in zip(carried, symbols, reliabilities):
         word[position] = symbol
         rel[position] = value & 0xF
     held = [position for position in parked.held if position not in carried]
-    received_order = parked.received_order + sort_received(carried, rel)
-    order = received_order + held
+    return Combined(word, rel, parked.received_order + sort_received(carried, rel), held)
+
+
+def resume(parked, mask, symbols, reliabilities):
+    """Soft decision of a RESUME, and the parked state that follows a second failure."""
+    profile = parked.profile
+    combined = combine(parked, mask, symbols, reliabilities)
+    word, rel, received_order, held = combined.word, combined.rel, combined.received_order, combined.held
+    order = combined.order
 
     outcome = park_if_failed(gmd_decode(profile, word, rel, order, held), 1, held)
     follow = Parked(profile, word, rel, received_order, held) if outcome.result == records.RES_FAILED_PARKED else None

@@ -117,3 +117,29 @@ function automatic void latency_check(longint unsigned target);
   end
   if (latency_probes.size() == 0) fail("latency check with no word timed");
 endfunction
+
+// A RESUME bypasses bth_syn, so only the figure from the last read beat to the first AWVALID is held
+// to the target. The cycles to the decision offered on sel_out_valid are printed beside it.
+function automatic void latency_check_io(longint unsigned target);
+  foreach (latency_probes[i]) begin
+    latency_probe_t  probe = latency_probes[i];
+    longint unsigned limit = target * longint'(i) + target;
+    longint unsigned outer;
+    string           kind = (i == 0) ? "resume latency" : $sformatf("queued resume latency (%0d ahead)", i);
+    if (probe.last_read == 0 || probe.first_write <= probe.last_read) begin
+      fail($sformatf("%s %s: no input read or no output write seen", kind, probe.label));
+      continue;
+    end
+    outer = probe.first_write - probe.last_read;
+    if (i < decision_cycles.size() && decision_cycles[i] > probe.last_read) begin
+      $display("[%0d] %s %s: %0d cycles from the last read beat to the decision", cycle, kind,
+               probe.label, decision_cycles[i] - probe.last_read);
+    end
+    $display("[%0d] %s %s: %0d cycles from the last read beat to the first AWVALID, target %0d",
+             cycle, kind, probe.label, outer, limit);
+    if (outer > limit) begin
+      fail($sformatf("%s %s above its target of %0d cycles", kind, probe.label, limit));
+    end
+  end
+  if (latency_probes.size() == 0) fail("latency check with no word timed");
+endfunction

@@ -606,6 +606,7 @@ task automatic run_command(string command);
       latency_add(label, bounds[0], bounds[1], bounds[2], bounds[3], bounds[4], bounds[5], bounds[6]);
     end
     "lat_check": latency_check(next_hex());
+    "lat_check_io": latency_check_io(next_hex());
     default: begin
       fail($sformatf("unknown scenario command '%s'", command));
       finish_test();
