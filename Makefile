@@ -30,7 +30,9 @@ TOP_TESTS ?= top_smoke top_regs_access top_encode top_release top_hard_random to
 	top_soft_random top_soft_d1_clean top_ctx_claims top_resume top_qchannel top_qchannel_deny \
 	top_qchannel_wake top_qchannel_reset top_soft_correct top_soft_too_many top_soft_accept_mid \
 	top_soft_policies top_soft_ties top_soft_n256 top_soft_zero_disc top_soft_tail_wrong \
-	top_profile_rewrite top_abort_soft_queue top_abort_soft_engine top_reset_soft_pass perf_soft
+	top_profile_rewrite top_abort_soft_queue top_abort_soft_engine top_reset_soft_pass perf_soft \
+	top_resume_batches top_ctx_expiry_resume top_ctx_release_busy top_ctx_all_parked top_ctx_profile_rewrite \
+	top_ctx_abort top_ctx_reset top_qchannel_parked perf_resume
 ALGO_WORDS ?= 600
 ALGO_EXT_WORDS ?= 150
 TOP_GEN ?= dv/model/gen_scenarios.py
@@ -74,13 +76,13 @@ SRAM_SLOW_LIBS = $(wildcard $(SG13G2)/sg13g2_sram/lib/RM_IHPSG13_*_slow_1p08V_12
 
 .PHONY: help lint lint-rtl lint-macros lint-header elab test test-top unit-test unit-gen \
 	unit-build unit-run top-build top-test top-gen top-run formal synth pnr mutants mutant-eqy coverage \
-	perf-hard perf-soft perf-toggle test-models clean
+	perf-hard perf-soft perf-resume perf-toggle test-models clean
 
 help:
 	@echo "CI targets: lint test elab mutants"
 	@echo "By hand:    formal mutant-eqy"
 	@echo "Sign-off:   synth pnr coverage"
-	@echo "One test:   test-<unit> (units: $(UNITS)), test-top TESTS='<test> ...', perf-hard, perf-soft, perf-toggle"
+	@echo "One test:   test-<unit> (units: $(UNITS)), test-top TESTS='<test> ...', perf-hard, perf-soft, perf-resume, perf-toggle"
 
 define check_python
 	@test -x $(PYTHON) || { echo "$(1): $(PYTHON) not found, run .ci/run once or pass PYTHON=<python with galois>"; exit 1; }
@@ -156,6 +158,9 @@ perf-hard:
 
 perf-soft:
 	@$(MAKE) test-top TESTS=perf_soft
+
+perf-resume:
+	@$(MAKE) test-top TESTS=perf_resume
 
 # Count flop toggles in a build of its own. The error-free run also checks that the soft
 # path never wakes, and it runs on past that check's errors so that its count is still printed.

@@ -59,8 +59,10 @@ Checks in every top-level test
   by its syndromes and tail positions. A pass that the model does not expect
   fails the test, and so does a required pass that never comes. A pass is
   required when its queue is neither aborted nor reset. A RESUME pass is
-  matched by its queue and context only, and its beats are not checked,
-  because the model does not run a resume yet.
+  matched by its queue and context only, and its beats are not checked.
+  The generator instead holds the model's decision of every RESUME against
+  a fresh pass of the soft engine's algorithm model over the combined word
+  in the RESUME order.
   A self-test runs the monitor on bth_gmd alone with the passes of
   top_soft_correct, under random stalls on every channel, and one pass that
   the model does not expect.
@@ -180,6 +182,24 @@ Normal operation
    * - top_ctx_claims
      - CTX_NOT_FREE, ``CTX_RELEASE``, timeout and ``CTX_EXPIRED``,
        ``CTX_STATE`` and ``CTX_OWNER``
+   * - top_resume_batches
+     - Words parked under eight profiles (RS(255,223) with 8 and 16 held
+       back, n = 256 with the extension held back alone and with others,
+       RS(32,24) and RS(48,37), every other and the first four check symbols
+       held back), with ``ACCEPT`` = 0 and values above 15d. Each word is
+       resumed in batches of 1, 2, 8 or all the symbols still held back,
+       round after round, until it decodes or holds nothing back. Every
+       status record and ``DST`` byte is compared with the model.
+   * - top_ctx_all_parked
+     - All 16 contexts parked from queues 1 and 2 while hard and soft DECODE
+       traffic runs on queues 0 and 3, claims and RESUMEs that must fail,
+       then RESUMEs and releases, with ``CTX_STATE`` and ``CTX_OWNER`` read
+       after each step
+   * - top_ctx_profile_rewrite
+     - The profile of parked words rewritten in every field (n, ``CHECK``,
+       ``FIRST_ROOT``, ``PUNCT``, ``ACCEPT``) before their RESUMEs, which must
+       decode with the stored copy. A RESUME mask that only the new
+       ``PUNCT`` holds back gives ``MAL_RESUME_MASK``.
    * - top_qchannel
      - Accept when quiescent, deny with work, wake on a ``PROD`` write while
        stopped, timers held while stopped
@@ -191,6 +211,10 @@ Normal operation
      - ``o_qactive`` high and ``o_pready`` low for a ``QCTRL``, ``CONS`` or
        ``CTX_RELEASE`` write while stopped, completion once ``i_qreqn``
        rises, then traffic on the woken queue
+   * - top_qchannel_parked
+     - Accept with contexts parked, the context timer held while the core
+       clock is stopped past ``CTX_TIMEOUT``, expiry after the wake plus the
+       remaining count, a RESUME after the wake
    * - top_qchannel_reset
      - ``i_qreqn`` raised with reset applied at once while stopped and while
        denied, run state after reset, then a new accept and traffic
@@ -243,6 +267,28 @@ The last column names the finding of the design review that the test covers.
    * - top_abort_parked
      - Abort with a parked context and with a RESUME in flight
      - 3
+   * - top_ctx_abort
+     - Abort with contexts parked, which stay parked and resume after the
+       restart, and abort 200 cycles after a RESUME is posted, while it is
+       in the soft engine, which must complete ABORTED and free its context
+     - 3
+   * - top_ctx_release_busy
+     - ``CTX_RELEASE`` while a RESUME or a DECODE with ``PARK`` holds the
+       context busy is ignored, and the job completes with its own result
+     - 4
+   * - top_ctx_expiry_resume
+     - Expiry by ``CTX_TIMEOUT`` with the context read parked 300 cycles
+       before and free 100 cycles after, RESUME after expiry from the parking
+       queue and from another, a new timer after a second park, and RESUMEs
+       claimed near the expiry. The claim cycle of those cannot be placed
+       from the testbench, so each accepts exactly the decoded result or
+       CTX_EXPIRED, with ``IRQ_STATUS.CTX_EXPIRED`` left unchecked.
+     - 4
+   * - top_ctx_reset
+     - Reset with contexts parked on two queues, every context free after
+       it, RESUMEs of the old contexts CTX_NOT_FREE, the contexts parked and
+       resumed again
+     - 6
    * - top_abort_race
      - Abort in the cycle a job completes
      -
@@ -260,8 +306,9 @@ The last column names the finding of the design review that the test covers.
      -
    * - top_profile_rewrite
      - Profile rewritten between two pairs of queued soft jobs, each decoded
-       with the copy taken when it was accepted. The rewrite between a DECODE
-       and its RESUME and in the cycle a job copies it are not written yet.
+       with the copy taken when it was accepted. top_ctx_profile_rewrite
+       covers the rewrite between a DECODE and its RESUME. The rewrite in the
+       cycle a job copies it is not written yet.
      - 10
    * - top_resume_expiry_race
      - RESUME accepted in the cycle its context expires
@@ -361,6 +408,12 @@ Performance
 Each perf test runs from its make target and prints the figure next to its
 target. The workloads and the way each figure is measured are given in the
 interface specification, section Performance.
+
+perf_resume parks two RS(255,223) words with 14 and 16 errors at reliability
+15 and the last 8 check symbols held back, then resumes each with the 8
+symbols right, so the RESUME decodes. Only the figure of the specification is
+held to the target, because a RESUME does not pass through bth_syn. The
+cycles to the decision offered by bth_sel are printed beside it.
 
 perf_soft times an RS(255,223) word with the 32 least reliable symbols wrong
 and ``ACCEPT`` = 0x1FFF, so the word runs through the whole decision, then a

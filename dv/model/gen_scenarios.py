@@ -351,6 +351,7 @@ def run_step(scenario, step, state):
         sc.irq_bits = 0
         sc.irq_unsure = 0
         sc.contexts = contexts.ContextTable()
+        sc.context_timeout = 0
         sc.queues = {}
         sc.profiles = {index: rscode.PROFILE_RESET for index in range(rec.NUM_PROFILES)}
         if values:
