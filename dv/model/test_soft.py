@@ -3,10 +3,12 @@
 import unittest
 
 import decoder
+import link
 import records as rec
 import rscode
 import soft
 import xcheck
+from records import Descriptor
 from rscode import Profile
 from scenario import Scenario
 
@@ -242,6 +244,39 @@ class ParkTest(unittest.TestCase):
             self.assertEqual(follow is not None, outcome.result == rec.RES_FAILED_PARKED)
             if follow is not None:
                 self.assertEqual(follow.held, held)
+
+    def test_resume_batches_agree_with_the_algorithm_model(self):
+        print("soft: resumes in batches against fresh passes of the algorithm model")
+        scenario = Scenario("batches", 28)
+        rng = scenario.rng
+        profiles = [Profile(n=255, check=32, punct=0xFF000000, policy=1),
+                    Profile(n=256, check=16, first_root=1, punct=0xF00F, policy=0, accept=400),
+                    Profile(n=48, check=11, first_root=7, punct=0x797, policy=1, accept=230)]
+        resumes = 0
+        for trial in range(12):
+            profile = profiles[trial % len(profiles)]
+            word, rel = scenario.make_word(profile, {"errors": [profile.check // 2 - 3, profile.check // 2 + 1],
+                                                     "high_rel": [12, 15]})
+            codeword = scenario.last_codeword
+            parked = soft.parked_state(profile, word, rel)
+            while parked is not None:
+                chosen = rng.sample(parked.held, min(rng.choice([1, 2, 8, 32]), len(parked.held)))
+                mask = sum(1 << (position - profile.k) for position in chosen)
+                carried = sorted(chosen)
+                symbols = [codeword[position] ^ (rng.randrange(1, 256) if rng.random() < 0.2 else 0)
+                           for position in carried]
+                reliabilities = [rng.randrange(256) for _ in carried]
+                combined = soft.combine(parked, mask, symbols, reliabilities)
+                outcome, parked = soft.resume(parked, mask, symbols, reliabilities)
+                fresh = link.Expected("r", 0, Descriptor(op=rec.OP_RESUME), profile, combined=combined)
+                decision = fresh.result.decision
+                self.assertEqual(outcome.writes_data, decision.accepted)
+                if decision.accepted:
+                    self.assertEqual((outcome.word, outcome.gd, outcome.erasures, outcome.errors),
+                                     (decision.candidate.word, decision.candidate.gd, decision.candidate.erasures,
+                                      len(decision.candidate.errors)))
+                resumes += 1
+        self.assertGreater(resumes, 12)
 
 
 def rng_choice(index, values):
