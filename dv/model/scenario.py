@@ -1,5 +1,6 @@
 """Scenario files for the top-level testbench."""
 
+import dataclasses
 import random
 from dataclasses import dataclass, field as dataclass_field
 
@@ -367,6 +368,9 @@ class Scenario:
             if fault:
                 raise GenerationError(f"{label}: faults on RESUME are not generated")
             before = self.contexts.contexts[desc.ctx].parked
+
+            # The soft pass of a RESUME sees the positions still held back as the profile's puncture mask
+            held_after = before.held_mask() & ~desc.mask
             outcome, parked = soft.resume(before, desc.mask, src_data, rel_data)
             codeword = self.contexts.contexts[desc.ctx].codeword
             self.check_resume(label, spec, outcome, codeword)
@@ -374,7 +378,8 @@ class Scenario:
             job.writes_data = outcome.writes_data
             job.dst_data = outcome.data(parked_profile)
             job.needs_soft = True
-            soft_input = (parked_profile, None, None, soft.combine(before, desc.mask, src_data, rel_data))
+            soft_input = (dataclasses.replace(parked_profile, punct=held_after), None, None,
+                          soft.combine(before, desc.mask, src_data, rel_data))
             if spec.get("race_expiry"):
                 # Both outcomes must leave the context free, so later steps need not know which one came
                 if parked is not None:
