@@ -291,10 +291,6 @@ def run_step(scenario, step, state):
         sc.abort(step["queue"], step.get("after_seq"), step.get("after_cycles"), step.get("must_abort", []))
     elif kind == "resume_rounds":
         resume_rounds(sc, step)
-    elif kind == "wait_record":
-        job = find_job(sc, step["queue"], step["seq"])
-        sc.note(f"waiting for the status record of {job.label}")
-        sc.emit("wait_write", *sc.hexs(job.stat_addr, 200000))
     elif kind == "restart":
         sc.restart(step["queue"])
     elif kind == "idle":
