@@ -278,13 +278,13 @@ The last column names the finding of the design review that the test covers.
        second RESUME posted with the first completes CTX_NOT_FREE.
      - 4
    * - top_ctx_expiry_resume
-     - Expiry by ``CTX_TIMEOUT`` with the context read parked 300 cycles
-       before and free 100 cycles after, with a ``MAL_RESUME_MASK`` RESUME
-       in between that must not stop the timer, RESUME after expiry from the parking
-       queue and from another, a new timer after a second park, and RESUMEs
-       claimed near the expiry. The claim cycle of those cannot be placed
-       from the testbench, so each accepts exactly the decoded result or
-       CTX_EXPIRED, with ``IRQ_STATUS.CTX_EXPIRED`` left unchecked.
+     - Expiry by ``CTX_TIMEOUT`` with the context read parked 300 cycles before
+       and free 100 cycles after, with a ``MAL_RESUME_MASK`` RESUME in between
+       that must not stop the timer, RESUME after expiry from the parking queue
+       and from another, a new timer after a second park, and RESUMEs claimed
+       near the expiry. The claim cycle of those cannot be placed from the
+       testbench, so each accepts exactly the decoded result or CTX_EXPIRED,
+       with ``IRQ_STATUS.CTX_EXPIRED`` left unchecked.
      - 4
    * - top_ctx_reset
      - Reset with contexts parked on two queues, every context free after
