@@ -362,14 +362,45 @@ Each perf test runs from its make target and prints the figure next to its
 target. The workloads and the way each figure is measured are given in the
 interface specification, section Performance.
 
-perf_soft times an RS(255,223) word with the 32 least reliable symbols wrong
-and ``ACCEPT`` = 0x1FFF, so the word runs through the whole decision, then a
-word that no attempt accepts, then two adjacent words of the first kind. Each
-word gets two figures: the one of the specification, and the decision
+perf_soft posts its words one at a time with the soft engine idle, then two
+pairs of adjacent words. The worst case is an RS(255,223) word with the 32
+least reliable symbols wrong and ``ACCEPT`` = 0x1FFF, so the word runs through
+the whole decision. Soft words of other profiles are placed between these
+worst-case words, so that a first pass follows a pass of another profile.
+Every word except the one of profile 1 has its d-1 least reliable symbols
+wrong, and every profile runs policy 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 34 56
+
+   * - Profile
+     - Code
+     - Words timed
+   * - 0
+     - RS(255,223), b = 0, ``ACCEPT`` = 0x1FFF
+     - Four alone, three of them after a word of another profile, and a
+       pair of two
+   * - 1
+     - RS(255,223), b = 0, ``ACCEPT`` = 0
+     - One alone with 40 errors, which no attempt accepts
+   * - 2
+     - RS(255,223), b = 112, ``ACCEPT`` = 0x1FFF
+     - One alone, and the second of a pair after profile 3
+   * - 3
+     - RS(200,168), b = 0, ``ACCEPT`` = 0x1FFF
+     - One alone, and the first of a pair
+   * - 4
+     - RS(255,239), b = 0, ``ACCEPT`` = 0x1FFF
+     - One alone
+
+Each word gets two figures: the one of the specification, and the decision
 latency inside the block, from the last symbol into bth_syn to the first
 beat that bth_sel offers to bth_dma. The testbench reads both through
-hierarchical references into bth_top, which it uses for measurement only. The
-second of two adjacent words must stay within twice the target.
+hierarchical references into bth_top, which it uses for measurement only. A
+word alone must stay within the target, and the second word of a pair within
+twice the target. The status record and output of every word are checked
+against the model, and the link monitor matches every soft pass.
 
 .. list-table::
    :header-rows: 1
@@ -383,8 +414,8 @@ second of two adjacent words must stay within twice the target.
      -
    * - perf_soft
      - ``make perf-soft``
-     - findings 7, 8 and 12 (interleaved profiles, 32 least reliable
-       symbols in error, the queued case)
+     - findings 7, 8 and 12 (interleaved profiles of other b, n and d, 32
+       least reliable symbols in error, the queued cases)
    * - perf_resume
      - ``make perf-resume``
      - findings 7 and 11
