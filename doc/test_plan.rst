@@ -445,6 +445,14 @@ modules, and it fails at the first clock after reset when one of them is
 missing. The run goes on past the monitor's errors, so its count is still
 printed.
 
+``SEED`` (1 unless you set it) seeds both the words of the three runs and
+the X initialization of the simulation. Every seed writes the same folders,
+so run one seed after another. On the current design the ratio is 19.5% at
+seed 1, 20.2% at seed 2 and 20.4% at seed 3, which means only seed 1 meets
+the target. The policy 1 count stays at 245 toggles per symbol at every
+seed. The soft-always count moves from 1,202 to 1,255 toggles per symbol with
+the channel words, and nearly all of that change is in ``u_gmd``.
+
 The gate-level run gl_reset_from_x starts the synthesized netlist from X in
 Icarus, checks that every control output is known after reset, and runs
 top_smoke. It belongs to ``make pnr`` and covers finding 6.
