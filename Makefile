@@ -56,7 +56,7 @@ VERILATOR_SIM += $(addprefix -MAKEFLAGS ,$(SIM_MAKE_ARGS))
 
 # Coverage builds go to their own folders
 ifeq ($(COVERAGE),1)
-VERILATOR_SIM += --coverage
+VERILATOR_SIM += --coverage-line --coverage-user dv/coverage.vlt
 OBJ := obj-coverage
 else ifeq ($(COVERAGE),toggle)
 VERILATOR_SIM += --coverage-toggle --coverage-max-width $(TOGGLE_MAX_WIDTH)
@@ -233,19 +233,42 @@ top-run:
 	@! grep -q -E '%(Error|Fatal)' $(TEST_DIR)/sim.log || { echo "test-top: errors in $(TEST_DIR)/sim.log"; exit 1; }
 	@echo "test-top: $(TEST) $$(grep -o -E '^(PASS|XFAIL) ' $(TEST_DIR)/sim.log | tr -d ' ')"
 
-# Coverage is reported even when a test fails, and the target then fails
+# Coverage data come from `make test COVERAGE=1`, which CI runs as its test stage, so this
+# target only merges and checks them. It runs every test with coverage builds itself when
+# no such run has started since the last change to a source.
+COVERAGE_DIR = $(BUILD)/coverage
+COVERAGE_MARK = $(COVERAGE_DIR)/tests.started
+COVERAGE_SOURCES = Makefile $(RTL_LIST) dv/coverage.vlt dv/known_failing.txt $(wildcard rtl/*/*.sv rtl/*/*.f \
+	dv/tb/*.sv dv/tb/*.svh dv/tb/*.f dv/tb/*.vlt dv/unit/*/* dv/model/*.py dv/algo/*.py)
+COVERAGE_MIN ?= 90
+TEST_JOBS ?= 4
+
+.PHONY: coverage-clean
+
+ifeq ($(COVERAGE),1)
+test: coverage-clean
+endif
+
+coverage-clean:
+	@mkdir -p $(COVERAGE_DIR)
+	@rm -f $(BUILD)/unit/*/coverage.dat $(BUILD)/top/*/coverage.dat $(COVERAGE_DIR)/merged.dat
+	@date '+%F %T' > $(COVERAGE_MARK)
+
 coverage:
-	@rm -f $(BUILD)/unit/*/coverage.dat $(BUILD)/top/*/coverage.dat
-	@mkdir -p $(BUILD)/coverage
+	$(call check_python,coverage)
 	@status=0; \
-	python3 scripts/run_tests.py --units $(UNITS) --top $(TOP_TESTS) --make-var PYTHON=$(PYTHON) \
-		--make-var COVERAGE=1 || status=1; \
-	data="$$(ls $(BUILD)/unit/*/coverage.dat $(BUILD)/top/*/coverage.dat 2>/dev/null || true)"; \
-	test -n "$$data" || { echo "coverage: no coverage data written"; exit 1; }; \
-	verilator_coverage --write $(BUILD)/coverage/merged.dat --write-info $(BUILD)/coverage/coverage.info $$data; \
-	verilator_coverage --annotate $(BUILD)/coverage/annotated $(BUILD)/coverage/merged.dat; \
-	verilator_coverage --report summary,hier --levels 3 $(BUILD)/coverage/merged.dat; \
-	exit $$status
+	if [ ! -f $(COVERAGE_MARK) ] || [ -n "$$(find $(COVERAGE_SOURCES) -newer $(COVERAGE_MARK) -print -quit)" ]; then \
+		echo "coverage: running every test with coverage builds"; \
+		$(MAKE) coverage-clean; \
+		python3 scripts/run_tests.py --units $(UNITS) --top $(TOP_TESTS) --jobs $(TEST_JOBS) \
+			--make-var PYTHON=$(PYTHON) --make-var COVERAGE=1 || status=1; \
+	else \
+		echo "coverage: using the data of the test run started $$(cat $(COVERAGE_MARK))"; \
+	fi; \
+	$(PYTHON) scripts/coverage_report.py --build $(BUILD) --units $(UNITS) --top $(TOP_TESTS) \
+		--waivers dv/coverage_waivers.tsv --plan doc/test_plan.rst --min $(COVERAGE_MIN) || status=1; \
+	test $$status -eq 0 || { echo "coverage: FAIL"; exit 1; }; \
+	echo "coverage: PASS"
 
 # Run sby from formal/, because the paths in each .sby file are relative to it. Every task
 # of a job must end in PASS.
