@@ -77,9 +77,9 @@ SRAM_SLOW_LIBS = $(wildcard $(SG13G2)/sg13g2_sram/lib/RM_IHPSG13_*_slow_1p08V_12
 	perf-hard perf-soft perf-toggle test-models clean
 
 help:
-	@echo "CI targets: lint test elab mutants"
-	@echo "By hand:    formal mutant-eqy"
-	@echo "Sign-off:   synth pnr coverage"
+	@echo "CI targets: lint test elab formal mutants coverage"
+	@echo "By hand:    mutant-eqy"
+	@echo "Sign-off:   synth pnr"
 	@echo "One test:   test-<unit> (units: $(UNITS)), test-top TESTS='<test> ...', perf-hard, perf-soft, perf-toggle"
 
 define check_python

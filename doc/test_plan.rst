@@ -547,7 +547,40 @@ Coverage and mutants
 --------------------
 
 ``make coverage`` must reach 90% of the RTL's lines and branches and hit
-every cover point above, and every exclusion carries a reason. ``make
-mutants`` applies 30 one-line faults drawn across the units, each against
+every cover point above, and every exclusion carries a reason.
+
+Every unit testbench and every top-level test is built with Verilator's
+``--coverage-line`` and ``--coverage-user``, and ``dv/coverage.vlt`` turns
+line coverage off for the testbench, so only the RTL is measured. Each test
+writes its coverage file into its own build folder. The report merges them
+with verilator_coverage and adds up each point over the instances of its
+source line. A line is hit when any point that spans it is hit. The branches
+are both arms of every ``if`` and every ``?:`` that Verilator instruments,
+and every case item. You get the figures per unit (the folder under
+``rtl``) and in total, and ``build/coverage/missed.txt`` lists every missed
+line and branch.
+
+The target fails when either total is below 90%, when a test left no
+coverage file or an unreadable one, or when a cover point of the table
+above is missing or has a count of zero. Exclusions are listed in
+``dv/coverage_waivers.tsv``, one a line, as a file pattern, a match and the
+reason, separated by tabs. The match is either ``ifndef SYNTHESIS``, which
+takes the lines from that directive to its ``else`` or ``endif``, or a
+regular expression that is matched against each source line. The report
+prints how many measured lines each exclusion takes, and an exclusion that
+takes none fails the target, so that a stale row is noticed.
+
+The cover points are ``cover property`` statements in
+``dv/tb/tb_cover.sv``, which is bound into tb_top and reads the DUT through
+hierarchical references. They count in the top-level tests only.
+
+In CI the test stage runs ``make test COVERAGE=1``, so every test is built
+once, with coverage, and leaves its data behind. The coverage stage then
+only merges and checks the data, which takes seconds, whereas a second run
+of every test with coverage builds would about double the test stage.
+``make coverage`` on its own first runs every test with coverage builds
+when no such run has started since the last change to a source.
+
+``make mutants`` applies 30 one-line faults drawn across the units, each against
 the test named for it in the mutant table, and a surviving mutant gets a new
 test or a proof of equivalence.
