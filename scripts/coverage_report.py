@@ -40,8 +40,6 @@ def read_points(path):
         if "f" not in fields or "l" not in fields or "t" not in fields:
             raise CoverageError(f"{path}:{number}: point without file, line or type")
         points.append((fields, int(match.group(2))))
-    if not points:
-        raise CoverageError(f"{path} holds no coverage points")
     return points
 
 
@@ -177,9 +175,10 @@ def main():
     if not present:
         raise CoverageError("no coverage data written")
 
-    # Check every file, then merge them
+    # Check every file, then merge them. A design of assignments alone has no point to count.
     for path in present:
-        read_points(path)
+        if not read_points(path):
+            print(f"coverage: {path} holds no coverage point", flush=True)
     print(f"coverage: merging into {folder}/merged.dat", flush=True)
     merged = merge(present, folder)
 
