@@ -235,9 +235,10 @@ top-run:
 
 # Coverage data come from `make test COVERAGE=1`, which CI runs as its test stage, so this
 # target only merges and checks them. It runs every test with coverage builds itself when
-# no such run has started since the last change to a source.
+# no such run has started since the last change to a source, or when a test left no data.
 COVERAGE_DIR = $(BUILD)/coverage
 COVERAGE_MARK = $(COVERAGE_DIR)/tests.started
+COVERAGE_DATA = $(UNITS:%=$(BUILD)/unit/%/coverage.dat) $(TOP_TESTS:%=$(BUILD)/top/%/coverage.dat)
 COVERAGE_SOURCES = Makefile $(RTL_LIST) dv/coverage.vlt dv/known_failing.txt $(wildcard rtl/*/*.sv rtl/*/*.f \
 	dv/tb/*.sv dv/tb/*.svh dv/tb/*.f dv/tb/*.vlt dv/unit/*/* dv/model/*.py dv/algo/*.py)
 COVERAGE_MIN ?= 90
@@ -257,8 +258,18 @@ coverage-clean:
 coverage:
 	$(call check_python,coverage)
 	@status=0; \
-	if [ ! -f $(COVERAGE_MARK) ] || [ -n "$$(find $(COVERAGE_SOURCES) -newer $(COVERAGE_MARK) -print -quit)" ]; then \
-		echo "coverage: running every test with coverage builds"; \
+	reason=""; \
+	if [ ! -f $(COVERAGE_MARK) ]; then \
+		reason="no test run with coverage builds found"; \
+	elif [ -n "$$(find $(COVERAGE_SOURCES) -newer $(COVERAGE_MARK) -print -quit)" ]; then \
+		reason="sources changed since the last test run with coverage builds"; \
+	else \
+		for data in $(COVERAGE_DATA); do \
+			test -f $$data || reason="$$data is missing"; \
+		done; \
+	fi; \
+	if [ -n "$$reason" ]; then \
+		echo "coverage: $$reason, running every test with coverage builds"; \
 		$(MAKE) coverage-clean; \
 		python3 scripts/run_tests.py --units $(UNITS) --top $(TOP_TESTS) --jobs $(TEST_JOBS) \
 			--make-var PYTHON=$(PYTHON) --make-var COVERAGE=1 || status=1; \

@@ -81,6 +81,20 @@ def synthesis_off_lines(path):
     return lines
 
 
+def function_lines(path, name):
+    """Lines of one function, from its header to its endfunction."""
+    lines = set()
+    inside = False
+    for number, text in enumerate(path.read_text().splitlines(), start=1):
+        if not inside and re.search(rf"\bfunction\b.*\b{re.escape(name)}\s*\(", text):
+            inside = True
+        if inside:
+            lines.add(number)
+            if re.match(r"\s*endfunction\b", text):
+                inside = False
+    return lines
+
+
 def read_waivers(path):
     waivers = []
     for number, line in enumerate(path.read_text().splitlines(), start=1):
@@ -105,6 +119,8 @@ def waived_lines(waiver, files):
             raise CoverageError(f"{waiver['where']}: {name} is measured but not found")
         if waiver["match"] == "ifndef SYNTHESIS":
             numbers = synthesis_off_lines(source)
+        elif waiver["match"].startswith("function "):
+            numbers = function_lines(source, waiver["match"].split(None, 1)[1])
         else:
             pattern = re.compile(waiver["match"])
             numbers = {number for number, text in enumerate(source.read_text().splitlines(), start=1)
@@ -215,7 +231,7 @@ def main():
             if (key[0], line) not in excluded:
                 line_hit[(key[0], line)] |= counts[key] > 0
         is_branch = key[3] == "branch" or key[4] in BRANCH_LINE_KINDS
-        if is_branch and (key[0], key[1]) not in excluded:
+        if is_branch and not all((key[0], line) in excluded for line in spans[key]):
             branches[key] = counts[key] > 0
 
     def unit_of(name):

@@ -58,10 +58,8 @@ module tb_cover
 
   // Soft decision. Candidate 0 is the attempt with d-1 erasures.
   logic choosing;
-  logic first_scan;
 
   assign choosing = tb_top.u_dut.u_sel.state_r == tb_top.u_dut.u_sel.ST_CHOOSE;
-  assign first_scan = choosing && tb_top.u_dut.u_sel.scan_r == '1;
 
   cov_soft_d1_accept :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -75,7 +73,7 @@ module tb_cover
 
   cov_soft_gd_tie :
   cover property (@(posedge clk) disable iff (!rst_n)
-      first_scan && distance_tie(tb_top.u_dut.u_sel.accepted_r, tb_top.u_dut.u_sel.dist_r));
+      choosing && tb_top.u_dut.u_sel.scan_end && distance_tie(tb_top.u_dut.u_sel.accepted_r, tb_top.u_dut.u_sel.dist_r));
 
   // Arm on a failed syndrome check, fire when the next candidate goes to the check
   logic retry_armed_r;
@@ -317,9 +315,12 @@ module tb_cover
       register_write && tb_top.u_dut.u_regs.reg_sel == tb_top.u_dut.u_regs.SEL_PROD &&
       descriptor_read_open);
 
+  // Jobs end in the tag table from the check stage and from the datapath
   cov_queues_complete_same_cycle :
   cover property (@(posedge clk) disable iff (!rst_n)
-      $countones(tb_top.u_dut.u_regs.i_evt_done) >= 2);
+      tb_top.u_dut.u_cmdq.u_tags.i_done_valid && tb_top.u_dut.u_cmdq.u_tags.i_cpl_valid &&
+      tb_top.u_dut.u_cmdq.u_tags.queue_r[tb_top.u_dut.u_cmdq.u_tags.i_done_tag] !=
+      tb_top.u_dut.u_cmdq.u_tags.queue_r[tb_top.u_dut.u_cmdq.u_tags.i_cpl.tag]);
 
   // Q-Channel
   cov_qch_accept :
