@@ -564,9 +564,10 @@ The target fails when either total is below 90%, when a test left no
 coverage file or an unreadable one, or when a cover point of the table
 above is missing or has a count of zero. Exclusions are listed in
 ``dv/coverage_waivers.tsv``, one a line, as a file pattern, a match and the
-reason, separated by tabs. The match is either ``ifndef SYNTHESIS``, which
-takes the lines from that directive to its ``else`` or ``endif``, or a
-regular expression that is matched against each source line. The report
+reason, separated by tabs. The match is ``ifndef SYNTHESIS``, which takes
+the lines from that directive to its ``else`` or ``endif``, ``function``
+and a name, which takes that function, or a regular expression that is
+matched against each source line. The report
 prints how many measured lines each exclusion takes, and an exclusion that
 takes none fails the target, so that a stale row is noticed.
 

@@ -227,6 +227,10 @@ def main():
     line_hit = collections.defaultdict(bool)
     branches = {}
     for key in rtl_keys:
+        # A block that starts in an excluded region goes whole, as its span can reach back to
+        # the generate loop around it
+        if key[3] == "line" and (key[0], key[1]) in excluded:
+            continue
         for line in spans[key]:
             if (key[0], line) not in excluded:
                 line_hit[(key[0], line)] |= counts[key] > 0
