@@ -58,7 +58,7 @@ VERILATOR_SIM += $(addprefix -MAKEFLAGS ,$(SIM_MAKE_ARGS))
 
 # Coverage builds go to their own folders
 ifeq ($(COVERAGE),1)
-VERILATOR_SIM += --coverage
+VERILATOR_SIM += --coverage-line --coverage-user dv/coverage.vlt
 OBJ := obj-coverage
 else ifeq ($(COVERAGE),toggle)
 VERILATOR_SIM += --coverage-toggle --coverage-max-width $(TOGGLE_MAX_WIDTH) \
@@ -80,9 +80,9 @@ SRAM_SLOW_LIBS = $(wildcard $(SG13G2)/sg13g2_sram/lib/RM_IHPSG13_*_slow_1p08V_12
 	perf-hard perf-soft perf-resume perf-toggle test-models clean
 
 help:
-	@echo "CI targets: lint test elab mutants"
-	@echo "By hand:    formal mutant-eqy"
-	@echo "Sign-off:   synth pnr coverage"
+	@echo "CI targets: lint test elab formal mutants coverage"
+	@echo "By hand:    mutant-eqy"
+	@echo "Sign-off:   synth pnr"
 	@echo "One test:   test-<unit> (units: $(UNITS)), test-top TESTS='<test> ...', perf-hard, perf-soft, perf-resume, perf-toggle"
 
 define check_python
@@ -241,19 +241,53 @@ top-run:
 	@! grep -q -E '%(Error|Fatal)' $(TEST_DIR)/sim.log || { echo "test-top: errors in $(TEST_DIR)/sim.log"; exit 1; }
 	@echo "test-top: $(TEST) $$(grep -o -E '^(PASS|XFAIL) ' $(TEST_DIR)/sim.log | tr -d ' ')"
 
-# Coverage is reported even when a test fails, and the target then fails
+# Coverage data come from `make test COVERAGE=1`, which CI runs as its test stage, so this
+# target only merges and checks them. It runs every test with coverage builds itself when
+# no such run has started since the last change to a source, or when a test left no data.
+COVERAGE_DIR = $(BUILD)/coverage
+COVERAGE_MARK = $(COVERAGE_DIR)/tests.started
+COVERAGE_DATA = $(UNITS:%=$(BUILD)/unit/%/coverage.dat) $(TOP_TESTS:%=$(BUILD)/top/%/coverage.dat)
+COVERAGE_SOURCES = Makefile $(RTL_LIST) dv/coverage.vlt dv/known_failing.txt $(wildcard rtl/*/*.sv rtl/*/*.f \
+	dv/tb/*.sv dv/tb/*.svh dv/tb/*.f dv/tb/*.vlt dv/unit/*/* dv/model/*.py dv/algo/*.py)
+COVERAGE_MIN ?= 90
+TEST_JOBS ?= 4
+
+.PHONY: coverage-clean
+
+ifeq ($(COVERAGE),1)
+test: coverage-clean
+endif
+
+coverage-clean:
+	@mkdir -p $(COVERAGE_DIR)
+	@rm -f $(BUILD)/unit/*/coverage.dat $(BUILD)/top/*/coverage.dat $(COVERAGE_DIR)/merged.dat
+	@date '+%F %T' > $(COVERAGE_MARK)
+
 coverage:
-	@rm -f $(BUILD)/unit/*/coverage.dat $(BUILD)/top/*/coverage.dat
-	@mkdir -p $(BUILD)/coverage
+	$(call check_python,coverage)
 	@status=0; \
-	python3 scripts/run_tests.py --units $(UNITS) --top $(TOP_TESTS) --make-var PYTHON=$(PYTHON) \
-		--make-var COVERAGE=1 || status=1; \
-	data="$$(ls $(BUILD)/unit/*/coverage.dat $(BUILD)/top/*/coverage.dat 2>/dev/null || true)"; \
-	test -n "$$data" || { echo "coverage: no coverage data written"; exit 1; }; \
-	verilator_coverage --write $(BUILD)/coverage/merged.dat --write-info $(BUILD)/coverage/coverage.info $$data; \
-	verilator_coverage --annotate $(BUILD)/coverage/annotated $(BUILD)/coverage/merged.dat; \
-	verilator_coverage --report summary,hier --levels 3 $(BUILD)/coverage/merged.dat; \
-	exit $$status
+	reason=""; \
+	if [ ! -f $(COVERAGE_MARK) ]; then \
+		reason="no test run with coverage builds found"; \
+	elif [ -n "$$(find $(COVERAGE_SOURCES) -newer $(COVERAGE_MARK) -print -quit)" ]; then \
+		reason="sources changed since the last test run with coverage builds"; \
+	else \
+		for data in $(COVERAGE_DATA); do \
+			test -f $$data || reason="$$data is missing"; \
+		done; \
+	fi; \
+	if [ -n "$$reason" ]; then \
+		echo "coverage: $$reason, running every test with coverage builds"; \
+		$(MAKE) coverage-clean; \
+		python3 scripts/run_tests.py --units $(UNITS) --top $(TOP_TESTS) --jobs $(TEST_JOBS) \
+			--make-var PYTHON=$(PYTHON) --make-var COVERAGE=1 || status=1; \
+	else \
+		echo "coverage: using the data of the test run started $$(cat $(COVERAGE_MARK))"; \
+	fi; \
+	$(PYTHON) scripts/coverage_report.py --build $(BUILD) --units $(UNITS) --top $(TOP_TESTS) \
+		--waivers dv/coverage_waivers.tsv --plan doc/test_plan.rst --min $(COVERAGE_MIN) || status=1; \
+	test $$status -eq 0 || { echo "coverage: FAIL"; exit 1; }; \
+	echo "coverage: PASS"
 
 # Run sby from formal/, because the paths in each .sby file are relative to it. Every task
 # of a job must end in PASS.
