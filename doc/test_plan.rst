@@ -502,11 +502,20 @@ printed.
 
 ``SEED`` (1 unless you set it) seeds both the words of the three runs and
 the X initialization of the simulation. Every seed writes the same folders,
-so run one seed after another. On the current design the ratio is 19.5% at
-seed 1, 20.2% at seed 2 and 20.4% at seed 3, which means only seed 1 meets
-the target. The policy 1 count stays at 245 toggles per symbol at every
-seed. The soft-always count moves from 1,202 to 1,255 toggles per symbol with
-the channel words, and nearly all of that change is in ``u_gmd``.
+so run one seed after another. The ratio is 18.1% at seed 1, 18.7% at seed 2
+and 18.9% at seed 3. The policy 1 count stays at 219.5 toggles per symbol,
+and the soft-always count moves from 1,160 to 1,213 toggles per symbol with
+the channel words, nearly all of it in ``u_gmd``.
+
+Verilator 5.052 counts the toggles of a signal wider than 64 bits wrongly.
+Its counter runs the bit loop of every 32-bit word to the end of the signal,
+so each word's changes are also added to the bits of every word above it.
+The toggle build therefore compiles against a copy of Verilator's runtime
+headers in ``build/toggle/verilator-root`` with that loop bounded to its
+word, made by ``scripts/toggle_root.py``, which fails when the header no
+longer holds the expected loop. Figures taken before this fix (19.5% to
+20.4%) counted the upper words of wide registers such as the input beat of
+bth_dma several times over.
 
 The gate-level run gl_reset_from_x starts the synthesized netlist from X in
 Icarus, checks that every control output is known after reset, and runs

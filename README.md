@@ -55,8 +55,13 @@ These work at the top level and are covered by its tests:
   profile's acceptance limit with a syndrome check before any write.
 - A clock gate of its own for the soft engine, open only while a word waits
   or a pass runs, and operand isolation of the Forney stage.
-
-Parking and RESUME are not built yet. See the known issues.
+- 16 contexts with claims at acceptance, parking on a failed soft decision
+  (FAILED_PARKED), RESUME by compare-and-set with the context's profile copy,
+  software release, expiry by timeout with its interrupt, and timers that stop
+  while the Q-Channel has the clock stopped. A RESUME is decided by a full
+  soft pass over the combined word in the RESUME order, so its result equals
+  a fresh decode of that word. It does not meet the resume latency target
+  (see the known issues).
 
 ## Running the tests
 
@@ -64,23 +69,20 @@ The test command is `.ci/run`. It checks the tools, makes a Python virtual
 environment in `build/venv` with pinned galois, reedsolo and NumPy, runs
 
 ```
-make lint test elab mutants
+make lint test elab formal mutants coverage
 ```
 
 and ends with the time and result of each stage. A missing tool fails the
-run before any stage starts.
+run before any stage starts. The test stage runs as `make test COVERAGE=1`,
+so every test is built once with line and branch coverage and leaves its
+data behind, and the coverage stage only merges and checks those data. Run
+on its own, `make coverage` first runs every test with coverage builds.
+`make formal` runs the SymbiYosys proofs in about five to eight minutes.
 
 You can also run one part, for example `make test-hdd`, `make test-top
 TESTS=top_smoke` or `make perf-hard`. `make synth` and `make pnr` run
 outside CI. Pass `PYTHON=<python>` to use another environment with the same
 packages.
-
-`make formal` is not part of CI yet. It takes about five minutes, and CI is
-kept near ten minutes while parking and RESUME are not built, so not every
-unit runs at the top level. You
-must run it by hand after any change to a unit that has a proof (`bth_cmdq`,
-`bth_ctx`, the GF multiplier and inverter, `bth_gmd` and the Q-Channel of
-`bth_regs`).
 
 ### Mutants
 
