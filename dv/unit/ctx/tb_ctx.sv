@@ -610,6 +610,18 @@ module tb_ctx #(
     free_tag(job);
     claim_and_check(CLAIM_RESUME, 7, 0, '0, 1'b0, RES_CTX_NOT_FREE, tag);
     free_tag(tag);
+
+    // Release in the cycle of the expiry
+    claim_and_check(CLAIM_FREE, 8, 1, '0, 1'b1, RES_OK, job);
+    stim.timeout = 4;
+    park(8, job);
+    repeat (3) ctx_cycle();
+    expect_state(8, CTX_PARKED);
+    release_ctx(8);
+    expect_state(8, CTX_FREE);
+    stim.timeout = 0;
+    claim_and_check(CLAIM_RESUME, 8, 1, '0, 1'b0, RES_CTX_EXPIRED, tag);
+    free_tag(tag);
   endtask
 
   // Random claims, frees, parks and releases
@@ -1159,6 +1171,21 @@ module tb_ctx #(
     $display("PASS: tb_ctx");
     $finish;
   end
+
+  // Context events of one context in one cycle
+  logic [NUM_CTX-1:0] resume_hit;
+
+  assign resume_hit = u_dut.u_table.claim_hit & {NUM_CTX{u_dut.u_table.claim_resume}};
+
+  cov_resume_expiry_same_cycle :
+  cover property (@(posedge clk) disable iff (!rst_n) |(resume_hit & u_dut.u_table.expire));
+
+  cov_resume_release_same_cycle :
+  cover property (@(posedge clk) disable iff (!rst_n) |(resume_hit & u_dut.u_table.release_hit));
+
+  cov_release_expiry_same_cycle :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      |(u_dut.u_table.release_hit & u_dut.u_table.expire));
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */

@@ -1141,4 +1141,18 @@ module tb_sel;
     $finish;
   end
 
+  // Arm on a failed syndrome check, fire when the next candidate goes to the check
+  logic retry_armed_r;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || u_dut.take_hdr) begin
+      retry_armed_r <= 1'b0;
+    end else if (u_dut.state_r == u_dut.ST_FIX && u_dut.fix_done && !u_dut.fix_pass) begin
+      retry_armed_r <= 1'b1;
+    end
+  end
+
+  cov_soft_retry :
+  cover property (@(posedge clk) disable iff (!rst_n) retry_armed_r && u_dut.fix_start);
+
 endmodule
