@@ -553,7 +553,9 @@ concurrent SVA and runs in every Verilator test.
 Cover points
 ------------
 
-Each cover point must be hit by at least one test in ``make coverage``.
+Each cover point must be hit by at least one test in ``make coverage``. A
+point is a ``cover property`` labelled with its name, in the top-level
+testbench or in the unit testbench that drives its event, or in both.
 
 .. list-table::
    :header-rows: 1
@@ -665,9 +667,17 @@ matched against each source line. The report
 prints how many measured lines each exclusion takes, and an exclusion that
 takes none fails the target, so that a stale row is noticed.
 
-The cover points are ``cover property`` statements in
-``dv/tb/tb_cover.sv``, which is bound into tb_top and reads the DUT through
-hierarchical references. They count in the top-level tests only.
+The cover points read the DUT through hierarchical references. Those of
+the top-level tests are in ``dv/tb/tb_cover.sv``, which is bound into
+tb_top. The three same-cycle context events and cov_soft_retry are covered
+in tb_ctx and tb_sel as well. The directed steps of tb_ctx put a RESUME, a
+release and an expiry of one context into one cycle. The syndrome check of
+the soft path fails only on a fault, so no top-level test hits
+cov_soft_retry, and the spoiled lane values of tb_sel are what make the
+best candidate fail it. The report adds up the hits of every ``cover
+property`` of one name in any testbench under ``dv`` and prints, for each
+point, its count and the testbench files that hit it. A ``cover property``
+whose name is not in the table also fails the target.
 
 In CI the test stage runs ``make test COVERAGE=1``, so every test is built
 once, with coverage, and leaves its data behind. The coverage stage then

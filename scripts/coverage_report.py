@@ -10,7 +10,7 @@ import sys
 
 HEADER = "# SystemC::Coverage-3"
 BRANCH_LINE_KINDS = {"case"}
-COVER_FILE = "dv/tb/tb_cover.sv"
+TESTBENCH_DIR = "dv/"
 
 
 class CoverageError(Exception):
@@ -148,6 +148,18 @@ def plan_cover_points(path):
     return names
 
 
+def where_hit(files):
+    """Testbench files that hit a point, with their counts, then those that declare it only."""
+    hit = [f"{name} ({count})" for name, count in sorted(files.items()) if count]
+    idle = [name for name, count in sorted(files.items()) if not count]
+    parts = []
+    if hit:
+        parts.append("hit in " + ", ".join(hit))
+    if idle:
+        parts.append(("not in " if hit else "not hit in ") + ", ".join(idle))
+    return ", ".join(parts)
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
@@ -277,23 +289,25 @@ def main():
             missed.write(f"branch  {key[0]}:{key[1]} {key[4]}\n")
     print(f"coverage: every missed line and branch is listed in {missed_path}")
 
-    # Cover points
+    # Cover points of every testbench, summed by name
     hits = collections.Counter()
+    hit_files = collections.defaultdict(collections.Counter)
     for key, count in counts.items():
-        if key[3] == "user" and key[0] == COVER_FILE:
+        if key[3] == "user" and key[0].startswith(TESTBENCH_DIR):
             hits[key[4]] += count
+            hit_files[key[4]][key[0]] += count
     names = plan_cover_points(args.plan)
     print(f"coverage: cover points of the test plan ({len(names)})")
     for name in names:
         if name not in hits:
             print(f"  {name:36s} no cover property")
             failures.append(f"{name} has no cover property")
-        else:
-            print(f"  {name:36s} {hits[name]:10d}")
-            if hits[name] == 0:
-                failures.append(f"{name} is not hit")
+            continue
+        print(f"  {name:36s} {hits[name]:10d}  {where_hit(hit_files[name])}")
+        if hits[name] == 0:
+            failures.append(f"{name} is not hit")
     for name in sorted(set(hits) - set(names)):
-        print(f"  {name:36s} {hits[name]:10d}  (not in the test plan)")
+        print(f"  {name:36s} {hits[name]:10d}  {where_hit(hit_files[name])}  (not in the test plan)")
         failures.append(f"{name} is not in the test plan")
 
     if failures:
