@@ -497,8 +497,9 @@ Budgets
        and check 130, about 820 in all
    * - Resume with 8 more check symbols
      - <= 300 cycles
-     - context load 15, sort 10, tail row 20, body 8 rows at 12 state
-       accesses each about 110, values and check 70, about 230 in all
+     - planned as context load 15, sort 10, tail row 20, body 8 rows at 12
+       state accesses each about 110, values and check 70, about 230 in all.
+       Built as a full pass over the combined word, about 690 (missed)
    * - Soft passes at full rate
      - one word in five
      - one pass at a time, about 700 cycles per pass, and a queued word adds

@@ -118,25 +118,23 @@ for the last three. A row whose line an edit moves follows its line.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Hard-path throughput, 200 back-to-back RS(255,223), 40-cycle memory | >= 0.95 symbols per cycle | 0.985 symbols per cycle | `make perf-hard` |
-| Soft decision, worst-case RS(255,223), soft engine idle, last read beat to first AWVALID | <= 1,200 cycles | 967 cycles at most over three words (676 to 769 from the last symbol into `bth_syn` to the decision) | `make perf-soft` |
-| Queued soft decision, one pass ahead | <= 2,400 cycles | 1,395 cycles | `make perf-soft` |
-| Flop toggles per symbol, 200 error-free RS(255,223) words against the same count at Es/N0 = 5.0 dB with policy 2 | <= 20% | 19.5% (244.8 against 1,254.2 per symbol); 68.0% against policy 2 on error-free words | `make perf-toggle` |
+| Soft decision, worst-case RS(255,223), soft engine idle, last read beat to first AWVALID | <= 1,200 cycles | 974 cycles at most over eight words of five profiles, interleaved | `make perf-soft` |
+| Queued soft decision, one pass ahead | <= 2,400 cycles | 1,393 cycles (1,255 for a pair of two profiles) | `make perf-soft` |
+| Resume with 8 more check symbols of RS(255,223), soft engine idle | <= 300 cycles | 686 and 694 cycles (missed, see the known issues) | `make perf-resume` |
+| Flop toggles per symbol, 200 error-free RS(255,223) words against the same count at Es/N0 = 5.0 dB with policy 2 | <= 20% | 18.1% at seed 1 (219.5 against 1,213.1 per symbol), 18.7% at seed 2, 18.9% at seed 3; 68.9% against policy 2 on error-free words | `make perf-toggle` |
 | Soft pass of `bth_gmd` alone, worst-case RS(255,223) | part of the 1,200-cycle budget | 322 cycles from tail record to last body row | `make test-gmd` |
 | Selection alone, end of pass to first output beat, worst-case RS(255,223) | part of the 1,200-cycle budget | at most 107 cycles | `make test-sel` |
-| Synthesis of `bth_top` at 64 MHz, slow corner (1.08 V, 125 C), before placement | no negative setup slack | +4.572 ns worst setup slack, 375,338 cells, 8 SRAM macros | `make synth` |
-
-The resume latency (300 cycles) is not measured, because parking and RESUME
-are not built.
+| Resume request from the last RESUME data beat, d-1 = 32 and 8 symbols | part of the resume latency | 11 to 28 cycles | `make test-ctxres` |
+| Line and branch coverage of the RTL, after the listed exclusions | >= 90% each | SYNTH_PLACEHOLDER | `make coverage` |
+| Synthesis of `bth_top` at 64 MHz, slow corner (1.08 V, 125 C), before placement | no negative setup slack | SYNTH_PLACEHOLDER | `make synth` |
 
 ## Known issues
 
-- Parking and RESUME are not built. A DECODE with PARK claims its context and
-  frees it at completion, so a word that fails completes FAILED instead of
-  FAILED_PARKED, no context is ever parked and every RESUME completes
-  CTX_NOT_FREE. The soft engine has no state-bank save and load. The
-  algorithm model of a resume is built and checked against a fresh decode
-  (`dv/algo`), and `top_resume` and `top_ctx_claims` fail as listed.
-- The Q-Channel test of quiescence with contexts parked waits for parking.
+- A RESUME misses its latency target. It is decided by a full soft pass over
+  the combined word, which takes 686 to 698 cycles for 8 more check symbols
+  of RS(255,223) against the target of 300 (`perf_resume`, listed as known
+  failing). The continuation of the plan, with the tail row and the body rows
+  kept in state banks and only the extra steps run, is not built.
 - Back-to-back DECODE of RS(64,48) takes about 66.5 cycles per word against
   the 64 that the specification's rate rule allows (`top_short_codes`). The
   input stream carries a header beat and 64 symbols per word, and the
@@ -149,19 +147,23 @@ are not built.
   distance. The tests check every attempt's candidate against reedsolo and
   the decision against the model. A reference-model test of the stronger
   claim runs as an expected failure.
-- The toggle ratio meets its target by a small margin (19.5% against 20%),
-  on one seed.
-- `perf_soft` measures one profile. Jobs of interleaved profiles are not in
-  it yet.
+- Words of jobs that may park sit in context slots, so more than eight words
+  can wait for the soft engine. The soft queue then refuses a word, and
+  `bth_hdd` waits until the engine takes one.
+- The cover point of a failed syndrome check in `bth_sel`
+  (`cov_soft_retry`) is hit only by the unit bench's tampered vectors. A
+  search of the algorithm model over 9,260 words found no candidate that
+  passes the root count and then fails the check.
+- Verilator 5.052 counts toggles of signals wider than 64 bits wrongly, and
+  `make perf-toggle` compiles against a patched copy of its runtime header
+  (see the test plan, section Performance). The toggle figures of earlier
+  releases were taken without the fix.
 - The hard-path hand-off to the soft queue carries the header and syndromes
   through the three stages of `bth_hdd`, about 1,100 flops.
-- Synthesis of the whole block has grown to about 375,000 cells with the
-  soft engine. `make pnr` has not completed a layout of the design, and no
-  gate-level simulation from X has run. A unit-level run of `bth_enc`
-  reached global route with +3.05 ns slack, but detailed route did not
-  finish in the time allowed.
-- `make coverage` is wired but not run in CI, and the 90% line and branch
-  target is not measured.
+- `make pnr` has not completed a layout of the design, and no gate-level
+  simulation from X has run. A unit-level run of `bth_enc` reached global
+  route with +3.05 ns slack, but detailed route did not finish in the time
+  allowed.
 - The hard path holds up to four words (syndromes, Berlekamp-Massey, Chien
   search and output), one more than the architecture planned.
 - A soft word that the queue has offered to `bth_sort` stays at its head
