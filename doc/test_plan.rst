@@ -154,7 +154,8 @@ Normal operation
      - Back-to-back DECODE of short codes against the short-code rate rule
    * - top_priority_tags
      - Strict priority across four queues, 13 tags on one queue with the
-       others still served, all 16 tags in use
+       others still served, then all 16 tags in use while write responses
+       take 1,500 cycles and soft passes hold queue 1
    * - top_soft_random
      - DECODE at the three channel points with policies 1 and 2 against the
        model
@@ -295,7 +296,11 @@ The last column names the finding of the design review that the test covers.
      - Abort in the cycle a job completes
      -
    * - top_abort_status_err
-     - Status write error during an abort
+     - Abort written once a record's status write is sent and 300 cycles
+       before its error response. The queue drains to DISABLED with
+       ``QERR``, ``ABORT_DONE``, ``ERR_ADDR`` and ``ERR_INFO`` set and
+       ``CONS`` at the failed record, then restarts, while another queue runs
+       undisturbed.
      -
    * - top_enable_clear
      - ``ENABLE`` cleared with jobs in flight, then set again
@@ -304,14 +309,32 @@ The last column names the finding of the design review that the test covers.
      - ``PROD`` written in every cycle of a fetch
      -
    * - top_irq_w1c_race
-     - W1C of each ``IRQ_STATUS`` bit in the cycle it is set
+     - W1C of ``DONE[q]`` swept one cycle per job across the cycle the
+       job's status record sets it. ``o_irq`` on both sides of the write's
+       edge tells whether the bit was already set, and ``IRQ_STATUS`` must
+       then read cleared, or still set when the set came in that cycle or
+       later.
      -
    * - top_profile_rewrite
      - Profile rewritten between two pairs of queued soft jobs, each decoded
        with the copy taken when it was accepted. top_ctx_profile_rewrite
-       covers the rewrite between a DECODE and its RESUME. The rewrite in the
-       cycle a job copies it is not written yet.
+       covers the rewrite between a DECODE and its RESUME, and
+       top_profile_copy_race the rewrite in the cycle of the copy.
      - 10
+   * - top_profile_copy_race
+     - ``FIRST_ROOT`` rewritten one cycle later for each ENCODE job across
+       the cycle the job copies its profile. Each output must be the
+       codeword of the old or the new root. A job whose copy cycle meets the
+       write, found by the cover point's reference into bth_cmdq, must get
+       the old root, and the jobs must change from the new root to the old
+       one exactly once.
+     -
+   * - top_queues_complete_race
+     - A malformed descriptor on queue 0 posted one cycle later per pair
+       behind an ENCODE on queue 3, so that the check stage and the datapath
+       complete together at least once. Every record and the order of each
+       queue are checked.
+     -
    * - top_resume_expiry_race
      - RESUME accepted in the cycle its context expires
      - 4

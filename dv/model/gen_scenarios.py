@@ -326,6 +326,12 @@ def run_step(scenario, step, state):
         sc.write_while_stopped(step["reg"], step.get("queue", 0), step.get("ctx", 0))
     elif kind == "qreq":
         sc.emit("qreq", int(step["level"]))
+    elif kind == "sweep_w1c":
+        sc.sweep_w1c(step["queue"], step.get("profile", 0), step["offsets"])
+    elif kind == "sweep_profile_copy":
+        sc.sweep_profile_copy(step["queue"], step.get("profile", 0), step["first_root"], step["offsets"])
+    elif kind == "sweep_completion":
+        sc.sweep_completion(step["data_queue"], step["check_queue"], step["offsets"], step["data"], step["check"])
     elif kind == "regs":
         register_checks(sc)
     elif kind == "reset":

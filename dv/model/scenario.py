@@ -24,6 +24,7 @@ CLASS_DONE = 0
 CLASS_ABORTED = 1
 CLASS_UNTOUCHED = 2
 CLASS_EXPIRED = 3
+CLASS_REWRITTEN = 4
 
 # Conditions of an alternative on the consumer index saved at an abort
 COND_ALWAYS = 0
@@ -103,6 +104,8 @@ class Job:
     link_pass: object = None
     expiry_race: bool = False
     must_abort: bool = False
+    src_data: list = None
+    rewritten_dst: list = None
 
     @property
     def dst_fill(self):
@@ -340,6 +343,7 @@ class Scenario:
         desc.dst = self.heap.alloc(job.dst_len, straddle=straddle)
         job.src_len = len(src_data)
         job.rel_len = len(rel_data)
+        job.src_data = src_data
         self.load(desc.src, src_data)
         if rel_data:
             self.load(desc.rel, rel_data)
@@ -790,6 +794,12 @@ class Scenario:
         failed = next(job for job in queue.pending if job.seq == queue.error_seq)
         self.note(f"queue {queue_index}: waiting for ERROR after the status write of {failed.label}")
         self.poll(rec.reg_qstatus(queue_index), rec.QSTATE_ERROR | rec.QSTATUS_DRAINED, 0x7, timeout)
+        self.check_error_registers(queue_index, failed)
+        queue.mode = "error"
+
+    def check_error_registers(self, queue_index, failed):
+        """CONS, ERR_ADDR, ERR_INFO, QERR and DRAIN_COUNT once a queue has drained after a status write error."""
+        queue = self.queues[queue_index]
         self.apbr(rec.reg_cons(queue_index), failed.ring_index, 0xFFF)
         self.apbr(rec.REG_ERR_ADDR, failed.stat_addr)
         self.apbr(rec.REG_ERR_INFO, 1 << 31 | queue_index)
@@ -802,7 +812,6 @@ class Scenario:
         if any(job.seq < queue.error_seq for job in queue.pending):
             self.irq_bits |= 1 << (rec.IRQ_DONE + queue_index)
         self.irq_bits |= 1 << (rec.IRQ_QERR + queue_index)
-        queue.mode = "error"
 
     def abort(self, queue_index, after_seq=None, after_cycles=None, must_abort=()):
         queue = self.queues[queue_index]
@@ -827,6 +836,14 @@ class Scenario:
         self.apbr(rec.reg_qctrl(queue_index), queue.size_log2 << rec.QCTRL_SIZE_SHIFT)
         bit = 1 << (rec.IRQ_ABORT_DONE + queue_index)
         self.apbr(rec.REG_IRQ_STATUS, bit, bit)
+        if queue.error_seq >= 0:
+            # The error response of a record sent before the abort turns the abort into a drain
+            failed = next(job for job in queue.pending if job.seq == queue.error_seq)
+            self.note(f"queue {queue_index}: the status write of {failed.label} fails while the queue aborts")
+            self.check_error_registers(queue_index, failed)
+            self.irq_bits |= bit
+            queue.mode = "abort_error"
+            return
         self.emit("save_cons", *self.hexs(queue_index, queue.pending[0].ring_index if queue.pending else queue.prod,
                                           queue.size))
         self.irq_bits |= bit
@@ -836,7 +853,7 @@ class Scenario:
 
     def restart(self, queue_index):
         queue = self.queues[queue_index]
-        if queue.mode == "error":
+        if queue.mode in ("error", "abort_error"):
             self.note(f"queue {queue_index}: restart after the status write error")
             self.apbw(rec.reg_qctrl(queue_index), 0, strb=0x1)
             self.poll(rec.reg_qstatus(queue_index), rec.QSTATE_DISABLED, 0x3, CYCLES_MIN_WAIT)
@@ -860,6 +877,73 @@ class Scenario:
         timeout = max(CYCLES_MIN_WAIT, CYCLES_PER_JOB * len(queue.pending))
         self.poll(rec.reg_cons(queue_index), queue.prod, 0xFFF, timeout)
 
+    # Same-cycle sweeps
+    def sweep_w1c(self, queue_index, profile_index, offsets):
+        """W1C of DONE[q] moved one cycle per job across the cycle that the job's record sets it."""
+        queue = self.queues[queue_index]
+        bit = 1 << (rec.IRQ_DONE + queue_index)
+        enable = self.irq_enable
+        self.set_irq_enable(bit)
+        self.emit("apb_idle", "0")
+        for offset in range(offsets[0], offsets[1] + 1):
+            job = self.new_job(queue_index, {"op": "encode", "profile": profile_index, "straddle": 0})
+            self.note(f"queue {queue_index}: W1C of DONE {offset} cycles after the status write of {job.label}")
+            self.doorbell(queue_index)
+            self.emit("wait_write", *self.hexs(job.stat_addr, CYCLES_MIN_WAIT))
+            self.idle(offset)
+            self.emit("w1c_race", *self.hexs(rec.REG_IRQ_STATUS, bit))
+            self.poll(rec.reg_cons(queue_index), queue.prod, 0xFFF, CYCLES_MIN_WAIT)
+            self.emit("w1c_check", *self.hexs(rec.REG_IRQ_STATUS, bit))
+            self.apbw(rec.REG_IRQ_STATUS, bit)
+        self.emit("w1c_span")
+
+        # Return to the testbench's default of up to 3 idle cycles between accesses
+        self.emit("apb_idle", "3")
+        self.set_irq_enable(enable)
+
+    def sweep_profile_copy(self, queue_index, profile_index, first_root, offsets):
+        """PCODE rewritten one cycle later per ENCODE job across the cycle the job copies its profile."""
+        old = self.profiles[profile_index]
+        new = dataclasses.replace(old, first_root=first_root)
+        self.note(f"profile {profile_index}: FIRST_ROOT {old.first_root} rewritten to {first_root} as each job "
+                  f"is accepted")
+        self.emit("apb_idle", "0")
+        for offset in range(offsets[0], offsets[1] + 1):
+            self.profiles[profile_index] = old
+            self.apbw(rec.reg_pcode(profile_index), old.pcode())
+            job = self.new_job(queue_index, {"op": "encode", "profile": profile_index, "straddle": 0})
+            job.rewritten_dst = rscode.first_transmission(new, self.checked_encode(new, job.src_data))
+            if job.rewritten_dst == job.dst_data:
+                raise GenerationError(f"{job.label}: both first roots give the same output")
+            self.note(f"queue {queue_index}: PCODE written {offset} cycles after the doorbell of {job.label}")
+            self.emit("race_clear")
+            self.doorbell(queue_index)
+            self.idle(offset)
+            self.apbw(rec.reg_pcode(profile_index), new.pcode())
+            self.profiles[profile_index] = new
+            self.wait_queue(queue_index)
+            self.check_queue(queue_index)
+            self.emit("copy_check")
+        self.emit("copy_span")
+        self.emit("apb_idle", "3")
+        self.profiles[profile_index] = old
+        self.apbw(rec.reg_pcode(profile_index), old.pcode())
+
+    def sweep_completion(self, data_queue, check_queue, offsets, data_spec, check_spec):
+        """A job that ends at the check stage posted one cycle later per pair behind a datapath job."""
+        self.emit("apb_idle", "0")
+        for offset in range(offsets[0], offsets[1] + 1):
+            first = self.new_job(data_queue, data_spec)
+            self.doorbell(data_queue)
+            self.idle(offset)
+            second = self.new_job(check_queue, check_spec)
+            self.note(f"{second.label} posted {offset} cycles after {first.label}")
+            self.doorbell(check_queue)
+            self.wait_queue(check_queue)
+            self.wait_queue(data_queue)
+        self.emit("complete_span", "1")
+        self.emit("apb_idle", "3")
+
     # Checks
     def alternatives(self, queue, job):
         done = Alternative(CLASS_DONE, COND_ALWAYS, *job.status.words(), dst=job.expected_dst())
@@ -873,6 +957,8 @@ class Scenario:
         untouched = Alternative(CLASS_UNTOUCHED, COND_LEFT, fill0, fill1, dst=job.dst_fill)
 
         if queue.mode == "normal":
+            if job.rewritten_dst is not None:
+                return [done, Alternative(CLASS_REWRITTEN, COND_ALWAYS, *job.status.words(), dst=job.rewritten_dst)]
             if job.expiry_race:
                 expired_status = self.status_for(job.desc, job.ring_index, rec.RES_CTX_EXPIRED)
                 return [done, Alternative(CLASS_EXPIRED, COND_ALWAYS, *expired_status.words(), dst=job.dst_fill)]
@@ -886,7 +972,7 @@ class Scenario:
             done_after = Alternative(CLASS_DONE, COND_LEFT, done.word0, done.word1, dst=done.dst)
             done.cond = COND_CONSUMED
             return [done, aborted, done_after]
-        if queue.mode == "error":
+        if queue.mode in ("error", "abort_error"):
             if job.seq < queue.error_seq:
                 return [done]
             untouched.cond = COND_ALWAYS
@@ -897,6 +983,9 @@ class Scenario:
             # A record sent before the error response returned is written but never consumed
             if job.seq < queue.error_seq + STATUS_WRITES_PER_QUEUE:
                 done.dst = None
+                if queue.mode == "abort_error":
+                    aborted.cond = COND_ALWAYS
+                    return [untouched, done, aborted]
                 return [untouched, done]
             return [untouched]
         if queue.mode == "restarted_error":
@@ -933,7 +1022,7 @@ class Scenario:
         if queue.mode == "aborted":
             self.emit("tally", *self.hexs(queue_index, CLASS_ABORTED, 0, 15))
         queue.history.extend(jobs)
-        if queue.mode not in ("aborted", "error"):
+        if queue.mode not in ("aborted", "error", "abort_error"):
             queue.pending = []
             queue.mode = "normal"
 

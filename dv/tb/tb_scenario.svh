@@ -4,7 +4,7 @@ localparam int unsigned RUNNER_POLL_GAP = 16;
 localparam int unsigned RUNNER_WAIT_STATES = 1;
 localparam longint unsigned RUNNER_STALL_LIMIT = 100000;
 localparam int unsigned RUNNER_QUEUES = 4;
-localparam int unsigned RUNNER_CLASSES = 4;
+localparam int unsigned RUNNER_CLASSES = 5;
 localparam logic [11:0] RUNNER_REG_CONS = 12'h114;
 localparam logic [11:0] RUNNER_QUEUE_STRIDE = 12'h020;
 
@@ -20,6 +20,7 @@ int unsigned command_count = 0;
 longint unsigned watchdog_limit = 64'd20_000_000;
 int unsigned saved_seq[RUNNER_QUEUES] = '{default: 0};
 int unsigned tally[RUNNER_QUEUES][RUNNER_CLASSES] = '{default: '{default: 0}};
+int unsigned last_class = 0;
 int unsigned apb_idle_max = 0;
 bit apb_right_after_reset = 1'b0;
 logic [31:0] apb_rng = 32'h2545_F491;
@@ -253,7 +254,7 @@ task automatic run_case();
   word1     = u_mem.peek_word(stat_addr + 8);
   case_count++;
   forever begin
-    logic [ 1:0] alt_class;
+    logic [ 2:0] alt_class;
     logic [ 1:0] cond;
     logic [63:0] exp0;
     logic [63:0] exp1;
@@ -270,7 +271,7 @@ task automatic run_case();
       fail($sformatf("%s: unexpected '%s' inside a case", label, token));
       finish_test();
     end
-    alt_class = 2'(next_hex());
+    alt_class = 3'(next_hex());
     cond      = 2'(next_hex());
     exp0      = next_hex();
     exp1      = next_hex();
@@ -309,6 +310,7 @@ task automatic run_case();
       };
     end else if (!matched) begin
       matched = 1'b1;
+      last_class = 32'(alt_class);
       tally[queue][alt_class]++;
     end
   end
@@ -543,7 +545,7 @@ task automatic run_command(string command);
     end
     "tally": begin
       logic [1:0] queue = 2'(next_hex());
-      logic [1:0] alt_class = 2'(next_hex());
+      logic [2:0] alt_class = 3'(next_hex());
       int unsigned low = 32'(next_hex());
       int unsigned high = 32'(next_hex());
       if (tally[queue][alt_class] < low || tally[queue][alt_class] > high) begin
@@ -607,6 +609,19 @@ task automatic run_command(string command);
     end
     "lat_check": latency_check(next_hex());
     "lat_check_io": latency_check_io(next_hex());
+    "race_clear": race_clear();
+    "w1c_race": begin
+      logic [11:0] addr = 12'(next_hex());
+      race_w1c_write(addr, 32'(next_hex()));
+    end
+    "w1c_check": begin
+      logic [11:0] addr = 12'(next_hex());
+      race_w1c_check(addr, 32'(next_hex()));
+    end
+    "w1c_span":  race_w1c_span();
+    "copy_check": race_copy_check();
+    "copy_span": race_copy_span();
+    "complete_span": race_complete_span(32'(next_hex()));
     default: begin
       fail($sformatf("unknown scenario command '%s'", command));
       finish_test();
