@@ -310,10 +310,12 @@ The last column names the finding of the design review that the test covers.
      -
    * - top_irq_w1c_race
      - W1C of ``DONE[q]`` swept one cycle per job across the cycle the
-       job's status record sets it. ``o_irq`` on both sides of the write's
-       edge tells whether the bit was already set, and ``IRQ_STATUS`` must
-       then read cleared, or still set when the set came in that cycle or
-       later.
+       job's status record sets it. ``o_irq`` on both sides of the edge at
+       which bth_regs takes the write tells whether the bit was already set,
+       and ``IRQ_STATUS`` must then read cleared, or still set when the set
+       came in that cycle or later. The edge is found by the cover point's
+       reference, because the specification lets the write act in either
+       enable cycle.
      -
    * - top_profile_rewrite
      - Profile rewritten between two pairs of queued soft jobs, each decoded
