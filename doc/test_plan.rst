@@ -313,9 +313,9 @@ The last column names the finding of the design review that the test covers.
        job's status record sets it. ``o_irq`` on both sides of the edge at
        which bth_regs takes the write tells whether the bit was already set,
        and ``IRQ_STATUS`` must then read cleared, or still set when the set
-       came in that cycle or later. The edge is found by the cover point's
-       reference, because the specification lets the write act in either
-       enable cycle.
+       came in that cycle or later. The testbench finds the write's cycle
+       (the first ``i_penable`` cycle, as the specification states) from the
+       same register-block signal that the cover point reads.
      -
    * - top_profile_rewrite
      - Profile rewritten between two pairs of queued soft jobs, each decoded
