@@ -245,9 +245,10 @@ Access rules
 * An access completes with exactly one wait state: ``o_pready`` is low in
   the first ``i_penable`` cycle and high in the second. Your testbench should
   still accept any number of wait states.
-* A write takes effect at the clock edge that ends the first ``i_penable``
-  cycle. That cycle is the write's cycle wherever this specification says
-  that a write meets another event in the same cycle.
+* A write takes effect at the clock edge that ends the cycle before
+  ``o_pready`` rises, which is the first ``i_penable`` cycle unless the write
+  waits for the core clock. That cycle is the write's cycle wherever this
+  specification says that a write meets another event in the same cycle.
 * Byte lanes whose ``i_pstrb`` bit is low keep their old value. A write-1-to-
   clear or write-only field acts only on strobed lanes.
 * Reserved bits read 0 and ignore writes.

@@ -314,7 +314,7 @@ The last column names the finding of the design review that the test covers.
        which bth_regs takes the write tells whether the bit was already set,
        and ``IRQ_STATUS`` must then read cleared, or still set when the set
        came in that cycle or later. The testbench finds the write's cycle
-       (the first ``i_penable`` cycle, as the specification states) from the
+       (the cycle before ``o_pready`` rises, as the specification states) from the
        same register-block signal that the cover point reads.
      -
    * - top_profile_rewrite
