@@ -181,9 +181,10 @@ for the last three. A row whose line an edit moves follows its line.
 | `dv/tb/`, `dv/model/`, `dv/tests/cases/` | top-level testbench, Python reference model, test cases |
 | `dv/algo/` | bit-exact algorithm model of the soft engine, used by its unit testbenches |
 | `dv/mutants/` | mutant table and waivers |
+| `dv/coverage_waivers.tsv`, `dv/coverage.vlt` | coverage exclusions, each with its reason, and the testbench files left out of the figures |
 | `formal/` | SymbiYosys proofs, and eqy proofs of mutant equivalence in `formal/eqy/` |
 | `syn/` | synthesis and layout setup for IHP SG13G2 |
 | `doc/` | specification, architecture, design review and test plan |
 | `sw/include/` | register header for software |
-| `scripts/` | table generator, elaboration check, test runner and mutant scripts |
+| `scripts/` | table generator, elaboration check, test runner, mutant scripts, coverage report and toggle count |
 | `lint/` | Verilator waivers, each with its reason |
