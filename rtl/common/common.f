@@ -8,3 +8,4 @@ rtl/common/bth_ram_tp_macro.sv
 rtl/common/bth_ram_tp.sv
 rtl/common/bth_gf_mul.sv
 rtl/common/bth_gf_inv.sv
+rtl/common/bth_synd_lanes.sv

@@ -402,25 +402,23 @@ module bth_ctx_resume
     end
   end
 
-  // Syndrome lanes of the new symbols by Horner, the extension into the last one only
-  for (genvar j = 0; j < CHK_MAX; j++) begin : g_lane
-    localparam sym_t ALPHA_J = gf_alpha_pow(SYM_W'(j));
-    logic lane_on;
+  // Run the syndrome lanes of the new symbols, cleared at the header
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The merge register reads the lanes after the walk, so the next value goes unread here
+  sym_t [CHK_MAX-1:0] horner_nxt;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-    assign lane_on = chk_t'(j) < hdr_r.profile.check;
-
-    always_ff @(posedge i_clk) begin
-      if (hdr_fire) begin
-        horner_r[j] <= '0;
-      end else if (upd_valid_r && lane_on) begin
-        if (upd_cyclic_r) begin
-          horner_r[j] <= gf_mul(horner_r[j], ALPHA_J) ^ scaled;
-        end else if (chk_t'(j) == hdr_r.profile.check - chk_t'(1)) begin
-          horner_r[j] <= horner_r[j] ^ upd_sym_r;
-        end
-      end
-    end
-  end
+  bth_synd_lanes u_synd_lanes (
+      .i_clk     (i_clk),
+      .i_clear   (hdr_fire),
+      .i_update  (upd_valid_r),
+      .i_cyclic  (upd_cyclic_r),
+      .i_scaled  (scaled),
+      .i_symbol  (upd_sym_r),
+      .i_check   (hdr_r.profile.check),
+      .o_synd    (horner_r),
+      .o_synd_nxt(horner_nxt)
+  );
 
   // Keep every new symbol's reliability until it is placed
   always_ff @(posedge i_clk) begin
@@ -650,6 +648,14 @@ module bth_ctx_resume
   endproperty
   a_capture_holds_merge :
   assert property (p_capture_holds_merge);
+
+  // The lanes take a clear with an update as the first update of a word, so the header must
+  // never meet a pending update
+  property p_clear_without_update;
+    @(posedge i_clk) disable iff (!i_rst_n) hdr_fire |-> !upd_valid_r;
+  endproperty
+  a_clear_without_update :
+  assert property (p_clear_without_update);
 
   property p_resume_first;
     @(posedge i_clk) disable iff (!i_rst_n) resume_wait |-> !load_sort;

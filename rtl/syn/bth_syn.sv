@@ -79,7 +79,7 @@ module bth_syn
   sym_t                       upd_sym_r;
 
   // Syndromes, erasure locator and flags of the word being walked
-  sym_t      [   CHK_MAX-1:0] synd_r;
+  sym_t                       scaled;
   sym_t      [ LOC_TERMS-1:1] loc_r;
   len_t                       count_r;
   logic                       ext_erased_r;
@@ -199,8 +199,6 @@ module bth_syn
   end
 
   // Scale the symbol by alpha^(b(n'-1-t)) so each syndrome lane multiplies by a constant alpha^j
-  sym_t scaled;
-
   assign scaled = gf_mul(upd_sym_r, gf_alpha_pow(exp_r));
 
   always_ff @(posedge i_clk) begin
@@ -211,30 +209,23 @@ module bth_syn
     end
   end
 
-  // Syndrome lanes by Horner, the extension into the last one only
-  for (genvar j = 0; j < CHK_MAX; j++) begin : g_synd
-    localparam sym_t ALPHA_J = gf_alpha_pow(SYM_W'(j));
-    logic lane_on;
-    sym_t base;
+  // Run the syndrome lanes, starting from zero at the first position
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The record and the zero flag take the next value, so the registered lanes go unread here
+  sym_t [CHK_MAX-1:0] synd_r;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-    assign lane_on = chk_t'(j) < hdr_r.profile.check;
-    assign base = upd_first_r ? '0 : synd_r[j];
-
-    always_comb begin
-      synd_nxt[j] = base;
-      if (lane_on && upd_cyclic_r) begin
-        synd_nxt[j] = gf_mul(base, ALPHA_J) ^ scaled;
-      end else if (lane_on && chk_t'(j) == hdr_r.profile.check - chk_t'(1)) begin
-        synd_nxt[j] = base ^ upd_sym_r;
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (upd_valid_r && (lane_on || upd_first_r)) begin
-        synd_r[j] <= synd_nxt[j];
-      end
-    end
-  end
+  bth_synd_lanes u_synd_lanes (
+      .i_clk     (i_clk),
+      .i_clear   (upd_valid_r && upd_first_r),
+      .i_update  (upd_valid_r),
+      .i_cyclic  (upd_cyclic_r),
+      .i_scaled  (scaled),
+      .i_symbol  (upd_sym_r),
+      .i_check   (hdr_r.profile.check),
+      .o_synd    (synd_r),
+      .o_synd_nxt(synd_nxt)
+  );
 
   // Erasure locator kept as Gamma(x / X_t), so each new factor is (1 + x)
   logic grow;
