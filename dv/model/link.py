@@ -38,14 +38,15 @@ class Expected:
         self.desc = desc
         self.profile = profile
         self.required = False
-        self.kind = KIND_RESUME if desc.op == rec.OP_RESUME else KIND_FIRST
+        # A RESUME is a full pass over the combined word in its own order, so its beats are checked
+        # like those of a first pass once the combined word is known
+        order = None
+        if desc.op == rec.OP_RESUME and combined is not None:
+            word, rel, order = combined.word, combined.rel, combined.order
+        self.kind = KIND_RESUME if desc.op == rec.OP_RESUME and combined is None else KIND_FIRST
         self.result = None
-        if self.kind == KIND_RESUME and combined is not None:
-            # Decide the combined word afresh in the RESUME order, with only the still-held positions punctured
-            still = sum(1 << (position - profile.k) for position in combined.held)
-            code = algo.Code(profile.n, profile.check, profile.first_root, still, profile.accept)
-            self.result = algo.soft_pass_ordered(code, combined.word, combined.rel, combined.order)
         if self.kind == KIND_FIRST:
+            # The profile of a RESUME already punctures only the positions still held back
             self.code = algo_code(profile)
             self.word = list(word)
             self.rel = list(rel)
@@ -54,7 +55,10 @@ class Expected:
             for position in self.code.held():
                 self.word[position] = 0
                 self.rel[position] = 0
-            self.result = algo.soft_pass(self.code, self.word, self.rel)
+            if order is None:
+                self.result = algo.soft_pass(self.code, self.word, self.rel)
+            else:
+                self.result = algo.soft_pass_ordered(self.code, self.word, self.rel, order)
 
     def check_decision(self, outcome):
         """Hold the bit-exact model's decision against the reference model's."""
@@ -121,7 +125,8 @@ def records(passes):
         rel_sum = sum(expected.rel[t] for t in range(code.n) if t not in held)
         poly = list(start.locator) + [0] * (LANES + 1 - len(start.locator))
         fields = [profile.n, profile.ext, profile.check, profile.first_root, f"{profile.punct:x}", profile.policy,
-                  profile.erase_thresh, profile.accept, expected.queue, expected.desc.park, expected.desc.ctx,
+                  profile.erase_thresh, profile.accept, expected.queue, expected.desc.op, expected.desc.park,
+                  expected.desc.ctx,
                   len(held), rel_sum, lane_hex(synd), lane_hex(tail_rel, 1), lane_hex(start.tail),
                   lane_hex(start.locations), lane_hex(start.sigma), lane_hex(start.derivative),
                   "".join(f"{value:02x}" for value in reversed(poly))]

@@ -184,9 +184,9 @@ module tb_gmd_link_mon
     int check = int'(hdr.hdr.profile.check);
     foreach (expected[i]) begin
       if (expected[i].used) continue;
-      if (hdr.hdr.op == OP_RESUME) begin
-        if (expected[i].kind == PASS_RESUME && expected[i].queue == int'(hdr.hdr.queue_id) &&
-            expected[i].ctx == int'(hdr.hdr.ctx)) begin
+      // A RESUME whose combined word the model knows is matched like a first pass
+      if (hdr.hdr.op == OP_RESUME && expected[i].kind == PASS_RESUME) begin
+        if (expected[i].queue == int'(hdr.hdr.queue_id) && expected[i].ctx == int'(hdr.hdr.ctx)) begin
           return i;
         end
       end else if (expected[i].kind == PASS_FIRST && int'(expected[i].profile.check) == check &&
@@ -227,7 +227,7 @@ module tb_gmd_link_mon
       end
       if (int'(hdr.hdr.queue_id) != p.queue || int'(hdr.hdr.op) != p.op ||
           (p.kind == PASS_FIRST && int'(hdr.hdr.park) != p.park) ||
-          (p.park != 0 && int'(hdr.hdr.ctx) != p.ctx)) begin
+          ((p.park != 0 || p.op == int'(OP_RESUME)) && int'(hdr.hdr.ctx) != p.ctx)) begin
         report(slot, $sformatf("word %s header queue %0d op %0d park %0d ctx %0d, expected %0d %0d %0d %0d",
                                p.label, hdr.hdr.queue_id, hdr.hdr.op, hdr.hdr.park,
                                hdr.hdr.ctx, p.queue, p.op, p.park, p.ctx));

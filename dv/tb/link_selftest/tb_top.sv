@@ -33,7 +33,6 @@ module tb_top;
   logic            end_ready;
   gmd_end_t        end_beat;
   gmd_start_t      start_row;
-  step_t     [1:0] script_rd_steps;
   logic            busy;
 
   function automatic void fail(string message);
@@ -66,9 +65,6 @@ module tb_top;
       .i_end_ready       (end_ready),
       .o_end             (end_beat),
       .o_start_row       (start_row),
-      .i_script_rd_enable(1'b0),
-      .i_script_rd_index ('0),
-      .o_script_rd_steps (script_rd_steps),
       .i_abort_tags      ('0),
       .o_busy            (busy)
   );
@@ -105,7 +101,7 @@ module tb_top;
     end
     for (int index = 0; index < count; index++) begin
       tail_rec_t                          r;
-      int                                 fields[12];
+      int                                 fields[13];
       logic      [          31:0]         punct;
       logic      [LANES*SYM_W-1:0]        synd;
       logic      [LANES*SYM_W-1:0]        tail;
@@ -115,13 +111,13 @@ module tb_top;
       logic      [LANES*REL_W-1:0]        tail_rel;
       logic      [(LANES+1)*SYM_W-1:0]    poly;
       r = '0;
-      void'($fscanf(fd, "%d %d %d %d %h %d %d %d %d %d %d %d %d %h %h %h %h %h %h %h", fields[0],
+      void'($fscanf(fd, "%d %d %d %d %h %d %d %d %d %d %d %d %d %d %h %h %h %h %h %h %h", fields[0],
                     fields[1], fields[2], fields[3], punct, fields[4], fields[5], fields[6], fields[7],
-                    fields[8], fields[9], fields[10], fields[11], synd, tail_rel, tail, tau, sigma,
-                    deriv, poly));
+                    fields[12], fields[8], fields[9], fields[10], fields[11], synd, tail_rel, tail,
+                    tau, sigma, deriv, poly));
       r.hdr.tag = tag_t'(index);
       r.hdr.queue_id = queue_t'(fields[7]);
-      r.hdr.op = OP_DECODE;
+      r.hdr.op = op_e'(fields[12]);
       r.hdr.profile.n = len_t'(fields[0]);
       r.hdr.profile.ext = fields[1][0];
       r.hdr.profile.check = chk_t'(fields[2]);

@@ -125,7 +125,7 @@ for the last three. A row whose line an edit moves follows its line.
 | Soft pass of `bth_gmd` alone, worst-case RS(255,223) | part of the 1,200-cycle budget | 322 cycles from tail record to last body row | `make test-gmd` |
 | Selection alone, end of pass to first output beat, worst-case RS(255,223) | part of the 1,200-cycle budget | at most 107 cycles | `make test-sel` |
 | Resume request from the last RESUME data beat, d-1 = 32 and 8 symbols | part of the resume latency | 11 to 28 cycles | `make test-ctxres` |
-| Line and branch coverage of the RTL, after the listed exclusions, and the test plan's 37 cover points | >= 90% each, every point hit | lines 99.2% (3,123 of 3,149), branches 99.4% (1,224 of 1,231), 37 of 37 points hit | `make coverage` |
+| Line and branch coverage of the RTL, after the listed exclusions, and the test plan's 37 cover points | >= 90% each, every point hit | lines 99.2% (3,114 of 3,140), branches 99.4% (1,220 of 1,227), 37 of 37 points hit | `make coverage` |
 | Synthesis of `bth_top` at 64 MHz, slow corner (1.08 V, 125 C), before placement | no negative setup slack | +4.190 ns worst setup slack, 407,570 cells, 9 SRAM macros | `make synth` |
 
 ## Known issues
