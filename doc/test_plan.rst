@@ -59,10 +59,10 @@ Checks in every top-level test
   by its syndromes and tail positions. A pass that the model does not expect
   fails the test, and so does a required pass that never comes. A pass is
   required when its queue is neither aborted nor reset. A RESUME pass is
-  matched by its queue and context only, and its beats are not checked.
-  The generator instead holds the model's decision of every RESUME against
-  a fresh pass of the soft engine's algorithm model over the combined word
-  in the RESUME order.
+  predicted as a fresh pass of the algorithm model over the combined word in
+  the RESUME order and is checked beat for beat in the same way. The
+  generator also holds the reference model's decision of every RESUME
+  against that pass.
   A self-test runs the monitor on bth_gmd alone with the passes of
   top_soft_correct, under random stalls on every channel, and one pass that
   the model does not expect.
