@@ -65,7 +65,8 @@ Checks in every top-level test
   against that pass.
   A self-test runs the monitor on bth_gmd alone with the passes of
   top_soft_correct, under random stalls on every channel, and one pass that
-  the model does not expect.
+  the model does not expect. It runs by hand with
+  ``dv/tb/link_selftest/run.sh`` and is not part of ``make test``.
 * A watchdog fails the test when no queue makes progress for 100,000 cycles.
 
 When two attempts of one word yield different accepted codewords, the model
