@@ -46,8 +46,9 @@ class Expected:
         self.kind = KIND_RESUME if desc.op == rec.OP_RESUME and combined is None else KIND_FIRST
         self.result = None
         if self.kind == KIND_FIRST:
-            self.code = algo_code(profile)
-            if order is not None:
+            if order is None:
+                self.code = algo_code(profile)
+            else:
                 # Puncture only the positions that the RESUME leaves held back
                 still = sum(1 << (position - profile.k) for position in combined.held)
                 self.code = algo.Code(profile.n, profile.check, profile.first_root, still, profile.accept)
