@@ -172,8 +172,7 @@ module bth_ctx_resume
   assign o_sort_ready = i_rst_n && merge_free && !resume_wait;
   assign load_sort = o_sort_ready && i_sort_valid;
   assign tail_fire = tail_valid_r && i_tail_ready;
-  assign tail_has_ctx = (tail_req_r.hdr.op == OP_RESUME) ||
-      ((tail_req_r.hdr.op == OP_DECODE) && tail_req_r.hdr.park);
+  assign tail_has_ctx = holds_context(tail_req_r.hdr);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

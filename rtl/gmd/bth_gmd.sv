@@ -207,6 +207,7 @@ module bth_gmd
           slot: rec_r.slot,
           held: rec_r.held,
           m_max: limit_r,
+          base_cps: '0,
           synd: rec_r.synd,
           rel_sum: rec_r.rel_sum,
           tail_rel: rec_r.tail_rel,

@@ -60,6 +60,7 @@ package bth_gmd_pkg;
     ws_slot_t           slot;
     chk_t               held;
     attempt_t           m_max;
+    cp_count_t          base_cps;
     sym_t [CHK_MAX-1:0] synd;
     rel_sum_t           rel_sum;
     rel_t [CHK_MAX-1:0] tail_rel;

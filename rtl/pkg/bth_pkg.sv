@@ -374,6 +374,14 @@ package bth_pkg;
     sym_t [CHK_MAX:0]   tail_poly;
   } tail_rec_t;
 
+  // Lanes of a RESUME toward bth_newt: the lane of the last pass that each lane takes its
+  // starting values from, and the new symbols by lane
+  typedef struct packed {
+    logic [CHK_MAX-1:0][CHK_IDX_W-1:0] source;
+    logic [CHK_MAX-1:0]                arrived;
+    sym_t [CHK_MAX-1:0]                value;
+  } resume_lanes_t;
+
   // Header and data views of an input beat
   function automatic in_beat_t in_hdr_beat(job_hdr_t hdr);
     in_beat_t beat;
@@ -437,6 +445,13 @@ package bth_pkg;
   endfunction
 
   // Number of set bits in a check-symbol mask
+  // A pass keeps its state in its context when it is a RESUME or a DECODE that may park
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic holds_context(job_hdr_t hdr);
+    return (hdr.op == OP_RESUME) || ((hdr.op == OP_DECODE) && hdr.park);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   function automatic chk_t mask_count(chk_mask_t mask);
     chk_t count;
     count = '0;

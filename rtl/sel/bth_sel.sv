@@ -359,8 +359,7 @@ module bth_sel
   // A job that may park parks when no candidate is accepted and a position is still held back
   logic may_park;
 
-  assign may_park = ((hdr_r.hdr.op == OP_RESUME) || ((hdr_r.hdr.op == OP_DECODE) && hdr_r.hdr.park)) &&
-      (hdr_r.held != '0);
+  assign may_park = holds_context(hdr_r.hdr) && (hdr_r.held != '0);
 
   always_comb begin
     outcome = outcome_of(RES_ABORTED, '0);
