@@ -59,7 +59,7 @@ module bth_sel
   state_e state_r;
   result_e result_r;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Queue, mask and context fields of the job header are not needed here
+  // Queue and mask fields of the job header are not needed here
   gmd_hdr_t hdr_r;
   /* verilator lint_on UNUSEDSIGNAL */
   logic aborted_r;
@@ -75,6 +75,15 @@ module bth_sel
   always_ff @(posedge i_clk) begin
     if (take_hdr) begin
       hdr_r <= i_hdr;
+    end
+  end
+
+  // Queue region of the pass: its context, or the shared region
+  region_t region_r;
+
+  always_ff @(posedge i_clk) begin
+    if (take_hdr) begin
+      region_r <= holds_context(i_hdr.hdr) ? region_t'(i_hdr.hdr.ctx) : region_t'(SHARED_REGION);
     end
   end
 
@@ -138,6 +147,45 @@ module bth_sel
       .o_idle        (rows_idle)
   );
 
+  // Head parts of the old candidates of a RESUME, one a cycle from the context summary
+  logic       load_busy_r;
+  cand_idx_t  load_cand_r;
+  cand_idx_t  load_last_r;
+  logic       load_valid_r;
+  cand_idx_t  load_valid_cand_r;
+  logic       load_pending;
+  logic       summary_read;
+  head_part_t summary_rd_data;
+
+  assign summary_read = load_busy_r;
+  assign load_pending = load_busy_r || load_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_busy_r  <= 1'b0;
+      load_valid_r <= 1'b0;
+    end else begin
+      if (take_hdr) begin
+        load_busy_r <= i_hdr.base_cps > cp_count_t'(1);
+      end else if (load_cand_r == load_last_r) begin
+        load_busy_r <= 1'b0;
+      end
+      load_valid_r <= summary_read;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take_hdr) begin
+      load_cand_r <= cand_idx_t'(1);
+      load_last_r <= cand_idx_t'(i_hdr.base_cps - cp_count_t'(1));
+    end else if (summary_read) begin
+      load_cand_r <= load_cand_r + cand_idx_t'(1);
+    end
+    if (summary_read) begin
+      load_valid_cand_r <= load_cand_r;
+    end
+  end
+
   // Scoring
   logic        score_active;
   logic        score_tail_ready;
@@ -160,6 +208,7 @@ module bth_sel
       .i_active         (score_active),
       .i_check          (hdr_r.hdr.profile.check),
       .i_m_max          (hdr_r.m_max),
+      .i_base_cps       (hdr_r.base_cps),
       .i_last_row       (body_row_t'((hdr_r.hdr.profile.n - len_t'(1)) >> LANE_W)),
       .i_last_ws_row    (ws_row_t'((hdr_r.hdr.profile.n - len_t'(1)) >> ROW_SYM_W)),
       .i_tail_rel       (hdr_r.tail_rel),
@@ -169,6 +218,10 @@ module bth_sel
       .i_body_valid     (i_body_valid),
       .o_body_ready     (score_body_ready),
       .i_body           (i_body),
+      .i_load_pending   (load_pending),
+      .i_load_valid     (load_valid_r),
+      .i_load_cand      (load_valid_cand_r),
+      .i_load_head      (summary_rd_data),
       .i_row_valid      (row_valid),
       .o_row_pop        (score_row_pop),
       .i_row            (row),
@@ -207,17 +260,72 @@ module bth_sel
       .o_rd_data  (table_rd_data)
   );
 
-  bth_ram_tp #(
-      .DEPTH(QUEUE_DEPTH),
+  // Roots are written while the beats are scored and read only once they are all in, so the
+  // queue needs a single port
+  queue_ram_addr_t queue_addr;
+
+  assign queue_addr = queue_wr_enable ? {region_r, queue_wr_addr} : {region_r, queue_rd_addr};
+
+  bth_ram_sp #(
+      .DEPTH(QUEUE_RAM_DEPTH),
       .WIDTH($bits(root_t))
   ) u_queue (
-      .i_clk      (i_clk),
-      .i_wr_enable(queue_wr_enable),
-      .i_wr_addr  (queue_wr_addr),
-      .i_wr_data  (queue_wr_data),
-      .i_rd_enable(queue_rd_enable),
-      .i_rd_addr  (queue_rd_addr),
-      .o_rd_data  (queue_rd_data)
+      .i_clk   (i_clk),
+      .i_enable(queue_wr_enable || queue_rd_enable),
+      .i_write (queue_wr_enable),
+      .i_addr  (queue_addr),
+      .i_wdata (queue_wr_data),
+      .o_rdata (queue_rd_data)
+  );
+
+  // Summary of the head parts, written in the score and choose stages of a pass that holds
+  // its context
+  logic          store_start;
+  logic          store_busy_r;
+  cand_idx_t     store_cand_r;
+  summary_addr_t summary_addr;
+  head_part_t    summary_wr_data;
+
+  assign store_start = (state_r == ST_PASS) && !abort_now && i_end_valid && score_idle &&
+      !i_end.aborted && holds_context(hdr_r.hdr);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      store_busy_r <= 1'b0;
+    end else if (store_start) begin
+      store_busy_r <= 1'b1;
+    end else if (abort_now || (store_cand_r == cand_idx_t'(CAND_MAX - 1))) begin
+      store_busy_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (store_start) begin
+      store_cand_r <= cand_idx_t'(1);
+    end else if (store_busy_r) begin
+      store_cand_r <= store_cand_r + cand_idx_t'(1);
+    end
+  end
+
+  assign summary_wr_data = '{
+          over: score[store_cand_r].over,
+          head_roots: score[store_cand_r].head_roots,
+          head_sum: score[store_cand_r].head_sum
+      };
+  assign summary_addr = store_busy_r ?
+      summary_addr_t'({hdr_r.hdr.ctx, OLD_CAND_W'(store_cand_r - cand_idx_t'(1))}) :
+      summary_addr_t'({hdr_r.hdr.ctx, OLD_CAND_W'(load_cand_r - cand_idx_t'(1))});
+
+  bth_ram_sp #(
+      .DEPTH(SUMMARY_DEPTH),
+      .WIDTH($bits(head_part_t))
+  ) u_summary (
+      .i_clk   (i_clk),
+      .i_enable(store_busy_r || summary_read),
+      .i_write (store_busy_r),
+      .i_addr  (summary_addr),
+      .i_wdata (summary_wr_data),
+      .o_rdata (summary_rd_data)
   );
 
   // Distances and acceptance, three register stages behind the scores
@@ -617,6 +725,31 @@ module bth_sel
   endproperty
   a_parked_only_if_held :
   assert property (p_parked_only_if_held);
+
+  property p_queue_one_access;
+    @(posedge i_clk) disable iff (!i_rst_n) !(queue_wr_enable && queue_rd_enable);
+  endproperty
+  a_queue_one_access :
+  assert property (p_queue_one_access);
+
+  property p_summary_one_access;
+    @(posedge i_clk) disable iff (!i_rst_n) !(store_busy_r && summary_read);
+  endproperty
+  a_summary_one_access :
+  assert property (p_summary_one_access);
+
+  // The summary is stored before the choice ends, so the next pass never waits for it
+  property p_store_in_pass;
+    @(posedge i_clk) disable iff (!i_rst_n) store_busy_r |-> (state_r inside {ST_SCORE, ST_CHOOSE});
+  endproperty
+  a_store_in_pass :
+  assert property (p_store_in_pass);
+
+  property p_old_only_resume;
+    @(posedge i_clk) disable iff (!i_rst_n) take_hdr && (i_hdr.base_cps != '0) |-> (i_hdr.hdr.op == OP_RESUME);
+  endproperty
+  a_old_only_resume :
+  assert property (p_old_only_resume);
 
   property p_write_in_order;
     @(posedge i_clk) disable iff (!i_rst_n) data_push |-> pos_r < data_n;

@@ -19,6 +19,14 @@ package bth_sel_pkg;
   localparam int unsigned TABLE_ADDR_W = $clog2(TABLE_DEPTH);
   localparam int unsigned QUEUE_DEPTH = (CAND_MAX - 1) * ROOTS_MAX;
   localparam int unsigned QUEUE_ADDR_W = $clog2(QUEUE_DEPTH);
+  localparam int unsigned REGIONS = NUM_CTX + 1;
+  localparam int unsigned REGION_W = $clog2(REGIONS);
+  localparam int unsigned SHARED_REGION = NUM_CTX;
+  localparam int unsigned QUEUE_RAM_DEPTH = REGIONS * QUEUE_DEPTH;
+  localparam int unsigned QUEUE_RAM_ADDR_W = $clog2(QUEUE_RAM_DEPTH);
+  localparam int unsigned OLD_CAND_W = $clog2(CAND_MAX - 1);
+  localparam int unsigned SUMMARY_DEPTH = NUM_CTX * (CAND_MAX - 1);
+  localparam int unsigned SUMMARY_ADDR_W = $clog2(SUMMARY_DEPTH);
   localparam int unsigned FIX_MAX = CHK_MAX;
   localparam int unsigned FIX_W = $clog2(FIX_MAX + 1);
   localparam int unsigned TALLY_W = FIX_W + 1;
@@ -33,6 +41,9 @@ package bth_sel_pkg;
   typedef logic [DIST_W-1:0] dist_t;
   typedef logic [TABLE_ADDR_W-1:0] table_addr_t;
   typedef logic [QUEUE_ADDR_W-1:0] queue_addr_t;
+  typedef logic [REGION_W-1:0] region_t;
+  typedef logic [QUEUE_RAM_ADDR_W-1:0] queue_ram_addr_t;
+  typedef logic [SUMMARY_ADDR_W-1:0] summary_addr_t;
 
   // Candidate table lane, the numerator and denominator of its value
   typedef struct packed {
@@ -65,6 +76,13 @@ package bth_sel_pkg;
   } score_t;
 
   typedef score_t [CAND_MAX-1:0] score_vec_t;
+
+  // Head part of a score, kept per context for a later RESUME
+  typedef struct packed {
+    logic        over;
+    root_count_t head_roots;
+    rel_sum_t    head_sum;
+  } head_part_t;
 
   // Correction on its way to a value
   typedef struct packed {

@@ -11,6 +11,7 @@ module bth_sel_score
     input  logic                       i_active,
     input  chk_t                       i_check,
     input  attempt_t                   i_m_max,
+    input  cp_count_t                  i_base_cps,
     input  body_row_t                  i_last_row,
     input  ws_row_t                    i_last_ws_row,
     input  rel_t         [CHK_MAX-1:0] i_tail_rel,
@@ -23,6 +24,10 @@ module bth_sel_score
     // Roots come as a mask, so the locator values of the body are not read
     input  gmd_body_cp_t               i_body,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                       i_load_pending,
+    input  logic                       i_load_valid,
+    input  cand_idx_t                  i_load_cand,
+    input  head_part_t                 i_load_head,
     input  logic                       i_row_valid,
     output logic                       o_row_pop,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -208,7 +213,8 @@ module bth_sel_score
   assign rel_done = fill_r > fill_t'(i_last_ws_row);
   assign rel_ready = rel_done || (fill_r > fill_t'({next_row, 2'b11}));
   assign last_pick = (left_r & (left_r - LANES'(1))) == '0;
-  assign o_body_ready = i_rst_n && i_active && tail_done_r && (!body_busy_r || last_pick) && rel_ready;
+  assign o_body_ready = i_rst_n && i_active && tail_done_r && !i_load_pending &&
+      (!body_busy_r || last_pick) && rel_ready;
   assign take_body = i_body_valid && o_body_ready;
   assign pick = body_busy_r && (left_r != '0);
   assign pick_lane = first_set(left_r);
@@ -306,6 +312,11 @@ module bth_sel_score
         }+:TABLE_LANES] <= tally_root_r | tally_changed_r;
         score_r[tally_cand_r].tail_sum <= score_r[tally_cand_r].tail_sum + rel_sum_t'(tally_sum_r);
       end
+      if (i_load_valid) begin
+        score_r[i_load_cand].over <= i_load_head.over;
+        score_r[i_load_cand].head_roots <= i_load_head.head_roots;
+        score_r[i_load_cand].head_sum <= i_load_head.head_sum;
+      end
       if (root_valid_r) begin
         if (root_room) begin
           score_r[root_cand_r].head_roots <= root_count + root_count_t'(1);
@@ -318,7 +329,8 @@ module bth_sel_score
   end
 
   assign o_score = score_r;
-  assign o_idle  = (tail_slice_r == '0) && !tally_valid_r && !body_busy_r && !root_valid_r;
+  assign o_idle  = (tail_slice_r == '0) && !tally_valid_r && !body_busy_r && !root_valid_r &&
+      !i_load_pending;
 
 `ifndef SYNTHESIS
   // Expected order of the beats within a pass
@@ -362,6 +374,19 @@ module bth_sel_score
   endproperty
   a_body_after_tail :
   assert property (p_body_after_tail);
+
+  property p_body_new_only;
+    @(posedge i_clk) disable iff (!i_rst_n) take_body |-> (cp_count_t'(i_body.cp.m >> 1) >= i_base_cps);
+  endproperty
+  a_body_new_only :
+  assert property (p_body_new_only);
+
+  property p_load_old_only;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    i_load_valid |-> (i_load_cand != '0) && (cp_count_t'(i_load_cand) < i_base_cps) && !root_valid_r;
+  endproperty
+  a_load_old_only :
+  assert property (p_load_old_only);
 
   property p_rel_present;
     @(posedge i_clk) disable iff (!i_rst_n) take_body |-> rel_done || (fill_r > fill_t'({i_body.row, 2'b11}));

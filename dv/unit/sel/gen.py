@@ -6,6 +6,7 @@ import pathlib
 import random
 import sys
 
+import numpy as np
 import reedsolo
 
 REPO = pathlib.Path(__file__).resolve().parents[3]
@@ -146,9 +147,12 @@ class Pass:
     """One soft pass with its inputs and the expected output of bth_sel.
 
     A RESUME pass comes with the Newton order of the combined word, which is not re-sorted.
+    base_cps is the checkpoint count of the context's last pass when that pass is in the
+    same set, and the pass then carries body beats only for the checkpoints from there up.
     """
 
-    def __init__(self, name, code, word, rel, rng, sent=None, order=None, op=OP_DECODE, mask=0, park=None):
+    def __init__(self, name, code, word, rel, rng, sent=None, order=None, op=OP_DECODE, mask=0, park=None,
+                 base_cps=0):
         word = list(word)
         rel = list(rel)
         for t in code.held():
@@ -169,6 +173,7 @@ class Pass:
         self.mask = mask
         self.park = (rng.randrange(2) if park is None else park) if op == OP_DECODE else 0
         self.ctx = rng.randrange(16)
+        self.base_cps = base_cps
         self.expected = self.chosen
 
     def failed_result(self):
@@ -298,7 +303,7 @@ class Pass:
         out.append(f"pass {self.name}")
         out.append(f"code {code.n} {code.ext} {code.check} {code.first_root} {code.punct:08x} "
                    f"{len(code.held())} {algo.last_attempt(code)} {len(run.script)} {len(run.checkpoints)} "
-                   f"{rows} {code.accept}")
+                   f"{rows} {code.accept} {self.base_cps}")
         out.append(f"job {self.tag} {self.queue} {self.policy} {self.thresh} {self.park} {self.ctx} "
                    f"{self.op} {self.mask:08x}")
         out.append("synd " + hexes(padded(synd, LANES)))
@@ -313,7 +318,8 @@ class Pass:
             values = run.values[checkpoint.m]
             out.append(f"tv {checkpoint.m} {checkpoint.steps} {checkpoint.low} {checkpoint.order} "
                        + " ".join(hexes(v) for v in values))
-        for row, checkpoint, roots, values in algo.body_beats(code, start.tail, run.checkpoints, result.body):
+        new_checkpoints = run.checkpoints[self.base_cps:]
+        for row, checkpoint, roots, values in algo.body_beats(code, start.tail, new_checkpoints, result.body):
             out.append(f"bv {row} {checkpoint.m} {roots:08x} " + " ".join(hexes(v) for v in values))
         out.append("word " + hexes(self.word))
         out.append("rel " + hexes(self.rel, 1))
@@ -618,6 +624,247 @@ def park_passes(rng):
     return passes
 
 
+# ---------------------------------------------------------------- context chains
+
+def is_old(one, candidate):
+    return candidate.m // 2 < one.base_cps
+
+
+def old_head_winner(one):
+    """The decision of a RESUME is an old attempt with an error in the head."""
+    chosen = one.chosen
+    if chosen is None or not is_old(one, chosen):
+        return False
+    tail = set(one.result.start.tail)
+    return any(t not in tail for t in chosen.errors)
+
+
+def resume_step(rng, name, previous, parked, batch, head):
+    """RESUME of a parked context as a fresh pass of the combined word in the resume order.
+
+    The model's resume from the parked state must decide as the fresh pass does. The fresh
+    pass must also repeat the last pass's checkpoints and body values, because the unit takes
+    the old candidates' head parts from the context instead of body beats.
+    """
+    positions, symbols, rels = batch
+    code = parked.code
+    mask = sum(1 << (t - code.k) for t in positions)
+    resumed = algo.resume(parked, symbols, rels, mask)
+    combined = list(parked.word)
+    combined_rel = list(parked.rel)
+    for t, symbol, reliability in zip(positions, symbols, rels):
+        combined[t] = symbol
+        combined_rel[t] = reliability
+    base = len(previous.result.tail.checkpoints)
+    one = Pass(name, resumed.code, combined, combined_rel, rng, previous.sent, order=head + list(resumed.order),
+               op=OP_RESUME, mask=mask, base_cps=base)
+    if one.result.tail.checkpoints[:base] != previous.result.tail.checkpoints:
+        fail(f"{name}: the fresh pass does not repeat the checkpoints of the last pass")
+    for checkpoint in previous.result.tail.checkpoints:
+        for index in range(3):
+            if not np.array_equal(one.result.body[checkpoint.m][index], previous.result.body[checkpoint.m][index]):
+                fail(f"{name}: body values of attempt {checkpoint.m} differ from the last pass")
+    fresh = None if one.chosen is None else (one.chosen.m, one.chosen.gd)
+    kept = None if resumed.decision.candidate is None else (resumed.decision.candidate.m,
+                                                            resumed.decision.candidate.gd)
+    if fresh != kept:
+        fail(f"{name}: fresh pass decides {fresh}, the model's resume {kept}")
+    return one, resumed.parked
+
+
+def chain(rng, name, code, sent, word, rel, batches):
+    """A DECODE with PARK, then one RESUME a batch while the last pass parks.
+
+    A batch is (positions in increasing order, symbols, reliabilities).
+    """
+    first = Pass(f"{name}_decode", code, word, rel, rng, sent, park=1)
+    passes = [first]
+    parked = algo.park(code, first.word, first.rel, first.result)
+    head = first.order[:code.k]
+    for index, batch in enumerate(batches):
+        if passes[-1].failed_result() != RES_FAILED_PARKED or passes[-1].chosen is not None:
+            break
+        one, parked = resume_step(rng, f"{name}_resume_{index}", passes[-1], parked, batch, head)
+        passes.append(one)
+    return passes
+
+
+def batches_of(rng, code, sent, count, quiet):
+    """Held-back positions in count batches. The quiet batches before the last keep the word
+    parked with symbols at reliability 0 or wrong symbols."""
+    held = list(code.held())
+    rng.shuffle(held)
+    cuts = sorted(rng.sample(range(1, len(held)), count - 1)) if count > 1 else []
+    groups = [sorted(held[a:b]) for a, b in zip([0] + cuts, cuts + [len(held)])]
+    batches = []
+    for index, group in enumerate(groups):
+        last = index == len(groups) - 1
+        symbols = []
+        rels = []
+        for t in group:
+            wrong = rng.random() < (0.5 if quiet and not last else 0.15)
+            symbols.append(sent[t] ^ rng.randrange(1, 256) if wrong else sent[t])
+            rels.append(0 if quiet and not last and not wrong else rng.randrange(16))
+        batches.append((group, symbols, rels))
+    return batches
+
+
+def chain_word(rng, code, errors, head_errors):
+    """A codeword with errors, the head ones reliable and the others weak, held-back places zero."""
+    sent = codeword(code, rng)
+    word = list(sent)
+    held = set(code.held())
+    received = [t for t in range(code.n) if t not in held]
+    wrong = rng.sample(received, min(errors, len(received)))
+    rel = channel_rel(code, rng, wrong)
+    for t in wrong[:head_errors]:
+        rel[t] = rng.randint(12, 15)
+    corrupt(word, wrong, rng)
+    for t in held:
+        word[t] = 0
+        rel[t] = 0
+    return sent, word, rel
+
+
+def random_chain(rng, name, n=None, check=None, resumes=None, quiet=False):
+    """A chain whose first pass parks, with the limit mostly at the sent codeword's distance."""
+    for _ in range(400):
+        size = n or rng.choice([32, 40, 64, 120, 200, 255, 256, rng.randint(20, 256)])
+        checks = check or rng.randint(4, min(32, size - 1))
+        held_count = rng.randint(1, min(checks - 1, 6))
+        punct = sum(1 << i for i in rng.sample(range(checks), held_count))
+        code = algo.Code(size, checks, rng.randrange(256), punct)
+        errors = rng.randint(1, checks // 2 + 2)
+        sent, word, rel = chain_word(rng, code, errors, rng.randint(0, errors))
+        kind = rng.random()
+        if kind < 0.7:
+            accept = algo.generalized_distance(code, sent, word, rel)
+        elif kind < 0.9:
+            accept = algo.ACCEPT_FORNEY
+        else:
+            accept = rng.randint(100, 900)
+        code = with_accept(code, accept)
+        count = min(resumes or rng.randint(1, 3), held_count)
+        passes = chain(rng, name, code, sent, word, rel, batches_of(rng, code, sent, count, quiet))
+        if len(passes) > 1 and (resumes is None or len(passes) == count + 1):
+            return passes
+    fail(f"{name}: no chain found")
+
+
+def old_head_chain(rng, name):
+    """RS(40,33) with check symbol 3 held back and three head errors, the limit at the sent
+    codeword's distance, so only the resumed symbol brings the old attempt 6 under it."""
+    for _ in range(500):
+        code = algo.Code(40, 7, rng.randrange(256), 1 << 3)
+        sent = codeword(code, rng)
+        word = list(sent)
+        rel = [rng.randint(13, 15) for _ in range(code.n)]
+        weak = rng.sample([t for t in range(code.n) if t != 36], 6)
+        for t in weak:
+            rel[t] = rng.randint(4, 10)
+        wrong = rng.sample([t for t in range(code.n) if t != 36 and t not in weak], 3)
+        corrupt(word, wrong, rng)
+        word[36], rel[36] = 0, 0
+        code = with_accept(code, algo.generalized_distance(code, sent, word, rel))
+        passes = chain(rng, name, code, sent, word, rel, [([36], [sent[36]], [10])])
+        if len(passes) == 2 and old_head_winner(passes[1]) and passes[1].chosen.word == sent:
+            return passes
+    fail(f"{name}: no word found")
+
+
+def filler_pass(rng, name, park):
+    code = random_code(rng)
+    sent = codeword(code, rng)
+    word = list(sent)
+    wrong = set(rng.sample(range(code.n), rng.randint(0, code.check // 2 + 2))) - set(code.held())
+    rel = channel_rel(code, rng, wrong)
+    corrupt(word, sorted(wrong), rng)
+    return Pass(name, code, word, rel, rng, sent, park=park)
+
+
+def chain_passes(rng):
+    """Chains of several contexts interleaved with each other and with passes of other contexts
+    or of none. A context freed by its last pass is preferably taken by the next new pass."""
+    chains = [old_head_chain(rng, "old_head")]
+    chains.append(random_chain(rng, "ext_odd", n=256, check=17, resumes=2, quiet=True))
+    chains.append(random_chain(rng, "ext_even", n=256, check=12))
+    chains.append(random_chain(rng, "odd", check=rng.choice([5, 9, 23]), resumes=2, quiet=True))
+    for index in range(2):
+        chains.append(random_chain(rng, f"several_{index}", check=rng.choice([16, 20, 32]), resumes=3, quiet=True))
+    for index in range(14):
+        chains.append(random_chain(rng, f"chain_{index}"))
+    say(f"chain: {len(chains)} chains of {sum(len(c) for c in chains)} passes")
+
+    sequence = []
+    free = list(range(16))
+    rng.shuffle(free)
+    recent = []
+    active = {}
+    pending = list(chains)
+    fillers = 0
+    reused = 0
+    last_owner = {}
+
+    def claim():
+        nonlocal reused
+        ctx = recent.pop() if recent and rng.random() < 0.7 else free.pop() if free else recent.pop(0)
+        if last_owner.get(ctx) == OP_RESUME:
+            reused += 1
+        return ctx
+
+    def emit(one, ctx, holds=True):
+        one.ctx = ctx
+        if holds:
+            last_owner[ctx] = one.op
+        sequence.append(one)
+
+    while pending or active:
+        action = rng.random()
+        if pending and (not active or (action < 0.35 and len(active) < 4)):
+            passes = pending.pop(0)
+            ctx = claim()
+            emit(passes[0], ctx)
+            active[ctx] = (passes, 1)
+        elif action < 0.55:
+            fillers += 1
+            park = rng.randrange(2)
+            one = filler_pass(rng, f"filler_{fillers}", park)
+            if park:
+                ctx = claim()
+                emit(one, ctx)
+                recent.append(ctx)
+            else:
+                emit(one, rng.randrange(16), False)
+        else:
+            ctx = rng.choice(sorted(active))
+            passes, index = active[ctx]
+            emit(passes[index], ctx)
+            if index + 1 == len(passes):
+                del active[ctx]
+                recent.append(ctx)
+            else:
+                active[ctx] = (passes, index + 1)
+
+    # Confirm the cases the set must hold
+    resumes = [p for p in sequence if p.op == OP_RESUME]
+    wanted = {
+        "old attempt with head roots chosen": sum(old_head_winner(p) for p in resumes),
+        "RESUME with no new attempt": sum(p.base_cps == len(p.result.tail.checkpoints) for p in resumes),
+        "context taken by a new pass after its RESUME": reused,
+        "n = 256 RESUME": sum(p.code.n == 256 for p in resumes),
+        "odd d-1 RESUME": sum(p.code.check % 2 for p in resumes),
+        "chain with several RESUMEs": sum(sum(p.op == OP_RESUME for p in c) > 1 for c in chains),
+        "old attempt chosen": sum(p.chosen is not None and is_old(p, p.chosen) for p in resumes),
+        "new attempt chosen": sum(p.chosen is not None and not is_old(p, p.chosen) for p in resumes),
+    }
+    for what, count in wanted.items():
+        say(f"chain: {what}: {count}")
+        if count == 0:
+            fail(f"chain set has no {what}")
+    say(f"chain: {len(sequence)} passes with {fillers} passes of other contexts or none")
+    return sequence
+
+
 def write_set(folder, name, passes):
     lines = [f"passes {len(passes)}"]
     for one in passes:
@@ -645,6 +892,7 @@ def main():
     write_set(args.out, "tamper", tampered_passes(rng))
     write_set(args.out, "random", random_passes(rng, args.passes))
     write_set(args.out, "park", park_passes(rng))
+    write_set(args.out, "chain", chain_passes(rng))
 
     # Report the reference check
     say(f"reedsolo: {STATS.passes} passes, {STATS.attempts} attempts, {STATS.reference_valid} decodable, "

@@ -30,6 +30,7 @@ module tb_sel;
     int checkpoints;
     int rows;
     int accept;
+    int base_cps;
     int tag;
     int queue;
     int policy;
@@ -183,6 +184,11 @@ module tb_sel;
   int frees_checked;
   int latency_max;
   int latency_count;
+  int first_latency_max;
+  int first_latency_count;
+  int resume_latency_max;
+  int resume_latency_count;
+  int resumes_checked;
 
   // Traffic shape of the set being run
   int gap_pct;
@@ -274,7 +280,7 @@ module tb_sel;
       expect_token(fd, "code");
       if ($fscanf(
               fd,
-              "%d %d %d %d %h %d %d %d %d %d %d",
+              "%d %d %d %d %h %d %d %d %d %d %d %d",
               p.n,
               p.ext,
               p.check,
@@ -285,8 +291,9 @@ module tb_sel;
               p.steps,
               p.checkpoints,
               p.rows,
-              p.accept
-          ) != 11) begin
+              p.accept,
+              p.base_cps
+          ) != 12) begin
         $fatal(1, "FAIL: bad code line in %s", p.name);
       end
       expect_token(fd, "job");
@@ -348,9 +355,9 @@ module tb_sel;
         p.tail_beats.push_back(beat);
       end
 
-      // Body beats, row by row
+      // Body beats, row by row, of the checkpoints from the base up
       p.body_beats.delete();
-      for (int b = 0; b < p.rows * p.checkpoints; b++) begin
+      for (int b = 0; b < p.rows * (p.checkpoints - p.base_cps); b++) begin
         gmd_body_cp_t beat;
         int body_row;
         int m;
@@ -358,7 +365,7 @@ module tb_sel;
         expect_token(fd, "bv");
         void'($fscanf(fd, "%d %d %h", body_row, m, roots));
         beat.row = body_row_t'(body_row);
-        beat.cp  = p.tail_beats[b%p.checkpoints].cp;
+        beat.cp  = p.tail_beats[p.base_cps+b%(p.checkpoints-p.base_cps)].cp;
         if (m != int'(beat.cp.m)) begin
           $fatal(1, "FAIL: body beats of %s out of order", p.name);
         end
@@ -417,6 +424,7 @@ module tb_sel;
     h.slot = ws_slot_t'(slot);
     h.held = chk_t'(passes[index].held);
     h.m_max = attempt_t'(passes[index].m_max);
+    h.base_cps = cp_count_t'(passes[index].base_cps);
     h.synd = passes[index].synd;
     h.rel_sum = rel_sum_t'(passes[index].rel_sum);
     h.tail_rel = passes[index].tail_rel;
@@ -696,6 +704,9 @@ module tb_sel;
   endfunction
 
   function automatic void count_result(int index);
+    if (passes[index].base_cps > 0) begin
+      resumes_checked++;
+    end
     if (passes[index].result == int'(RES_CORRECTED_SOFT)) begin
       corrected_seen++;
     end else if (passes[index].result == int'(RES_FAILED_PARKED)) begin
@@ -722,8 +733,18 @@ module tb_sel;
       latency = flight[0].first_out_cycle - flight[0].end_offer_cycle;
       $display("tb_sel: [%s] %s end beat to first output %0d cycles", set_name,
                passes[flight[0].index].name, latency);
-      latency_count++;
-      if (latency > latency_max) latency_max = latency;
+
+      // Keep the worst RS(255,223) words, other first passes and RESUMEs apart
+      if (passes[flight[0].index].op == int'(OP_RESUME)) begin
+        resume_latency_count++;
+        if (latency > resume_latency_max) resume_latency_max = latency;
+      end else if (set_name == "worst") begin
+        latency_count++;
+        if (latency > latency_max) latency_max = latency;
+      end else begin
+        first_latency_count++;
+        if (latency > first_latency_max) first_latency_max = latency;
+      end
       if (latency > LATENCY_AIM) begin
         fail($sformatf(
              "%s: %0d cycles from the end beat to the first output, aim %0d",
@@ -852,7 +873,8 @@ module tb_sel;
     int cut_at;
     int prior;
     bit cut;
-    beats = passes[index].checkpoints * (1 + passes[index].rows);
+    beats = passes[index].checkpoints +
+        passes[index].rows * (passes[index].checkpoints - passes[index].base_cps);
     abort_at = -1;
     cut_at = beats + 1;
     if (kind == RUN_ABORT_IN_INPUT || kind == RUN_ABORT_IN_INPUT_CUT) begin
@@ -1100,6 +1122,11 @@ module tb_sel;
     frees_checked = 0;
     latency_max = 0;
     latency_count = 0;
+    first_latency_max = 0;
+    first_latency_count = 0;
+    resume_latency_max = 0;
+    resume_latency_count = 0;
+    resumes_checked = 0;
     hdr_taken_count = 0;
     tail_taken_count = 0;
     body_taken_count = 0;
@@ -1117,8 +1144,15 @@ module tb_sel;
     run_set("special", 1'b0);
     run_set("random", 1'b0);
     run_set("park", 1'b0);
+
+    // Context chains, each pass alone for the figures, then back to back
+    run_set("chain", 1'b1);
+    run_set("chain", 1'b0);
     run_aborts("special", 30, 1'b0);
     run_aborts("park", 8, 1'b1);
+
+    // Aborted passes that park, RESUMEs among them, with no output abort
+    run_aborts("chain", 4, 1'b1);
     run_resets();
     run_set("worst", 1'b0);
 
@@ -1133,8 +1167,14 @@ module tb_sel;
     $display(
         "tb_sel: worst RS(255,223) end beat to first output %0d cycles over %0d passes, aim %0d",
         latency_max, latency_count, LATENCY_AIM);
+    $display("tb_sel: other first passes end beat to first output %0d cycles over %0d passes",
+             first_latency_max, first_latency_count);
+    $display("tb_sel: RESUME end beat to first output %0d cycles over %0d passes",
+             resume_latency_max, resume_latency_count);
+    $display("tb_sel: %0d RESUME outcomes with old candidates from the context", resumes_checked);
     if (mismatches != 0 || corrected_seen == 0 || failed_seen == 0 || parked_seen == 0 ||
-        aborted_seen == 0 || park_aborted_seen == 0 || latency_count == 0) begin
+        aborted_seen == 0 || park_aborted_seen == 0 || latency_count == 0 ||
+        resume_latency_count == 0 || resumes_checked == 0) begin
       $fatal(1, "FAIL: %0d mismatches", mismatches);
     end
     $display("PASS: tb_sel");
