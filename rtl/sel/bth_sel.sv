@@ -79,7 +79,10 @@ module bth_sel
   end
 
   // Queue region of the pass: its context, or the shared region
+  logic    holds;
   region_t region_r;
+
+  assign holds = holds_context(hdr_r.hdr);
 
   always_ff @(posedge i_clk) begin
     if (take_hdr) begin
@@ -287,7 +290,7 @@ module bth_sel
   head_part_t    summary_wr_data;
 
   assign store_start = (state_r == ST_PASS) && !abort_now && i_end_valid && score_idle &&
-      !i_end.aborted && holds_context(hdr_r.hdr);
+      !i_end.aborted && holds;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -467,7 +470,7 @@ module bth_sel
   // A job that may park parks when no candidate is accepted and a position is still held back
   logic may_park;
 
-  assign may_park = holds_context(hdr_r.hdr) && (hdr_r.held != '0);
+  assign may_park = holds && (hdr_r.held != '0);
 
   always_comb begin
     outcome = outcome_of(RES_ABORTED, '0);

@@ -782,6 +782,20 @@ def filler_pass(rng, name, park):
     return Pass(name, code, word, rel, rng, sent, park=park)
 
 
+def clobber_pass(rng, name, code, index, park):
+    """A pass of another word of the code whose candidate at the index has head roots, to
+    overwrite that candidate's roots if the unit took the wrong queue region."""
+    code = with_accept(algo.Code(code.n, code.check, code.first_root, 0), algo.ACCEPT_ALWAYS)
+    for _ in range(500):
+        sent, word, rel = chain_word(rng, code, rng.randint(1, code.check // 2), code.check // 2)
+        one = Pass(name, code, word, rel, rng, sent, park=park)
+        candidate = one.result.candidates[index] if index < len(one.result.candidates) else None
+        tail = set(one.result.start.tail)
+        if candidate is not None and candidate.valid and any(t not in tail for t in candidate.errors):
+            return one
+    fail(f"{name}: no word with head roots at candidate {index}")
+
+
 def chain_passes(rng):
     """Chains of several contexts interleaved with each other and with passes of other contexts
     or of none. A context freed by its last pass is preferably taken by the next new pass."""
@@ -838,6 +852,17 @@ def chain_passes(rng):
         else:
             ctx = rng.choice(sorted(active))
             passes, index = active[ctx]
+
+            # Put passes with roots at the same candidate in front of an old winner with head
+            # roots, one of them naming the same context without holding it
+            if old_head_winner(passes[index]):
+                fillers += 1
+                cand = passes[index].chosen.m // 2
+                emit(clobber_pass(rng, f"filler_{fillers}", passes[index].code, cand, 0), ctx, False)
+                other = claim()
+                fillers += 1
+                emit(clobber_pass(rng, f"filler_{fillers}", passes[index].code, cand, 1), other)
+                recent.append(other)
             emit(passes[index], ctx)
             if index + 1 == len(passes):
                 del active[ctx]
