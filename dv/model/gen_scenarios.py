@@ -9,6 +9,7 @@ import zlib
 
 import contexts
 import link
+from link import algo
 import records as rec
 import rscode
 from scenario import GenerationError, Scenario
@@ -231,6 +232,99 @@ def resume_rounds(scenario, step):
     sc.note(f"queue {queue_index}: contexts {step['ctx']} hold nothing back after {rounds} rounds")
 
 
+def old_winner_word(scenario, step):
+    """Search for a word whose RESUME is decided by an attempt of the parked pass with a head root.
+
+    The acceptance limit is the first pass's distance of the word sent, so that pass parks, and the
+    one symbol that arrives at reliability 10 brings the word under the limit without a new attempt.
+    """
+    rng = scenario.rng
+    n, check, first_root, bit = step["n"], step["check"], step.get("first_root", 0), step.get("held", 3)
+    position = n - check + bit
+    arrival_rel = step.get("rel", 10)
+    for _ in range(step.get("tries", 200)):
+        code = algo.Code(n, check, first_root, 1 << bit)
+        data = [rng.randrange(256) for _ in range(code.k)]
+        profile = rscode.Profile(n=n, check=check, first_root=first_root, punct=1 << bit,
+                                 policy=rscode.POLICY_SOFT_ALWAYS)
+        codeword = scenario.checked_encode(profile, data)
+        rel = [rng.randint(12, 15) for _ in range(n)]
+        rel[position] = 0
+
+        # Two unreliable errors in the tail and one reliable error in the head
+        unreliable = rng.sample(range(code.k), 2)
+        reliable = rng.choice([t for t in range(code.k) if t not in unreliable])
+        errors = {t: rng.randint(1, 255) for t in unreliable + [reliable]}
+        for t in unreliable:
+            rel[t] = 3
+        word = list(codeword)
+        for t, value in errors.items():
+            word[t] ^= value
+        word[position] = 0
+
+        # Put the limit at the distance of the word sent, so the first pass rejects it
+        first = algo.soft_pass(code, word, rel)
+        sent = [c for c in first.candidates if c.valid and c.word == codeword]
+        if not sent:
+            continue
+        limit = min(c.gd for c in sent)
+        if limit in (rscode.ACCEPT_FORNEY, rscode.ACCEPT_ALWAYS):
+            continue
+        code = algo.Code(n, check, first_root, 1 << bit, limit)
+        result = algo.soft_pass(code, word, rel)
+        if not algo.parks(code, result):
+            continue
+
+        # Resume with the symbol sent and check who decides
+        parked = algo.park(code, word, rel, result)
+        resumed = algo.resume(parked, [codeword[position]], [arrival_rel], 1 << bit)
+        chosen = resumed.decision.candidate
+        if chosen is None or chosen.word != codeword or resumed.tail.checkpoints:
+            continue
+        old = {c.m for c in parked.checkpoints}
+        head_roots = [t for t in chosen.errors if t not in set(resumed.start.tail)]
+        if chosen.m not in old or not head_roots:
+            continue
+
+        # The continuation must agree with a fresh pass of the combined word
+        combined = list(word)
+        combined[position] = codeword[position]
+        combined_rel = list(rel)
+        combined_rel[position] = arrival_rel
+        fresh = algo.soft_pass_ordered(resumed.code, combined, combined_rel, [t for t in range(n)
+                                       if t not in resumed.start.tail] + resumed.start.tail)
+        picked = fresh.decision.candidate
+        if picked is None or (picked.m, picked.gd, picked.word) != (chosen.m, chosen.gd, chosen.word):
+            raise GenerationError(f"resume of {code.describe()} and a fresh pass decide differently")
+        profile = rscode.Profile(n=n, check=check, first_root=first_root, punct=1 << bit,
+                                 policy=rscode.POLICY_SOFT_ALWAYS, accept=limit)
+        scenario.note(f"old attempt m={chosen.m} wins the RESUME at distance {chosen.gd} under limit {limit}, "
+                      f"head roots at {head_roots}")
+        return profile, (data, errors, rel)
+    raise GenerationError(f"no RS({n},{n - check}) word found whose RESUME an old attempt with a head root decides")
+
+
+def resume_old_winner(scenario, step):
+    """Park the searched word, then resume it with the symbol held back."""
+    sc = scenario
+    queue_index = step["queue"]
+    profile, received = old_winner_word(sc, step)
+    sc.set_profile(step["profile"], profile)
+    sc.new_job(queue_index, {"op": "decode", "profile": step["profile"], "park": 1, "ctx": step["ctx"],
+                             "received": received, "expect": "parked"})
+    sc.doorbell(queue_index)
+    sc.wait_queue(queue_index)
+    sc.check_queue(queue_index)
+    sc.check_contexts()
+    rel = step.get("rel", 10)
+    sc.new_job(queue_index, {"op": "resume", "ctx": step["ctx"], "mask": 1 << step.get("held", 3), "rel": [rel, rel],
+                             "expect": "corrected"})
+    sc.doorbell(queue_index)
+    sc.wait_queue(queue_index)
+    sc.check_queue(queue_index)
+    sc.check_contexts()
+
+
 def run_step(scenario, step, state):
     sc = scenario
     kind = step["do"]
@@ -291,6 +385,8 @@ def run_step(scenario, step, state):
         sc.abort(step["queue"], step.get("after_seq"), step.get("after_cycles"), step.get("must_abort", []))
     elif kind == "resume_rounds":
         resume_rounds(sc, step)
+    elif kind == "resume_old_winner":
+        resume_old_winner(sc, step)
     elif kind == "restart":
         sc.restart(step["queue"])
     elif kind == "idle":

@@ -558,6 +558,8 @@ class Scenario:
     # Received words
     def make_word(self, profile, spec):
         rng = self.rng
+        if "received" in spec:
+            return self.given_word(profile, spec["received"])
         data = [rng.randrange(256) for _ in range(profile.k)]
         codeword = self.checked_encode(profile, data)
         self.last_codeword = codeword
@@ -626,6 +628,20 @@ class Scenario:
         for position in chosen[low:]:
             word[position] ^= rng.randrange(1, 256)
         return word, rel
+
+    def given_word(self, profile, received):
+        """A word built by the caller: data, the errors added by position, and every reliability."""
+        data, errors, rel = received
+        codeword = self.checked_encode(profile, data)
+        self.last_codeword = codeword
+        word = list(codeword)
+        for position, value in errors.items():
+            word[position] ^= value
+        for position in profile.held_positions():
+            word[position] = 0
+            if rel[position]:
+                raise GenerationError("a held-back position must have reliability 0")
+        return word, list(rel)
 
     def bm_length_word(self, profile, word):
         """Add a word whose syndromes are (x, 0, ..., 0) to the received word."""
