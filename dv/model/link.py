@@ -29,6 +29,17 @@ def algo_code(profile):
     return algo.Code(profile.n, profile.check, profile.first_root, profile.punct, profile.accept)
 
 
+def resumed_checkpoints(profile, mask):
+    """Checkpoints of the context's last pass, which a RESUME's body rows do not report again.
+
+    The profile of a RESUME holds back only what is still held, so the positions held before it
+    are those and the ones its mask brings.
+    """
+    held = bin(profile.punct | mask).count("1")
+    last = profile.check - held
+    return (last - last % 2) // 2 + 1
+
+
 class Expected:
     """One soft pass as the model predicts it, keyed by its syndromes and tail."""
 
@@ -45,6 +56,7 @@ class Expected:
             word, rel, order = combined.word, combined.rel, combined.order
         self.kind = KIND_RESUME if desc.op == rec.OP_RESUME and combined is None else KIND_FIRST
         self.result = None
+        self.base_cps = 0
         if self.kind == KIND_FIRST:
             if order is None:
                 self.code = algo_code(profile)
@@ -63,6 +75,9 @@ class Expected:
                 self.result = algo.soft_pass(self.code, self.word, self.rel)
             else:
                 self.result = algo.soft_pass_ordered(self.code, self.word, self.rel, order)
+                self.base_cps = resumed_checkpoints(profile, desc.mask)
+                if self.base_cps > len(self.result.tail.checkpoints):
+                    raise LinkError(f"{label}: the RESUME has fewer checkpoints than its context's last pass")
 
     def check_decision(self, outcome):
         """Hold the bit-exact model's decision against the reference model's."""
@@ -95,14 +110,17 @@ class Expected:
         tail_rel = [0 if t in held else self.rel[t] for t in start.tail]
         rel_sum = sum(self.rel[t] for t in range(code.n) if t not in held)
         rows = (code.n + LANES - 1) // LANES
-        out.append(f"hdr {len(code.held())} {algo.last_attempt(code)} {rel_sum} {lane_hex(synd)} "
+        out.append(f"hdr {len(code.held())} {algo.last_attempt(code)} {rel_sum} {self.base_cps} {lane_hex(synd)} "
                    f"{lane_hex(tail_rel, 1)} {lane_hex(start.tail)}")
         out.append(f"shape {len(run.checkpoints)} {len(run.script)} {rows}")
         for checkpoint in run.checkpoints:
             values = run.values[checkpoint.m]
             out.append(f"tv {checkpoint.m} {checkpoint.steps} {checkpoint.low} {checkpoint.order} "
                        + " ".join(lane_hex(v) for v in values))
-        for row, checkpoint, roots, values in algo.body_beats(code, start.tail, run.checkpoints, result.body):
+
+        # Body rows of a RESUME report only the checkpoints its context's last pass did not have
+        fresh = run.checkpoints[self.base_cps:]
+        for row, checkpoint, roots, values in algo.body_beats(code, start.tail, fresh, result.body):
             out.append(f"bv {row} {checkpoint.m} {roots:08x} " + " ".join(lane_hex(v) for v in values))
         return out
 

@@ -41,6 +41,7 @@ module tb_gmd_link_mon
     int                 held;
     int                 m_max;
     int                 rel_sum;
+    int                 base_cps;
     logic [LANE_BITS-1:0] synd;
     logic [REL_BITS-1:0]  tail_rel;
     logic [LANE_BITS-1:0] tail;
@@ -60,6 +61,7 @@ module tb_gmd_link_mon
     int index;
     int tails;
     int bodies;
+    int extras;
     int messages;
   } open_pass_t;
 
@@ -71,6 +73,11 @@ module tb_gmd_link_mon
   gmd_body_cp_t early_bodies[$];
   gmd_end_t     early_ends[$];
   string      link_path;
+
+  // Body beats of a pass, none for the checkpoints a RESUME's context already scored
+  function automatic int body_count(link_pass_t p);
+    return p.rows * (p.checkpoints - p.base_cps);
+  endfunction
 
   // Read the passes the model expects
   function automatic bit read_lanes(int fd, output logic [LANE_BITS-1:0] value);
@@ -113,8 +120,8 @@ module tb_gmd_link_mon
       p.profile.accept = gd_t'(fields[6]);
       void'($fscanf(fd, "%s %d %d %d %d", token, p.queue, p.op, p.park, p.ctx));
       if (p.kind == PASS_FIRST) begin
-        void'($fscanf(fd, "%s %d %d %d %h %h %h", token, p.held, p.m_max, p.rel_sum, p.synd,
-                      p.tail_rel, p.tail));
+        void'($fscanf(fd, "%s %d %d %d %d %h %h %h", token, p.held, p.m_max, p.rel_sum, p.base_cps,
+                      p.synd, p.tail_rel, p.tail));
         void'($fscanf(fd, "%s %d %d %d", token, p.checkpoints, p.steps, p.rows));
         for (int c = 0; c < p.checkpoints; c++) begin
           checkpoint_t cp;
@@ -130,7 +137,7 @@ module tb_gmd_link_mon
             p.tail_values.push_back(value);
           end
         end
-        for (int b = 0; b < p.rows * p.checkpoints; b++) begin
+        for (int b = 0; b < body_count(p); b++) begin
           lane_vec_t   value;
           logic [31:0] roots;
           void'($fscanf(fd, "%s %d %d %h", token, fields[0], fields[1], roots));
@@ -142,7 +149,7 @@ module tb_gmd_link_mon
             p.body_values.push_back(value);
           end
         end
-        if (token != "bv" && p.rows * p.checkpoints != 0) begin
+        if (token != "bv" && body_count(p) != 0) begin
           tb_top.fail($sformatf("link: body beats of %s are malformed", p.label));
         end
       end
@@ -206,6 +213,7 @@ module tb_gmd_link_mon
     pass.index = find_pass(hdr);
     pass.tails = 0;
     pass.bodies = 0;
+    pass.extras = 0;
     pass.messages = 0;
     if (pass.index < 0) begin
       tb_top.fail($sformatf(
@@ -239,6 +247,10 @@ module tb_gmd_link_mon
                                  p.label, hdr.held, hdr.m_max, hdr.rel_sum, p.held, p.m_max,
                                  p.rel_sum));
         end
+        if (int'(hdr.base_cps) != p.base_cps) begin
+          report(slot, $sformatf("word %s header base_cps %0d, expected %0d", p.label, hdr.base_cps,
+                                 p.base_cps));
+        end
         if (!lanes_equal(LANE_BITS'(hdr.tail_rel), LANE_BITS'(p.tail_rel), check, REL_W)) begin
           report(slot, $sformatf("word %s header tail_rel %032h, expected %032h", p.label,
                                  hdr.tail_rel, p.tail_rel));
@@ -253,9 +265,24 @@ module tb_gmd_link_mon
       int index = open[i].index;
       if (index < 0 || expected[index].kind != PASS_FIRST) return i;
       if (!body && open[i].tails < expected[index].checkpoints) return i;
-      if (body && open[i].bodies < expected[index].rows * expected[index].checkpoints) return i;
+      if (body && open[i].bodies < body_count(expected[index])) return i;
     end
     return -1;
+  endfunction
+
+  // A body beat of a checkpoint that the RESUME's context already scored
+  function automatic bit below_base(int slot, gmd_body_cp_t beat);
+    int index = open[slot].index;
+    return index >= 0 && expected[index].kind == PASS_FIRST &&
+        int'(beat.cp.m) < 2 * expected[index].base_cps;
+  endfunction
+
+  // The last open pass, when it owes no body beat and no later pass has sent a tail beat, takes
+  // a beat below its base as an extra. A beat that may open the next pass is left for that pass.
+  function automatic int extra_owner(gmd_body_cp_t beat);
+    int slot = open.size() - 1;
+    if (slot < 0 || early_tails.size() != 0 || !below_base(slot, beat)) return -1;
+    return slot;
   endfunction
 
   function automatic void take_tail(gmd_tail_cp_t beat);
@@ -318,6 +345,7 @@ module tb_gmd_link_mon
     int         slot = owner(1'b1);
     link_pass_t p;
     int         b;
+    if (slot < 0) slot = extra_owner(beat);
     if (slot < 0) begin
       early_bodies.push_back(beat);
       return;
@@ -327,9 +355,17 @@ module tb_gmd_link_mon
       return;
     end
     p = expected[open[slot].index];
+
+    // Report a beat of an old checkpoint and keep the count of the ones the pass owes
+    if (below_base(slot, beat)) begin
+      open[slot].extras++;
+      report(slot, $sformatf("word %s extra body beat row %0d m %0d, below base_cps %0d", p.label,
+                             beat.row, beat.cp.m, p.base_cps));
+      return;
+    end
     b = open[slot].bodies++;
     if (int'(beat.row) != p.body_row[b] || int'(beat.cp.m) != p.body_m[b] ||
-        beat.cp != p.cps[b%p.checkpoints]) begin
+        beat.cp != p.cps[p.base_cps+b%(p.checkpoints-p.base_cps)]) begin
       report(slot, $sformatf("word %s body beat %0d is row %0d m %0d, expected row %0d m %0d",
                                    p.label, b, beat.row, beat.cp.m, p.body_row[b], p.body_m[b]));
     end
@@ -372,12 +408,12 @@ module tb_gmd_link_mon
     if (last.aborted) begin
       $display("[%0d] link: word %s aborted after %0d tail and %0d body beats", tb_top.cycle,
                p.label, pass.tails, pass.bodies);
-    end else if (pass.tails != p.checkpoints || pass.bodies != p.rows * p.checkpoints ||
+    end else if (pass.tails != p.checkpoints || pass.bodies != body_count(p) || pass.extras != 0 ||
                  int'(last.steps) != p.steps || int'(last.checkpoints) != p.checkpoints) begin
       report(0, $sformatf(
-             "word %s ended with %0d tail and %0d body beats, steps %0d checkpoints %0d, expected %0d %0d %0d %0d",
-             p.label, pass.tails, pass.bodies, last.steps, last.checkpoints, p.checkpoints,
-             p.rows * p.checkpoints, p.steps, p.checkpoints));
+             "word %s ended with %0d tail, %0d body and %0d extra body beats, steps %0d checkpoints %0d, expected %0d %0d 0 %0d %0d",
+             p.label, pass.tails, pass.bodies, pass.extras, last.steps, last.checkpoints,
+             p.checkpoints, body_count(p), p.steps, p.checkpoints));
     end
     if (open[0].messages > MESSAGES_PER_PASS) begin
       tb_top.fail($sformatf("link: word %s has %0d more mismatches", p.label,
