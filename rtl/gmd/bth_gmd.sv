@@ -42,6 +42,10 @@ module bth_gmd
 
   logic accept;
   attempt_t limit;
+  cp_count_t cp_count;
+  logic resume;
+  logic keep;
+  logic body_needed;
   logic tail_done;
   logic body_done;
   logic body_stopped;
@@ -53,6 +57,27 @@ module bth_gmd
   always_comb begin
     limit = attempt_t'(i_rec.hdr.profile.check - i_rec.held);
     limit[0] = 1'b0;
+  end
+
+  // Saved script length and checkpoint count of each context's last pass
+  step_count_t saved_steps_r[NUM_CTX];
+  cp_count_t saved_cps_r[NUM_CTX];
+  step_count_t base_steps_r;
+  cp_count_t base_cps_r;
+  logic accept_resume;
+  logic accept_rows;
+
+  assign accept_resume = i_rec.hdr.op == OP_RESUME;
+  assign accept_rows   = cp_count_t'(limit >> 1) + cp_count_t'(1) != saved_cps_r[i_rec.hdr.ctx];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      base_steps_r <= '0;
+      base_cps_r   <= '0;
+    end else if (accept) begin
+      base_steps_r <= accept_resume ? saved_steps_r[i_rec.hdr.ctx] : '0;
+      base_cps_r   <= accept_resume ? saved_cps_r[i_rec.hdr.ctx] : '0;
+    end
   end
 
   // Register the pass's abort level, which fans out to every row load
@@ -81,7 +106,7 @@ module bth_gmd
         end
         ST_TAIL: begin
           if (tail_done) begin
-            state_r   <= abort_r ? ST_END : ST_BODY;
+            state_r   <= (abort_r || !body_needed) ? ST_END : ST_BODY;
             aborted_r <= abort_r;
           end
         end
@@ -170,22 +195,45 @@ module bth_gmd
       .o_body_next_steps(body_next_cp_steps)
   );
 
-  // Body rows
+  // Keep the context's counts once the tail row has run to its end
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int c = 0; c < int'(NUM_CTX); c++) begin
+        saved_steps_r[c] <= '0;
+        saved_cps_r[c]   <= '0;
+      end
+    end else if (tail_done && !abort_r && keep) begin
+      saved_steps_r[rec_r.hdr.ctx] <= steps;
+      saved_cps_r[rec_r.hdr.ctx]   <= cp_count;
+    end
+  end
+
+  // Body rows, none for a resume without a new checkpoint
   logic body_busy;
-  cp_count_t cp_count;
+  logic bank_busy;
 
   assign cp_count = cp_count_t'(limit_r >> 1) + cp_count_t'(1);
+  assign resume = rec_r.hdr.op == OP_RESUME;
+  assign keep = holds_context(rec_r.hdr);
+  assign body_needed = !resume || (cp_count != base_cps_r);
 
   bth_gmd_body u_body (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_start        (tail_done && !abort_r),
+      .i_begin        (accept),
+      .i_load         (accept && accept_resume && accept_rows),
+      .i_start        (tail_done && !abort_r && body_needed),
+      .i_resume       (resume),
+      .i_keep         (keep),
+      .i_ctx          (rec_r.hdr.ctx),
       .i_n            (rec_r.hdr.profile.n),
       .i_ext          (rec_r.hdr.profile.ext),
       .i_check        (rec_r.hdr.profile.check),
       .i_tail         (rec_r.tail),
       .i_steps        (steps),
       .i_cp_count     (cp_count),
+      .i_first_step   (base_steps_r),
+      .i_first_cp     (base_cps_r),
       .i_stop         (abort_r),
       .o_script_index (body_index),
       .i_script       (body_steps),
@@ -196,6 +244,7 @@ module bth_gmd
       .i_out_ready    (i_body_ready),
       .o_out          (o_body),
       .o_busy         (body_busy),
+      .o_bank_busy    (bank_busy),
       .o_done         (body_done),
       .o_stopped      (body_stopped)
   );
@@ -207,7 +256,7 @@ module bth_gmd
           slot: rec_r.slot,
           held: rec_r.held,
           m_max: limit_r,
-          base_cps: '0,
+          base_cps: base_cps_r,
           synd: rec_r.synd,
           rel_sum: rec_r.rel_sum,
           tail_rel: rec_r.tail_rel,
@@ -222,8 +271,9 @@ module bth_gmd
           poly: rec_r.tail_poly
       };
 
-  // Offer the end only after every other beat of the pass is taken
-  assign o_end_valid = (state_r == ST_END) && !hdr_valid_r && !o_tail_valid && !o_body_valid;
+  // Offer the end only after every other beat of the pass is taken and the bank is quiet
+  assign o_end_valid = (state_r == ST_END) && !hdr_valid_r && !o_tail_valid && !o_body_valid &&
+      !bank_busy;
   assign o_end = '{aborted: aborted_r, steps: steps, checkpoints: cp_count};
 
   assign o_busy = (state_r != ST_IDLE);
@@ -240,6 +290,15 @@ module bth_gmd
   endproperty
   a_body_in_pass :
   assert property (p_body_in_pass);
+
+  // A resume without a new checkpoint repeats the saved script exactly
+  property p_resume_script_kept;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (tail_done && !abort_r && resume) |->
+        (cp_count >= base_cps_r) && (body_needed || (steps == base_steps_r));
+  endproperty
+  a_resume_script_kept :
+  assert property (p_resume_script_kept);
 
   property p_held_in_range;
     @(posedge i_clk) disable iff (!i_rst_n) accept |-> (i_rec.held <= i_rec.hdr.profile.check);

@@ -6,13 +6,20 @@ module bth_gmd_body
 (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
+    input  logic                       i_begin,
+    input  logic                       i_load,
     input  logic                       i_start,
+    input  logic                       i_resume,
+    input  logic                       i_keep,
+    input  ctx_t                       i_ctx,
     input  len_t                       i_n,
     input  logic                       i_ext,
     input  chk_t                       i_check,
     input  pos_t         [CHK_MAX-1:0] i_tail,
     input  step_count_t                i_steps,
     input  cp_count_t                  i_cp_count,
+    input  step_count_t                i_first_step,
+    input  cp_count_t                  i_first_cp,
     input  logic                       i_stop,
     output step_idx_t                  o_script_index,
     input  step_t        [        1:0] i_script,
@@ -23,6 +30,7 @@ module bth_gmd_body
     input  logic                       i_out_ready,
     output gmd_body_cp_t               o_out,
     output logic                       o_busy,
+    output logic                       o_bank_busy,
     output logic                       o_done,
     output logic                       o_stopped
 );
@@ -33,7 +41,8 @@ module bth_gmd_body
   typedef enum logic [1:0] {
     ST_IDLE,
     ST_LOAD,
-    ST_ROW
+    ST_ROW,
+    ST_STORE
   } state_e;
 
   typedef logic [ROW_POS_W-1:0] row_pos_t;
@@ -49,10 +58,7 @@ module bth_gmd_body
   assign last_row = body_row_t'((i_n - len_t'(1)) >> LANE_W);
   assign first_location = bth_gf_pkg::gf_alpha_pow(sym_t'(len_t'(FIELD_ORDER + 1) - cyclic_n));
 
-  // Next row, loaded into the second register set while the current row steps
-  lane_vec_t [SETS-1:0] shadow_lambda_r;
-  lane_vec_t [SETS-1:0] shadow_dlambda_r;
-  lane_vec_t [SETS-1:0] shadow_k_r;
+  // Locations of the next row, prepared while the current row steps
   lane_vec_t shadow_location_r;
   logic [LANES-1:0] shadow_head_r;
   body_row_t shadow_row_r;
@@ -97,15 +103,8 @@ module bth_gmd_body
     end
   end
 
-  // Load the first-pass starting values, Lambda = 1 in set A and K = 1 in set B
   always_ff @(posedge i_clk) begin
     if (load) begin
-      shadow_lambda_r[SET_A] <= {LANES{sym_t'(1)}};
-      shadow_dlambda_r[SET_A] <= '0;
-      shadow_k_r[SET_A] <= '0;
-      shadow_lambda_r[SET_B] <= '0;
-      shadow_dlambda_r[SET_B] <= '0;
-      shadow_k_r[SET_B] <= {LANES{sym_t'(1)}};
       shadow_location_r <= load_location;
       shadow_head_r <= load_head;
       load_base_r <= gf_mul_alpha_pow(load_base, LANES);
@@ -163,12 +162,18 @@ module bth_gmd_body
   step_count_t advance;
   logic last_cp;
   logic out_free;
+  logic row_ready;
+  logic capture_ok;
   logic capture_due;
   logic capture;
   logic row_end;
   logic more_rows;
+  logic first_change;
   logic row_change;
   logic finish;
+  logic stopped;
+  logic bank_full;
+  logic bank_free;
 
   assign cp_this = i_cp;
   assign o_cp_index = cp_r;
@@ -177,29 +182,36 @@ module bth_gmd_body
   assign offset = cp_this.steps - done_r;
   assign last_cp = cp_count_t'(cp_r) == i_cp_count - cp_count_t'(1);
   assign room = last_cp ? remaining : i_next_cp_steps - done_r;
+  assign more_rows = row_r != last_row;
   assign out_free = !o_out_valid || i_out_ready;
+
+  // End a row only when the bank can take its values and has the next row ready
+  assign row_ready = (i_stop && more_rows) ||
+      ((!i_keep || bank_free) && (!i_resume || !more_rows || bank_full));
+  assign capture_ok = out_free && (!last_cp || row_ready);
   assign capture_due = (state_r == ST_ROW) && (offset <= TWO);
-  assign capture = capture_due && out_free;
+  assign capture = capture_due && capture_ok;
 
   always_comb begin
     advance = '0;
     if (state_r == ST_ROW) begin
       if (!capture_due) begin
         advance = (remaining < TWO) ? remaining : TWO;
-      end else if (out_free) begin
+      end else if (capture_ok) begin
         advance = (room < TWO) ? room : TWO;
       end
     end
   end
 
   assign row_end = capture && last_cp;
-  assign more_rows = row_r != last_row;
-  assign row_change = (state_r == ST_LOAD) || (row_end && more_rows && !i_stop);
+  assign first_change = (state_r == ST_LOAD) && (!i_resume || bank_full);
+  assign row_change = first_change || (row_end && more_rows && !i_stop);
   assign finish = row_end && (!more_rows || i_stop);
+  assign stopped = finish && more_rows;
   assign load = i_start || (row_change && (shadow_row_r != last_row));
 
   // Fetch the script words the next cycle applies
-  assign o_script_index = row_change ? '0 : step_idx_t'(done_r + TWO);
+  assign o_script_index = row_change ? step_idx_t'(i_first_step) : step_idx_t'(done_r + TWO);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -212,10 +224,17 @@ module bth_gmd_body
           end
         end
         ST_LOAD: begin
-          state_r <= ST_ROW;
+          if (first_change) begin
+            state_r <= ST_ROW;
+          end
         end
         ST_ROW: begin
           if (finish) begin
+            state_r <= (i_keep && !stopped) ? ST_STORE : ST_IDLE;
+          end
+        end
+        ST_STORE: begin
+          if (bank_free) begin
             state_r <= ST_IDLE;
           end
         end
@@ -232,8 +251,8 @@ module bth_gmd_body
       cp_r   <= '0;
     end else if (row_change) begin
       row_r  <= shadow_row_r;
-      done_r <= '0;
-      cp_r   <= '0;
+      done_r <= i_first_step;
+      cp_r   <= cp_idx_t'(i_first_cp);
     end else begin
       done_r <= done_r + advance;
       if (capture) begin
@@ -242,12 +261,26 @@ module bth_gmd_body
     end
   end
 
-  // Advance the row, or bring in the next one
+  // Start a row from the bank or from the first-pass values, Lambda = 1 in set A and K = 1
+  // in set B
+  body_set_t [SETS-1:0] bank_next;
+
   always_ff @(posedge i_clk) begin
     if (row_change) begin
-      lambda_r <= shadow_lambda_r;
-      dlambda_r <= shadow_dlambda_r;
-      k_r <= shadow_k_r;
+      if (i_resume) begin
+        for (int s = 0; s < int'(SETS); s++) begin
+          lambda_r[s]  <= bank_next[s].lambda;
+          dlambda_r[s] <= bank_next[s].dlambda;
+          k_r[s]       <= bank_next[s].k;
+        end
+      end else begin
+        lambda_r[SET_A]  <= {LANES{sym_t'(1)}};
+        dlambda_r[SET_A] <= '0;
+        k_r[SET_A]       <= '0;
+        lambda_r[SET_B]  <= '0;
+        dlambda_r[SET_B] <= '0;
+        k_r[SET_B]       <= {LANES{sym_t'(1)}};
+      end
       location_r <= shadow_location_r;
       head_r <= shadow_head_r;
       words_r <= i_script;
@@ -319,11 +352,43 @@ module bth_gmd_body
     end
   end
 
+  // Store each row's final values, and load the next row of a resume
+  body_set_t [SETS-1:0] row_final;
+  logic bank_swap;
+  logic bank_store;
+
+  always_comb begin
+    for (int s = 0; s < int'(SETS); s++) begin
+      row_final[s] = '{k: k_seen[s], dlambda: dlambda_seen[s], lambda: lambda_seen[s]};
+    end
+  end
+
+  assign bank_store = row_end && i_keep && !stopped;
+  assign bank_swap  = (first_change && i_resume) || bank_store;
+
+  bth_gmd_bank u_bank (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_begin    (i_begin),
+      .i_load     (i_load),
+      .i_ctx      (i_ctx),
+      .i_last_row (last_row),
+      .i_swap     (bank_swap),
+      .i_store    (bank_store),
+      .i_store_row(row_r),
+      .i_final    (row_final),
+      .i_clear    (stopped),
+      .o_full     (bank_full),
+      .o_free     (bank_free),
+      .o_next     (bank_next),
+      .o_busy     (o_bank_busy)
+  );
+
   assign o_out_valid = out_valid_r;
   assign o_out = out_r;
   assign o_busy = state_r != ST_IDLE;
-  assign o_done = finish;
-  assign o_stopped = finish && more_rows;
+  assign o_done = (finish && !(i_keep && !stopped)) || ((state_r == ST_STORE) && bank_free);
+  assign o_stopped = stopped;
 
 `ifndef SYNTHESIS
   property p_no_checkpoint_passed;
@@ -349,6 +414,13 @@ module bth_gmd_body
   endproperty
   a_start_idle :
   assert property (p_start_idle);
+
+  // A resume starts at a checkpoint it has not yet sent
+  property p_first_cp_new;
+    @(posedge i_clk) disable iff (!i_rst_n) i_start |-> (i_first_cp < i_cp_count);
+  endproperty
+  a_first_cp_new :
+  assert property (p_first_cp_new);
 
   property p_out_stable;
     @(posedge i_clk) disable iff (!i_rst_n)

@@ -102,6 +102,19 @@ package bth_gmd_pkg;
     sym_t [CHK_MAX:0] poly;
   } gmd_start_t;
 
+  // Body state bank, one word per context, row and register set
+  localparam int unsigned BANK_DEPTH = NUM_CTX * BODY_ROWS * 2;
+  localparam int unsigned BANK_ADDR_W = $clog2(BANK_DEPTH);
+
+  typedef logic [BANK_ADDR_W-1:0] bank_addr_t;
+
+  // Body row values of one register set
+  typedef struct packed {
+    lane_vec_t k;
+    lane_vec_t dlambda;
+    lane_vec_t lambda;
+  } body_set_t;
+
   // Multiply by alpha
   function automatic sym_t gf_times_alpha(sym_t value);
     return {value[SYM_W-2:0], 1'b0} ^ (value[SYM_W-1] ? sym_t'(FIELD_POLY) : sym_t'(0));

@@ -15,6 +15,9 @@ from words import codeword, corrupt, least_reliable  # noqa: E402
 SEED = 20261104
 LANES = algo.LANES
 RANDOM_PASSES = 160
+OP_DECODE = 0
+OP_RESUME = 1
+RESUME_BUDGET = 60
 
 
 def say(text):
@@ -39,14 +42,23 @@ def hexes(values):
 class Pass:
     """One soft pass with its inputs and every expected output."""
 
-    def __init__(self, name, code, word, rel, rng):
+    def __init__(self, name, code, word, rel, rng, order=None):
         for t in code.held():
             word[t] = 0
         self.name = name
         self.code = code
         self.word = word
         self.rel = rel
-        self.result = algo.soft_pass(code, word, rel)
+        if order is None:
+            self.result = algo.soft_pass(code, word, rel)
+        else:
+            self.result = algo.soft_pass_ordered(code, word, rel, order)
+        self.start = self.result.start
+        self.op = OP_DECODE
+        self.base_cps = 0
+        self.base_steps = 0
+        self.budget = 0
+        self.abort_after = -1
         self.tag = rng.randrange(16)
         self.queue = rng.randrange(4)
         self.slot = rng.randrange(24)
@@ -66,7 +78,7 @@ class Pass:
     def write(self, out):
         code = self.code
         result = self.result
-        start = result.start
+        start = self.start
         run = result.tail
         rows = (code.n + LANES - 1) // LANES
         tail = list(start.tail) + [0] * (LANES - len(start.tail))
@@ -75,7 +87,7 @@ class Pass:
         out.append(f"code {code.n} {code.ext} {code.check} {code.first_root} {code.punct:08x} "
                    f"{len(code.held())} {algo.last_attempt(code)} {len(run.script)} {len(run.checkpoints)} {rows}")
         out.append(f"job {self.tag} {self.queue} {self.slot} {self.policy} {self.thresh} {self.accept} "
-                   f"{self.park} {self.ctx}")
+                   f"{self.park} {self.ctx} {self.op} {self.base_cps} {self.budget} {self.abort_after}")
         out.append("tail " + hexes(tail))
         out.append("tau " + hexes(start.locations))
         out.append("sigma " + hexes(start.sigma))
@@ -87,7 +99,8 @@ class Pass:
         for checkpoint in run.checkpoints:
             values = run.values[checkpoint.m]
             out.append(f"tv {checkpoint.m} " + " ".join(hexes(v) for v in values))
-        for row, checkpoint, roots, values in algo.body_beats(code, start.tail, run.checkpoints, result.body):
+        for row, checkpoint, roots, values in algo.body_beats(code, start.tail, run.checkpoints[self.base_cps:],
+                                                              result.body):
             out.append(f"bv {row} {checkpoint.m} {roots:08x} " + " ".join(hexes(v) for v in values))
         for candidate in result.candidates:
             fields = [f"cand {candidate.m} {int(candidate.valid)}"]
@@ -250,6 +263,216 @@ def random_passes(rng, count):
     return passes
 
 
+class Chain:
+    """A word parked on a context and resumed in batches, with the true symbols it still holds back."""
+
+    def __init__(self, name, code, truth, word, rel, ctx, rng):
+        self.name = name
+        self.truth = truth
+        self.ctx = ctx
+        self.resumes = 0
+        self.first = Pass(f"{name}_park", code, word, rel, rng)
+        self.first.park = 1
+        self.first.ctx = ctx
+        self.parked = algo.park(code, self.first.word, self.first.rel, self.first.result)
+
+    @property
+    def held(self):
+        return self.parked.held
+
+    def resume(self, positions, rng, wrong=(), rels=None, budget=0):
+        """RESUME pass of the given positions, the wrong ones received with a flipped symbol."""
+        code = self.parked.code
+        positions = sorted(positions)
+        symbols = [self.truth[t] ^ (rng.randrange(1, 256) if t in wrong else 0) for t in positions]
+        if rels is None:
+            rels = [rng.randrange(16) for _ in positions]
+        mask = sum(1 << (t - code.k) for t in positions)
+        resumed = algo.resume(self.parked, symbols, rels, mask)
+        after = resumed.parked
+        tail = resumed.order
+        order = [t for t in range(code.n) if t not in set(tail)] + tail
+        self.resumes += 1
+        one = Pass(f"{self.name}_resume_{self.resumes}", resumed.code, list(after.word), list(after.rel), rng, order)
+        one.op = OP_RESUME
+        one.ctx = self.ctx
+        one.base_cps = len(self.parked.checkpoints)
+        one.base_steps = len(self.parked.script)
+        one.budget = budget
+        one.start = resumed.start
+        self.check_resume(one, resumed)
+        self.parked = after
+        return one
+
+    def check_resume(self, one, resumed):
+        """The model's resume must equal its fresh pass in the resume order, as the test assumes."""
+        fresh = one.result
+        same_start = (fresh.start.tail == resumed.start.tail
+                      and list(fresh.start.locator) == list(resumed.start.locator)
+                      and all((getattr(fresh.start, name) == getattr(resumed.start, name)).all()
+                              for name in ("locations", "sigma", "derivative")))
+        script = [s.encode() for s in fresh.tail.script]
+        same_run = (script[:one.base_steps] == [s.encode() for s in self.parked.script]
+                    and script[one.base_steps:] == [s.encode() for s in resumed.tail.script]
+                    and fresh.tail.checkpoints[:one.base_cps] == self.parked.checkpoints
+                    and fresh.tail.checkpoints[one.base_cps:] == resumed.tail.checkpoints)
+        same_body = all((fresh.body[c.m][i] == resumed.body[c.m][i]).all()
+                        for c in resumed.tail.checkpoints for i in range(3))
+        if not (same_start and same_run and same_body):
+            sys.exit(f"gen-gmd: FAIL: {one.name}: model resume differs from its fresh pass")
+
+
+def noise_passes(rng, count, busy, prefix):
+    """First passes between the parks and resumes, parked on other contexts or holding none."""
+    passes = []
+    for index in range(count):
+        code = random_code(rng)
+        rel = [rng.randrange(16) for _ in range(code.n)]
+        word = codeword(code, rng)
+        corrupt(word, rng.sample(range(code.n), rng.randint(0, code.check // 2 + 1)), rng)
+        one = Pass(f"{prefix}_other_{index}", code, word, rel, rng)
+        if one.park and one.ctx in busy:
+            # Only a parked job may name a busy context, so this pass holds none
+            one.park = 0
+        passes.append(one)
+    return passes
+
+
+def held_word(code, rng, errors, weak=False):
+    """A codeword, the received word with errors at received positions, and its reliabilities."""
+    truth = codeword(code, rng)
+    word = list(truth)
+    rel = [rng.randint(8, 15) if weak else rng.randrange(16) for _ in range(code.n)]
+    received = [t for t in range(code.n) if t not in set(code.held())]
+    wrong = rng.sample(received, errors)
+    corrupt(word, wrong, rng)
+    if weak:
+        for t in wrong:
+            rel[t] = rng.randint(0, 6)
+    return truth, word, rel
+
+
+def budget_chain(rng, ctx, errors, extra):
+    """RS(255,223) with the last 8 check symbols held back, resumed with all 8 at a given extra step count.
+
+    The new symbols are right, except on a clean word, where all 8 are wrong.
+    """
+    code = algo.Code(255, 32, rng.randrange(256), 0xFF << 24)
+    for _ in range(50):
+        truth, word, rel = held_word(code, rng, errors, weak=True)
+        for t in code.held():
+            word[t] = 0
+        probe = algo.park(code, word, rel, algo.soft_pass(code, word, rel))
+        wrong = set(code.held()) if errors == 0 else set()
+        symbols = [truth[t] ^ (0x5A if t in wrong else 0) for t in code.held()]
+        rels = [rng.randint(8, 15) for _ in code.held()]
+        resumed = algo.resume(probe, symbols, rels, 0xFF << 24)
+        if len(resumed.tail.script) == extra:
+            chain = Chain(f"budget_{extra}_ctx_{ctx}", code, truth, word, rel, ctx, rng)
+            chain.truth = [v ^ (0x5A if t in wrong else 0) for t, v in enumerate(truth)]
+            return chain, chain.resume(code.held(), rng, rels=rels, budget=RESUME_BUDGET if extra <= 8 else 0)
+    sys.exit(f"gen-gmd: FAIL: no RS(255,223) word resumes with {extra} extra steps")
+
+
+def resume_passes(rng):
+    """Parks and resumes in one order that the testbench keeps, other passes in between."""
+    passes = []
+    busy = set()
+
+    def other(count, prefix):
+        passes.extend(noise_passes(rng, count, busy, prefix))
+
+    # The target case of 8 extra steps on 8 rows, new attempts without a step, and a long continuation
+    for ctx, errors, extra in [(3, 14, 8), (9, 14, 8), (4, 12, 0), (11, 0, 40)]:
+        chain, last = budget_chain(rng, ctx, errors, extra)
+        passes.append(chain.first)
+        busy.add(ctx)
+        other(2, chain.name)
+        passes.append(last)
+        busy.discard(ctx)
+
+    # Several resumes of one word, the first leaving the last attempt as it was
+    code = algo.Code(255, 32, rng.randrange(256), 0xFF << 24)
+    truth, word, rel = held_word(code, rng, 10, weak=True)
+    chain = Chain("batches", code, truth, word, rel, 5, rng)
+    passes.append(chain.first)
+    busy.add(5)
+    other(2, "batches")
+    passes.append(chain.resume([rng.choice(chain.held)], rng))
+    if passes[-1].base_cps != len(passes[-1].result.tail.checkpoints):
+        sys.exit("gen-gmd: FAIL: one arrived symbol of eight made a new attempt")
+    other(1, "batches")
+    passes.append(chain.resume(rng.sample(chain.held, 3), rng))
+    passes.append(chain.resume(rng.sample(chain.held, 2), rng))
+    other(1, "batches")
+    passes.append(chain.resume(chain.held, rng))
+
+    # Reuse of the context by a new word, which parks and resumes again
+    code = algo.Code(200, 20, rng.randrange(256), 0b1111 << 16)
+    truth, word, rel = held_word(code, rng, 7)
+    chain = Chain("reuse", code, truth, word, rel, 5, rng)
+    passes.append(chain.first)
+    other(1, "reuse")
+    passes.append(chain.resume(chain.held, rng))
+    busy.discard(5)
+
+    # Two contexts interleaved, n = 256 and odd d-1 with every check symbol held back
+    ext_code = algo.Code(256, 17, rng.randrange(256), ((1 << 17) - 1) & ~(1 << 16))
+    truth, word, rel = held_word(ext_code, rng, 4)
+    ext_chain = Chain("ext", ext_code, truth, word, rel, 0, rng)
+    all_code = algo.Code(120, 15, rng.randrange(256), (1 << 15) - 1)
+    truth, word, rel = held_word(all_code, rng, 3)
+    all_chain = Chain("all_held", all_code, truth, word, rel, 15, rng)
+    passes += [ext_chain.first, all_chain.first]
+    busy |= {0, 15}
+    other(2, "pair")
+    passes.append(all_chain.resume(rng.sample(all_chain.held, 6), rng))
+    passes.append(ext_chain.resume(rng.sample(ext_chain.held, 7), rng, wrong={ext_chain.held[2]}))
+    other(1, "pair")
+    passes.append(ext_chain.resume(ext_chain.held[:5], rng))
+    passes.append(all_chain.resume(all_chain.held, rng))
+    passes.append(ext_chain.resume(ext_chain.held, rng))
+    busy -= {0, 15}
+
+    # The extension symbol held back with one other, n = 256 and d-1 even
+    ext_code = algo.Code(256, 12, rng.randrange(256), 1 << 11 | 1 << 3)
+    truth, word, rel = held_word(ext_code, rng, 2)
+    chain = Chain("ext_last", ext_code, truth, word, rel, 7, rng)
+    passes.append(chain.first)
+    busy.add(7)
+    passes.append(chain.resume([ext_code.k + 11], rng))
+    passes.append(chain.resume(chain.held, rng))
+    busy.discard(7)
+
+    # Random chains on random contexts, resumed in random batches
+    free = [c for c in range(16) if c not in busy]
+    rng.shuffle(free)
+    pending = []
+    for index in range(6):
+        code = random_code(rng)
+        while not code.held():
+            code = random_code(rng)
+        truth, word, rel = held_word(code, rng, rng.randint(0, code.check // 2))
+        pending.append(Chain(f"chain_{index}", code, truth, word, rel, free[index], rng))
+    waiting = []
+    while pending or waiting:
+        if pending and (not waiting or rng.random() < 0.4):
+            chain = pending.pop()
+            passes.append(chain.first)
+            busy.add(chain.ctx)
+            waiting.append(chain)
+        elif rng.random() < 0.3:
+            other(1, "chains")
+        else:
+            chain = rng.choice(waiting)
+            batch = rng.sample(chain.held, rng.randint(1, len(chain.held)))
+            passes.append(chain.resume(batch, rng, wrong=set(rng.sample(batch, rng.randint(0, len(batch))))))
+            if not chain.held:
+                waiting.remove(chain)
+                busy.discard(chain.ctx)
+    return passes
+
+
 def write_set(folder, name, passes):
     lines = [f"passes {len(passes)}"]
     for one in passes:
@@ -272,6 +495,7 @@ def main():
     write_set(args.out, "worst", worst_case_passes(rng))
     write_set(args.out, "special", special_passes(rng))
     write_set(args.out, "random", random_passes(rng, args.passes))
+    write_set(args.out, "resume", resume_passes(rng))
     say("done")
 
 

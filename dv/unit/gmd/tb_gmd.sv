@@ -33,6 +33,10 @@ module tb_gmd;
     int accept;
     int park;
     int ctx;
+    int op;
+    int base_cps;
+    int budget;
+    int abort_after;
     byte unsigned tail[LANES];
     byte unsigned tau[LANES];
     byte unsigned sigma[LANES];
@@ -137,6 +141,8 @@ module tb_gmd;
   int tail_cycles_max;
   int body_cycles_max;
   int pass_cycles_max;
+  int kept_cycles_max;
+  int resume_cycles_max;
 
   function automatic void fail(string message);
     $display("FAIL: [%s] %s (cycle %0d)", set_name, message, cycle);
@@ -283,7 +289,7 @@ module tb_gmd;
       expect_token(fd, "job");
       if ($fscanf(
               fd,
-              "%d %d %d %d %d %d %d %d",
+              "%d %d %d %d %d %d %d %d %d %d %d %d",
               p.tag,
               p.queue,
               p.slot,
@@ -291,8 +297,12 @@ module tb_gmd;
               p.thresh,
               p.accept,
               p.park,
-              p.ctx
-          ) != 8) begin
+              p.ctx,
+              p.op,
+              p.base_cps,
+              p.budget,
+              p.abort_after
+          ) != 12) begin
         $fatal(1, "FAIL: bad job line in %s", p.name);
       end
       expect_token(fd, "tail");
@@ -342,7 +352,10 @@ module tb_gmd;
         end
         read_bytes(fd, p.tail_values, TAIL_VALUES, "tail value");
       end
-      for (int b = 0; b < p.rows * p.checkpoints; b++) begin
+      if (p.base_cps < 0 || p.base_cps > p.checkpoints) begin
+        $fatal(1, "FAIL: bad base checkpoint count in %s", p.name);
+      end
+      for (int b = 0; b < body_beats(p); b++) begin
         int body_row;
         int m;
         expect_token(fd, "bv");
@@ -379,13 +392,22 @@ module tb_gmd;
     $display("tb_gmd: [%s] loaded %0d passes", name, passes.size());
   endtask
 
+  // Body beats of a pass, one per row and checkpoint from the base count on
+  function automatic int row_beats(gmd_pass p);
+    return p.checkpoints - p.base_cps;
+  endfunction
+
+  function automatic int body_beats(gmd_pass p);
+    return p.rows * row_beats(p);
+  endfunction
+
   // Record of a pass as bth_newt hands it over
   function automatic tail_rec_t record_of(gmd_pass p);
     tail_rec_t r;
     r = '0;
     r.hdr.tag = tag_t'(p.tag);
     r.hdr.queue_id = queue_t'(p.queue);
-    r.hdr.op = OP_DECODE;
+    r.hdr.op = (p.op != 0) ? OP_RESUME : OP_DECODE;
     r.hdr.profile.n = len_t'(p.n);
     r.hdr.profile.ext = p.ext[0];
     r.hdr.profile.check = chk_t'(p.check);
@@ -475,9 +497,14 @@ module tb_gmd;
     hdr_seen++;
     if (hdr.hdr != r.hdr || hdr.slot != r.slot || hdr.held != r.held || hdr.tail != r.tail ||
         hdr.synd != r.synd || hdr.rel_sum != r.rel_sum || hdr.tail_rel != r.tail_rel ||
-        hdr.m_max != attempt_t'(current.m_max)) begin
+        hdr.m_max != attempt_t'(current.m_max) || hdr.base_cps != cp_count_t'(current.base_cps)) begin
       fail($sformatf(
-           "%s: pass header differs, m_max %0d expected %0d", current.name, hdr.m_max, current.m_max
+           "%s: pass header differs, m_max %0d base %0d expected %0d %0d",
+           current.name,
+           hdr.m_max,
+           hdr.base_cps,
+           current.m_max,
+           current.base_cps
            ));
     end
   endfunction
@@ -536,18 +563,20 @@ module tb_gmd;
 
   function automatic void check_body();
     int b;
+    int c;
     b = body_seen;
     beats_checked++;
-    if (b >= current.rows * current.checkpoints) begin
+    if (b >= body_beats(current)) begin
       fail($sformatf("%s: extra body beat", current.name));
       return;
     end
     body_seen++;
+    c = current.base_cps + b % row_beats(current);
     if (body_beat.row != body_row_t'(current.body_row[b]) ||
         body_beat.cp.m != attempt_t'(current.body_m[b]) ||
-        body_beat.cp.steps != step_count_t'(current.cp_steps[b%current.checkpoints]) ||
-        body_beat.cp.low != reg_set_e'(current.cp_low[b%current.checkpoints]) ||
-        body_beat.cp.order != order_t'(current.cp_order[b%current.checkpoints])) begin
+        body_beat.cp.steps != step_count_t'(current.cp_steps[c]) ||
+        body_beat.cp.low != reg_set_e'(current.cp_low[c]) ||
+        body_beat.cp.order != order_t'(current.cp_order[c])) begin
       fail($sformatf(
            "%s: body beat %0d is row %0d m %0d, expected %0d %0d",
            current.name,
@@ -602,7 +631,7 @@ module tb_gmd;
   // Emitted value of a position in the body at checkpoint c
   function automatic byte unsigned body_value(gmd_pass p, int c, int value, int position);
     int beat;
-    beat = (position / LANES) * p.checkpoints + c;
+    beat = (position / LANES) * row_beats(p) + c - p.base_cps;
     return seen_body[beat*BODY_VALUES+(position%LANES)*3+value];
   endfunction
 
@@ -630,6 +659,12 @@ module tb_gmd;
       byte unsigned erased_values[$];
       m = p.cp_m[c];
       valid = 1'b0;
+
+      // The body rows of a resume report only the new attempts
+      if (c < p.base_cps) begin
+        fix += p.cand_errors[c] + p.cand_erased[c];
+        continue;
+      end
       candidates_checked++;
 
       // Tail and body agree on the tail positions
@@ -656,7 +691,7 @@ module tb_gmd;
         end
         for (int r = 0; r < p.rows; r++) begin
           for (int i = 0; i < LANES; i++) begin
-            if (seen_roots[r*p.checkpoints+c][i]) begin
+            if (seen_roots[r*row_beats(p)+c-p.base_cps][i]) begin
               head_positions.push_back(r * LANES + i);
             end
           end
@@ -833,8 +868,10 @@ module tb_gmd;
   task automatic run_pass(gmd_pass p, int gap, int abort_after, bit measure);
     int waited;
     int body_rows_seen;
+    int per_row;
     bit aborted;
     begin_pass(p);
+    per_row = (row_beats(p) > 0) ? row_beats(p) : 1;
     abort_tags = '0;
     for (int t = 0; t < NUM_TAGS; t++) begin
       if (t != p.tag && chance(other_abort_pct)) begin
@@ -866,7 +903,7 @@ module tb_gmd;
       if (abort_after >= 0 && waited == abort_after) begin
         abort_tags[p.tag] = 1'b1;
         aborted = 1'b1;
-        body_rows_seen = body_seen / p.checkpoints;
+        body_rows_seen = body_seen / per_row;
       end
       @(negedge clk);
       waited++;
@@ -885,12 +922,10 @@ module tb_gmd;
            p.checkpoints
            ));
     end
-    if (!aborted && body_seen != p.rows * p.checkpoints) begin
-      fail($sformatf("%s: %0d body beats, expected %0d", p.name, body_seen, p.rows * p.checkpoints
-           ));
+    if (!aborted && body_seen != body_beats(p)) begin
+      fail($sformatf("%s: %0d body beats, expected %0d", p.name, body_seen, body_beats(p)));
     end
-    if (aborted && ((body_seen % p.checkpoints) != 0 || body_seen / p.checkpoints >
-                    body_rows_seen + 2)) begin
+    if (aborted && ((body_seen % per_row) != 0 || body_seen / per_row > body_rows_seen + 2)) begin
       fail($sformatf(
            "%s: aborted with %0d body beats after %0d rows", p.name, body_seen, body_rows_seen));
     end
@@ -907,7 +942,7 @@ module tb_gmd;
     end_ready = 1'b0;
     if (!end_seen) begin
       fail($sformatf("%s: end beat not taken", p.name));
-    end else if (end_taken.aborted != (body_seen != p.rows * p.checkpoints) ||
+    end else if (end_taken.aborted != (body_seen != body_beats(p)) ||
                  end_taken.steps != step_count_t'(p.steps) ||
                  end_taken.checkpoints != cp_count_t'(p.checkpoints)) begin
       fail($sformatf(
@@ -916,14 +951,14 @@ module tb_gmd;
            end_taken.aborted,
            end_taken.steps,
            end_taken.checkpoints,
-           body_seen != p.rows * p.checkpoints,
+           body_seen != body_beats(p),
            p.steps,
            p.checkpoints
            ));
     end
     if (abort_after >= 0) begin
       $display("tb_gmd: [%s] %s ended after %0d of %0d rows, %0d rows sent when the tag aborted",
-               set_name, p.name, body_seen / p.checkpoints, p.rows, body_rows_seen);
+               set_name, p.name, body_seen / per_row, p.rows, body_rows_seen);
     end
     @(negedge clk);
     if (busy) begin
@@ -944,7 +979,8 @@ module tb_gmd;
                set_name, p.name, p.steps, tail_cycles, body_cycles, pass_cycles);
       if (tail_cycles > tail_cycles_max) tail_cycles_max = tail_cycles;
       if (body_cycles > body_cycles_max) body_cycles_max = body_cycles;
-      if (pass_cycles > pass_cycles_max) pass_cycles_max = pass_cycles;
+      if (p.park != 0 && pass_cycles > kept_cycles_max) kept_cycles_max = pass_cycles;
+      if (p.park == 0 && pass_cycles > pass_cycles_max) pass_cycles_max = pass_cycles;
       if (p.n == 255 && p.check == 32 &&
           (tail_cycles > TAIL_BUDGET || body_cycles > BODY_BUDGET)) begin
         fail($sformatf(
@@ -957,8 +993,35 @@ module tb_gmd;
              ));
       end
     end
+
+    // Report the continuation of an RS(255,223) resume from the end of its tail row
+    if (p.op != 0 && p.n == 255 && p.check == 32 && !aborted) begin
+      report_resume(p);
+    end
     passes_checked++;
   endtask
+
+  function automatic void report_resume(gmd_pass p);
+    int cycles;
+    if (body_beats(p) == 0) begin
+      $display("tb_gmd: [%s] %s resumes with no new attempt, no body row run", set_name, p.name);
+      if (body_done_cycle >= 0) begin
+        fail($sformatf("%s: body rows ran without a new attempt", p.name));
+      end
+      return;
+    end
+    cycles = body_done_cycle - tail_done_cycle;
+    $display("tb_gmd: [%s] %s resumes at step %0d of %0d, checkpoint %0d of %0d, body rows done %0d cycles after the tail row",
+             set_name, p.name, p.cp_steps[p.base_cps-1], p.steps, p.base_cps, p.checkpoints,
+             cycles);
+    if (cycles > resume_cycles_max && p.budget > 0) begin
+      resume_cycles_max = cycles;
+    end
+    if (p.budget > 0 && cycles > p.budget) begin
+      fail($sformatf("%s: body rows done %0d cycles after the tail row, budget %0d", p.name,
+                     cycles, p.budget));
+    end
+  endfunction
 
   task automatic apply_reset();
     rst_n = 1'b0;
@@ -979,11 +1042,12 @@ module tb_gmd;
     set_name = name;
     load_set(name, passes);
     start_beats = beats_checked;
-    hold_ready = (ready >= 100);
     other_abort_pct = abort_pct;
     foreach (passes[i]) begin
+      // Take every beat at once in a pass with a cycle budget
+      hold_ready = (ready >= 100) || (passes[i].budget > 0);
       ready_pct = (ready > 0) ? ready : 30 + int'($urandom % 71);
-      run_pass(passes[i], int'($urandom % 3), -1, measure);
+      run_pass(passes[i], int'($urandom % 3), passes[i].abort_after, measure);
       if (i % 40 == 39) begin
         $display("tb_gmd: [%s] %0d of %0d passes checked", name, i + 1, passes.size());
       end
@@ -1047,6 +1111,8 @@ module tb_gmd;
     tail_cycles_max = 0;
     body_cycles_max = 0;
     pass_cycles_max = 0;
+    kept_cycles_max = 0;
+    resume_cycles_max = 0;
     have_current = 1'b0;
     abort_tags = '0;
     rec = '0;
@@ -1058,6 +1124,7 @@ module tb_gmd;
     run_set("worst", 100, 0, 1'b1);
     run_set("special", 60, 10, 1'b0);
     run_set("random", 0, 10, 1'b0);
+    run_set("resume", 0, 10, 1'b0);
     run_resets();
     run_aborts();
 
@@ -1065,6 +1132,9 @@ module tb_gmd;
              beats_checked, candidates_checked, valid_candidates);
     $display("tb_gmd: worst RS(255,223) tail row %0d cycles, body rows %0d cycles, pass %0d cycles",
              tail_cycles_max, body_cycles_max, pass_cycles_max);
+    $display("tb_gmd: worst RS(255,223) pass holding a context %0d cycles", kept_cycles_max);
+    $display("tb_gmd: worst RS(255,223) resume of 8 extra steps, body rows done %0d cycles after the tail row",
+             resume_cycles_max);
     if (mismatches != 0 || passes_checked == 0 || valid_candidates == 0) begin
       $fatal(1, "FAIL: %0d mismatches", mismatches);
     end
