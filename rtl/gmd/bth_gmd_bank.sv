@@ -136,9 +136,14 @@ module bth_gmd_bank
     end
   end
 
-  assign o_full = (slot_r[SET_A] == SLOT_FULL) && (slot_r[SET_B] == SLOT_FULL);
+  // Hand set B over straight from the RAM as it arrives, which saves a cycle a row
+  logic landing_b;
+
+  assign landing_b = read_valid_r && (read_set_r == SET_B);
+  assign o_full = (slot_r[SET_A] == SLOT_FULL) && ((slot_r[SET_B] == SLOT_FULL) || landing_b);
   assign o_free = (slot_r[SET_A] != SLOT_STORE) && ((slot_r[SET_B] != SLOT_STORE) || write_b);
-  assign o_next = shadow_r;
+  assign o_next[SET_A] = shadow_r[SET_A];
+  assign o_next[SET_B] = landing_b ? ram_rdata : shadow_r[SET_B];
   assign o_busy = ram_enable || read_valid_r;
 
 `ifndef SYNTHESIS
@@ -148,9 +153,9 @@ module bth_gmd_bank
   a_begin_idle :
   assert property (p_begin_idle);
 
-  // A swap never meets a load in flight, and a store never overwrites one not yet written
+  // A swap meets no load in flight but the last, and no store not yet written
   property p_swap_settled;
-    @(posedge i_clk) disable iff (!i_rst_n) i_swap |-> !read_valid_r && o_free;
+    @(posedge i_clk) disable iff (!i_rst_n) i_swap |-> (!read_valid_r || o_full) && o_free;
   endproperty
   a_swap_settled :
   assert property (p_swap_settled);

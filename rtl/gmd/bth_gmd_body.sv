@@ -41,8 +41,7 @@ module bth_gmd_body
   typedef enum logic [1:0] {
     ST_IDLE,
     ST_LOAD,
-    ST_ROW,
-    ST_STORE
+    ST_ROW
   } state_e;
 
   typedef logic [ROW_POS_W-1:0] row_pos_t;
@@ -230,11 +229,6 @@ module bth_gmd_body
         end
         ST_ROW: begin
           if (finish) begin
-            state_r <= (i_keep && !stopped) ? ST_STORE : ST_IDLE;
-          end
-        end
-        ST_STORE: begin
-          if (bank_free) begin
             state_r <= ST_IDLE;
           end
         end
@@ -387,7 +381,7 @@ module bth_gmd_body
   assign o_out_valid = out_valid_r;
   assign o_out = out_r;
   assign o_busy = state_r != ST_IDLE;
-  assign o_done = (finish && !(i_keep && !stopped)) || ((state_r == ST_STORE) && bank_free);
+  assign o_done = finish;
   assign o_stopped = stopped;
 
 `ifndef SYNTHESIS

@@ -416,6 +416,24 @@ def resume_passes(rng):
     passes.append(chain.resume(chain.held, rng))
     busy.discard(5)
 
+    # A resume aborted in its body rows frees the context, and a new word parks there
+    code = algo.Code(255, 32, rng.randrange(256), 0xFF << 24)
+    truth, word, rel = held_word(code, rng, 14, weak=True)
+    chain = Chain("aborted", code, truth, word, rel, 6, rng)
+    passes.append(chain.first)
+    busy.add(6)
+    other(1, "aborted")
+    stopped = chain.resume(chain.held, rng)
+    stopped.abort_after = len(stopped.result.tail.script) + 30
+    passes.append(stopped)
+    code = algo.Code(255, 32, rng.randrange(256), 0x0F << 28)
+    truth, word, rel = held_word(code, rng, 13, weak=True)
+    chain = Chain("after_abort", code, truth, word, rel, 6, rng)
+    passes.append(chain.first)
+    other(1, "after_abort")
+    passes.append(chain.resume(chain.held, rng))
+    busy.discard(6)
+
     # Two contexts interleaved, n = 256 and odd d-1 with every check symbol held back
     ext_code = algo.Code(256, 17, rng.randrange(256), ((1 << 17) - 1) & ~(1 << 16))
     truth, word, rel = held_word(ext_code, rng, 4)
@@ -480,7 +498,9 @@ def write_set(folder, name, passes):
     (folder / f"{name}.vec").write_text("\n".join(lines) + "\n")
     steps = [len(p.result.tail.script) for p in passes]
     valid = sum(1 for p in passes for c in p.result.candidates if c.valid)
-    say(f"{name}: {len(passes)} passes, steps {min(steps)} to {max(steps)}, {valid} valid candidates")
+    resumes = sum(1 for p in passes if p.op == OP_RESUME)
+    say(f"{name}: {len(passes)} passes ({resumes} resumes), steps {min(steps)} to {max(steps)}, "
+        f"{valid} valid candidates")
 
 
 def main():
