@@ -1,4 +1,4 @@
-// Erasure decoder of the soft pass
+// Starting values of the soft pass
 
 module bth_newt
   import bth_pkg::*;
@@ -12,6 +12,7 @@ module bth_newt
     input  rel_t      [CHK_MAX-1:0] i_tail_rel,
     input  chk_t                    i_tail_count,
     input  rel_sum_t                i_rel_sum,
+    input  resume_lanes_t           i_resume,
     output logic                    o_rec_valid,
     input  logic                    i_rec_ready,
     output tail_rec_t               o_rec,
@@ -24,15 +25,52 @@ module bth_newt
   localparam int unsigned COEFS = CHK_MAX + 1;
   localparam pos_t EXT_POSITION = pos_t'(N_MAX - 1);
 
+  // Four bank rows a context, each a vector of one value per lane
+  localparam int unsigned BANK_ROWS = 4;
+  localparam int unsigned BANK_ROW_W = $clog2(BANK_ROWS);
+  localparam int unsigned BANK_DEPTH = NUM_CTX * BANK_ROWS;
+  localparam int unsigned BANK_WIDTH = LANES * SYM_W;
+  localparam int unsigned LOAD_STEPS = BANK_ROWS + 1;
+  localparam int unsigned DISTANCE_W = CHK_IDX_W;
+
   typedef logic [CHK_IDX_W-1:0] lane_t;
   typedef logic [CHK_MAX-1:0] lane_mask_t;
+  typedef logic [BANK_ROW_W-1:0] bank_row_t;
+  typedef logic [BANK_ROWS-1:0] bank_rows_t;
+  typedef sym_t [LANES-1:0] bank_data_t;
 
-  typedef enum logic [1:0] {
+  // Rows in the order a RESUME reads them
+  localparam bank_row_t ROW_DERIV = bank_row_t'(0);
+  localparam bank_row_t ROW_TAU = bank_row_t'(1);
+  localparam bank_row_t ROW_POLY = bank_row_t'(2);
+  localparam bank_row_t ROW_SIGMA = bank_row_t'(3);
+  localparam bank_rows_t EARLY_ROWS = bank_rows_t'((1 << ROW_TAU) | (1 << ROW_POLY));
+  localparam bank_rows_t LATE_ROWS = bank_rows_t'((1 << ROW_DERIV) | (1 << ROW_SIGMA));
+
+  typedef enum logic [2:0] {
     ST_IDLE,
     ST_BUILD,
     ST_DIVIDE,
+    ST_LOAD,
     ST_DONE
   } state_e;
+
+  // Exponent (n'-1-t)(b+d-2) mod 255 of a check position, from its distance to the end
+  function automatic sym_t scale_exp(logic [DISTANCE_W-1:0] distance, sym_t scale);
+    logic [2*SYM_W-1:0] product;
+    logic [SYM_W:0] sum;
+    product = (2 * SYM_W)'(distance) * (2 * SYM_W)'(scale);
+    sum = {1'b0, product[2*SYM_W-1:SYM_W]} + {1'b0, product[SYM_W-1:0]};
+    return sum[SYM_W-1:0] + sym_t'(sum[SYM_W]);
+  endfunction
+
+  // Exponent b+d-2 mod 255 of the dual multipliers
+  function automatic sym_t scale_base(sym_t first_root, chk_t check);
+    logic [SYM_W:0] sum;
+    sum = (SYM_W + 1)'(first_root) + (SYM_W + 1)'(check) - (SYM_W + 1)'(1);
+    return (sum >= (SYM_W + 1)'(FIELD_ORDER)) ? sym_t'(sum - (SYM_W + 1)'(FIELD_ORDER)) :
+        sym_t'(sum);
+  endfunction
 
   state_e state_r;
   state_e state_nxt;
@@ -41,6 +79,10 @@ module bth_newt
   logic build_last;
   logic dividing;
   logic divide_last;
+  logic resume_req;
+  logic loading;
+  logic load_run;
+  logic load_last;
 
   // Job fields
   job_hdr_t hdr_r;
@@ -81,16 +123,52 @@ module bth_newt
   sym_t [CHK_MAX-1:0] quot_product;
   sym_t [CHK_MAX-1:0] deriv_product;
 
+  // RESUME lanes: source lane in the bank, and the new symbol on its way to sigma
+  lane_t [CHK_MAX-1:0] source_r;
+  sym_t [CHK_MAX-1:0] value_r;
+  sym_t [CHK_MAX-1:0] value_factor;
+  sym_t [CHK_MAX-1:0] value_product;
+  sym_t scale_r;
+  logic [DISTANCE_W-1:0] distance[CHK_MAX];
+
+  // Start bank
+  bank_rows_t pending_r;
+  bank_rows_t pending_nxt;
+  bank_rows_t store_rows;
+  bank_row_t store_row;
+  ctx_t late_ctx_r;
+  ctx_t store_ctx;
+  logic storing;
+  logic early_stored;
+  logic early_final;
+  logic late_final;
+  logic load_read;
+  logic bank_enable;
+  logic [$clog2(BANK_DEPTH)-1:0] bank_addr;
+  bank_data_t bank_wdata;
+  bank_data_t bank_rdata;
+  bank_data_t bank_lane;
+
   // Handshakes, held off while reset is asserted
+  // A new job also waits for T and the locations of a job that holds a context to be stored,
+  // because it clears them at acceptance.
   assign accept = o_req_ready && i_req_valid;
-  assign o_req_ready = i_rst_n && ((state_r == ST_IDLE) || (state_r == ST_DONE && i_rec_ready));
+  assign o_req_ready = i_rst_n && early_stored &&
+      ((state_r == ST_IDLE) || (state_r == ST_DONE && i_rec_ready));
   assign o_rec_valid = i_rst_n && (state_r == ST_DONE);
-  assign o_busy = i_rst_n && (state_r != ST_IDLE);
+  assign o_busy = i_rst_n && ((state_r != ST_IDLE) || (pending_r != '0));
+  assign resume_req = (i_req.hdr.op == OP_RESUME);
 
   assign building = (state_r == ST_BUILD);
   assign build_last = building && (step_r == count_r);
   assign dividing = (state_r == ST_DIVIDE);
   assign divide_last = dividing && (step_r == count_r);
+
+  // Load a RESUME's rows once the last job's rows are stored
+  assign loading = (state_r == ST_LOAD);
+  assign load_run = loading && ((pending_r == '0) || (step_r != '0));
+  assign load_read = load_run && (step_r < chk_t'(BANK_ROWS));
+  assign load_last = load_run && (step_r == chk_t'(LOAD_STEPS - 1));
 
   // Mark the lanes of the tail
   always_comb begin
@@ -105,7 +183,7 @@ module bth_newt
     case (state_r)
       ST_IDLE: begin
         if (accept) begin
-          state_nxt = ST_BUILD;
+          state_nxt = resume_req ? ST_LOAD : ST_BUILD;
         end
       end
       ST_BUILD: begin
@@ -118,9 +196,14 @@ module bth_newt
           state_nxt = ST_DONE;
         end
       end
+      ST_LOAD: begin
+        if (load_last) begin
+          state_nxt = ST_DONE;
+        end
+      end
       ST_DONE: begin
         if (accept) begin
-          state_nxt = ST_BUILD;
+          state_nxt = resume_req ? ST_LOAD : ST_BUILD;
         end else if (i_rec_ready) begin
           state_nxt = ST_IDLE;
         end
@@ -148,20 +231,22 @@ module bth_newt
       count_r <= i_tail_count;
       active_r <= active;
       offset_r <= sym_t'(len_t'(N_MAX) - cyclic_len(i_req.hdr.profile.n, i_req.hdr.profile.ext));
+      scale_r <= scale_base(i_req.hdr.profile.first_root, i_req.hdr.profile.check);
       for (int lane = 0; lane < CHK_MAX; lane++) begin
         tail_r[lane] <= active[lane] ? i_tail[lane] : '0;
         tail_rel_r[lane] <= active[lane] ? i_tail_rel[lane] : '0;
+        source_r[lane] <= i_resume.source[lane];
       end
     end
   end
 
-  // Count the build steps 0..d-1, then the division steps 1..d-1
+  // Count the build steps 0..d-1, then the division steps 1..d-1, or the load steps
   always_ff @(posedge i_clk) begin
     if (accept) begin
       step_r <= '0;
     end else if (build_last) begin
       step_r <= chk_t'(1);
-    end else if (building || dividing) begin
+    end else if (building || dividing || load_run) begin
       step_r <= step_r + chk_t'(1);
     end
   end
@@ -202,6 +287,8 @@ module bth_newt
         tau_r[lane] <= '0;
       end else if (building && !build_last && lane_t'(step_r) == lane_t'(lane)) begin
         tau_r[lane] <= tau_new;
+      end else if (load_run && step_r == chk_t'(ROW_TAU) + chk_t'(1)) begin
+        tau_r[lane] <= bank_lane[lane];
       end
     end
   end
@@ -251,26 +338,140 @@ module bth_newt
         end else begin
           poly_r[coef] <= poly_r[coef-1] ^ shared_product[coef];
         end
+      end else if (load_run && step_r == chk_t'(ROW_POLY) + chk_t'(1)) begin
+        poly_r[coef] <= (coef < LANES) ? bank_rdata[coef] : sym_t'(count_r == chk_t'(CHK_MAX));
       end
     end
   end
 
   // Divide T by (x - tau_j) on every tail lane
   // The quotient starts at T_(d-1) = 1, and sigma and T' trail it by one coefficient to keep one
-  // multiply per path. Lanes past the tail start at 0, so their multipliers stay still.
+  // multiply per path. Lanes past the tail start at 0, so their multipliers stay still. Sigma
+  // and T' are cleared only when the division starts, because the bank may still be storing the
+  // last job's values while T is built.
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < CHK_MAX; lane++) begin
       if (accept) begin
-        quot_r[lane]  <= sym_t'(active[lane]);
-        sigma_r[lane] <= '0;
-        deriv_r[lane] <= '0;
+        quot_r[lane] <= sym_t'(active[lane]);
       end else if (dividing && active_r[lane]) begin
-        quot_r[lane]  <= quot_product[lane] ^ coef_value;
-        sigma_r[lane] <= sigma_r[lane] ^ shared_product[lane];
-        deriv_r[lane] <= deriv_product[lane] ^ quot_r[lane];
+        quot_r[lane] <= quot_product[lane] ^ coef_value;
+      end else if (load_run && step_r == '0) begin
+        quot_r[lane] <= (hdr_r.profile.ext && tail_r[lane] == EXT_POSITION) ? '0 :
+            scale_exp(distance[lane], scale_r);
       end
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < CHK_MAX; lane++) begin
+      if (build_last) begin
+        sigma_r[lane] <= '0;
+        deriv_r[lane] <= '0;
+      end else if (dividing && active_r[lane]) begin
+        sigma_r[lane] <= sigma_r[lane] ^ shared_product[lane];
+        deriv_r[lane] <= deriv_product[lane] ^ quot_r[lane];
+      end else if (load_run && step_r == chk_t'(ROW_DERIV) + chk_t'(1)) begin
+        deriv_r[lane] <= bank_lane[lane];
+      end else if (load_run && step_r == chk_t'(ROW_SIGMA) + chk_t'(1)) begin
+        sigma_r[lane] <= bank_lane[lane] ^ value_r[lane];
+      end
+    end
+  end
+
+  // Start a RESUME's lanes from the bank
+  // Lane i reads the lane of the last pass that held its position, and every arrived lane adds
+  // u = y T'(tau) w to sigma. The quotient lanes hold the exponents of w meanwhile.
+  always_comb begin
+    for (int lane = 0; lane < CHK_MAX; lane++) begin
+      distance[lane] = DISTANCE_W'(~(offset_r + tail_r[lane]));
+      bank_lane[lane] = bank_rdata[source_r[lane]];
+      value_factor[lane] = (step_r == chk_t'(1)) ? gf_alpha_pow(quot_r[lane]) : deriv_r[lane];
+      value_product[lane] = gf_mul(value_r[lane], value_factor[lane]);
+    end
+  end
+
+  // Scale each new symbol by w, then by T' once the permuted T' is in
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < CHK_MAX; lane++) begin
+      if (accept) begin
+        value_r[lane] <= i_resume.arrived[lane] ? i_resume.value[lane] : '0;
+      end else if (load_run && (step_r == chk_t'(1) || step_r == chk_t'(2))) begin
+        value_r[lane] <= value_product[lane];
+      end
+    end
+  end
+
+  // Mark the bank rows to store once their values are final
+  // T and the locations are final after the build and must be stored before the next job is
+  // accepted. Sigma and T' can wait until the next job's build ends.
+  assign early_final = (build_last && holds_context(hdr_r)) || load_last;
+  assign late_final = (divide_last && holds_context(hdr_r)) || load_last;
+
+  // Store T and the locations first
+  always_comb begin
+    store_row = ROW_SIGMA;
+    if (pending_r[ROW_TAU]) begin
+      store_row = ROW_TAU;
+    end else if (pending_r[ROW_POLY]) begin
+      store_row = ROW_POLY;
+    end else if (pending_r[ROW_DERIV]) begin
+      store_row = ROW_DERIV;
+    end
+  end
+
+  assign storing = (pending_r != '0);
+  assign store_rows = storing ? bank_rows_t'(1 << store_row) : '0;
+  assign early_stored = ((pending_r & ~store_rows & EARLY_ROWS) == '0);
+  assign store_ctx = ((EARLY_ROWS >> store_row) & bank_rows_t'(1)) != '0 ? hdr_r.ctx : late_ctx_r;
+
+  always_comb begin
+    pending_nxt = pending_r & ~store_rows;
+    if (early_final) begin
+      pending_nxt = pending_nxt | EARLY_ROWS;
+    end
+    if (late_final) begin
+      pending_nxt = pending_nxt | LATE_ROWS;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r <= '0;
+    end else begin
+      pending_r <= pending_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (late_final) begin
+      late_ctx_r <= hdr_r.ctx;
+    end
+  end
+
+  always_comb begin
+    case (store_row)
+      ROW_TAU: bank_wdata = tau_r;
+      ROW_POLY: bank_wdata = poly_r[LANES-1:0];
+      ROW_DERIV: bank_wdata = deriv_r;
+      default: bank_wdata = sigma_r;
+    endcase
+  end
+
+  // Read the rows of a RESUME in row order, never while a store is pending
+  assign bank_enable = storing || load_read;
+  assign bank_addr = storing ? {store_ctx, store_row} : {hdr_r.ctx, bank_row_t'(step_r)};
+
+  bth_ram_sp #(
+      .DEPTH(BANK_DEPTH),
+      .WIDTH(BANK_WIDTH)
+  ) u_bank (
+      .i_clk   (i_clk),
+      .i_enable(bank_enable),
+      .i_write (storing),
+      .i_addr  (bank_addr),
+      .i_wdata (bank_wdata),
+      .o_rdata (bank_rdata)
+  );
 
   // Record
   assign o_rec.hdr = hdr_r;
@@ -291,20 +492,34 @@ module bth_newt
   logic roots_found;
   logic deriv_nonzero;
   logic tail_in_code;
+  logic taus_match;
+  logic sources_in_tail;
   localparam int unsigned PAYLOAD_W = $bits(
       soft_req_t
-  ) + CHK_MAX * (POS_W + REL_W) + CHK_W + REL_SUM_W;
+  ) + CHK_MAX * (POS_W + REL_W) + CHK_W + REL_SUM_W + $bits(
+      resume_lanes_t
+  );
 
   logic [PAYLOAD_W-1:0] req_payload;
 
   // Check every lane of the finished record and of the request
   always_comb begin
-    roots_found   = 1'b1;
+    roots_found = 1'b1;
     deriv_nonzero = 1'b1;
-    tail_in_code  = 1'b1;
+    tail_in_code = 1'b1;
+    taus_match = 1'b1;
+    sources_in_tail = 1'b1;
     for (int lane = 0; lane < CHK_MAX; lane++) begin
-      if (active_r[lane] && quot_r[lane] != '0) begin
+      if (hdr_r.op != OP_RESUME && active_r[lane] && quot_r[lane] != '0) begin
         roots_found = 1'b0;
+      end
+      if (active_r[lane] && tau_r[lane] != ((hdr_r.profile.ext && tail_r[lane] == EXT_POSITION) ?
+                                           '0 : gf_alpha_pow(tail_r[lane] + offset_r))) begin
+        taus_match = 1'b0;
+      end
+      if (active[lane] ? (chk_t'(i_resume.source[lane]) >= i_tail_count) :
+          (i_resume.arrived[lane] || i_resume.source[lane] != lane_t'(lane))) begin
+        sources_in_tail = 1'b0;
       end
       if (active_r[lane] && deriv_r[lane] == '0) begin
         deriv_nonzero = 1'b0;
@@ -317,7 +532,7 @@ module bth_newt
 
   assign rec_held = o_rec_valid && !i_rec_ready;
   assign req_held = i_req_valid && !o_req_ready;
-  assign req_payload = {i_req, i_tail, i_tail_rel, i_tail_count, i_rel_sum};
+  assign req_payload = {i_req, i_tail, i_tail_rel, i_tail_count, i_rel_sum, i_resume};
 
   property p_rec_stable;
     @(posedge i_clk) disable iff (!i_rst_n) rec_held |=> o_rec_valid && $stable(
@@ -360,10 +575,32 @@ module bth_newt
   // Every location is a root of T, and distinct positions give a nonzero T'
   property p_record_sound;
     @(posedge i_clk) disable iff (!i_rst_n)
-    o_rec_valid |-> roots_found && deriv_nonzero && poly_r[count_r] == sym_t'(1);
+    o_rec_valid |-> roots_found && deriv_nonzero && taus_match && poly_r[count_r] == sym_t'(1);
   endproperty
   a_record_sound :
   assert property (p_record_sound);
+
+  // A RESUME takes its lanes from inside the tail, and any other job takes none
+  property p_resume_lanes;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    accept |-> sources_in_tail && (resume_req || (i_resume.arrived == '0));
+  endproperty
+  a_resume_lanes :
+  assert property (p_resume_lanes);
+
+  // Sigma and T' are cleared for a build only after the bank has stored them
+  property p_late_rows_stored;
+    @(posedge i_clk) disable iff (!i_rst_n) build_last |-> (pending_r & ~store_rows & LATE_ROWS) == '0;
+  endproperty
+  a_late_rows_stored :
+  assert property (p_late_rows_stored);
+
+  // A RESUME reads the bank only after every store before it
+  property p_load_alone;
+    @(posedge i_clk) disable iff (!i_rst_n) (loading && step_r != '0) |-> !storing;
+  endproperty
+  a_load_alone :
+  assert property (p_load_alone);
 `endif
 
 endmodule

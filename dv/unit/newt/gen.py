@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Erasure decoder unit test vectors."""
+"""Starting value unit test vectors."""
 
 import argparse
 import pathlib
@@ -15,7 +15,11 @@ from words import encode  # noqa: E402
 SEED = 20260313
 LANES = algo.LANES
 SLOTS = 24
-
+NUM_CTX = 16
+STREAM_SLOTS = 8
+OP_DECODE = 3
+OP_RESUME = 4
+RESUME_BUDGET = 16
 
 
 def reference_syndromes(code, word):
@@ -29,11 +33,18 @@ def reference_syndromes(code, word):
 class Job:
     """One erasure decoder request and the tail record the model expects for it."""
 
-    def __init__(self, name, code, word, rel, rng):
+    def __init__(self, name, code, word, rel, rng, park=None, ctx=None):
         self.name = name
         self.code = code
         self.tag = rng.randrange(16)
         self.slot = rng.randrange(SLOTS)
+        self.op = OP_DECODE
+        self.park = rng.randrange(2) if park is None else park
+        self.ctx = rng.randrange(NUM_CTX) if ctx is None else ctx
+        self.mask = rng.getrandbits(32)
+        self.source = list(range(LANES))
+        self.arrived = 0
+        self.value = [0] * LANES
 
         # Syndromes past d-2 carry noise, because the decoder must ignore them
         synd = algo.syndromes(code, word)
@@ -70,6 +81,10 @@ class Job:
         poly = list(start.locator) + [0] * (LANES + 1 - len(start.locator))
         yield (f"job {self.name} {self.tag} {self.slot} {code.n} {code.check} {code.first_root} "
                f"{code.punct:08x} {self.budget}")
+        yield f"hdr {self.op} {self.park} {self.ctx} {self.mask:08x}"
+        yield "source " + " ".join(str(lane) for lane in self.source)
+        yield f"arrived {self.arrived:08x}"
+        yield "value " + " ".join(f"{value:02x}" for value in self.value)
         yield "synd " + " ".join(f"{value:02x}" for value in self.synd)
         yield f"tail {len(self.tail)} " + " ".join(str(t) for t in self.tail)
         yield f"held {self.held}"
@@ -79,17 +94,120 @@ class Job:
         yield "poly " + " ".join(f"{value:02x}" for value in poly)
 
 
-def make_word(rng, code, errors, rel_of=None):
-    """Received word and reliabilities, with held-back positions inserted as 0."""
+def make_word(rng, code, errors, rel_of=None, full=None):
+    """Received word and reliabilities, with held-back positions inserted as 0.
+
+    The word before the held-back positions are cleared goes to full, when given.
+    """
     word = encode(code, [rng.randrange(256) for _ in range(code.k)])
     rel = [rel_of(t) if rel_of else rng.randrange(16) for t in range(code.n)]
     for t in rng.sample(range(code.n), errors):
         word[t] ^= rng.randint(1, 255)
         rel[t] = rng.randint(0, 6)
+    if full is not None:
+        full.extend(word)
     for t in code.held():
         word[t] = 0
         rel[t] = 0
     return word, rel
+
+
+class ResumeJob(Job):
+    """A RESUME of a parked context, with the lanes and starting values the model gives."""
+
+    def __init__(self, name, parked, positions, symbols, new_rel, ctx, rng):
+        code = parked.code
+        self.name = name
+        self.tag = rng.randrange(16)
+        self.slot = STREAM_SLOTS + ctx
+        self.op = OP_RESUME
+        self.park = rng.randrange(2)
+        self.ctx = ctx
+        self.mask = sum(1 << (t - code.k) for t in positions)
+
+        # Continue the parked pass in the model
+        ordered = sorted(positions)
+        by_position = dict(zip(positions, zip(symbols, new_rel)))
+        result = algo.resume(parked, [by_position[t][0] for t in ordered], [by_position[t][1] for t in ordered],
+                             self.mask)
+        self.result = result
+        self.code = result.code
+        self.tail = list(result.order)
+        if self.tail != algo.resume_order(parked, ordered, result.parked.rel):
+            raise AssertionError(f"{name}: resume order differs")
+        self.start = result.start
+        self.held = len(self.code.held())
+        self.budget = RESUME_BUDGET
+
+        # The syndromes of the combined word
+        synd = algo.syndromes(self.code, result.parked.word)
+        if synd != reference_syndromes(self.code, result.parked.word):
+            raise AssertionError(f"{name}: model syndromes differ from reedsolo")
+        self.synd = synd + [rng.randrange(256) for _ in range(LANES - self.code.check)]
+
+        # Cross-check the resumed start against a fresh erasure decoder in the same order
+        fresh = algo.erasure_decoder(self.code, synd, self.tail)
+        if (list(fresh.locations) != list(self.start.locations) or list(fresh.sigma) != list(self.start.sigma)
+                or list(fresh.derivative) != list(self.start.derivative) or fresh.locator != self.start.locator):
+            raise AssertionError(f"{name}: resumed start differs from a fresh pass")
+        self.check_start()
+
+        # Lane i of the RESUME takes lane source[i] of the parked pass
+        old_tail = parked.start.tail
+        self.source = [old_tail.index(t) for t in self.tail] + list(range(code.check, LANES))
+        self.arrived = 0
+        self.value = [0] * LANES
+        for lane, t in enumerate(self.tail):
+            if t in by_position:
+                self.arrived |= 1 << lane
+                self.value[lane] = result.parked.word[t]
+        self.arrivals = len(positions)
+
+
+class Flow:
+    """A word parked on a context by a DECODE, then resumed in batches."""
+
+    def __init__(self, name, rng, code, ctx, errors, rel_of=None):
+        self.name = name
+        self.rng = rng
+        self.ctx = ctx
+        self.full = []
+        word, rel = make_word(rng, code, errors, rel_of, self.full)
+        self.decode = Job(name + "_decode", code, word, rel, rng, park=1, ctx=ctx)
+        result = algo.soft_pass(code, word, rel)
+        if list(result.start.tail) != self.decode.tail:
+            raise AssertionError(f"{name}: model tails differ")
+        self.parked = algo.park(code, word, rel, result)
+        self.resumes = 0
+
+    @property
+    def held(self):
+        return self.parked.held
+
+    def resume(self, positions=None, count=None, rel_of=None):
+        if positions is None:
+            held = self.held
+            positions = self.rng.sample(held, count if count is not None else self.rng.randint(1, len(held)))
+        symbols = [self.full[t] for t in positions]
+        new_rel = [rel_of(t) if rel_of else self.rng.randrange(16) for t in positions]
+        self.resumes += 1
+        job = ResumeJob(f"{self.name}_resume{self.resumes}", self.parked, positions, symbols, new_rel,
+                        self.ctx, self.rng)
+        self.parked = job.result.parked
+        return job
+
+
+def other_pass(rng, busy):
+    """A pass between the steps of a flow: no context, or a context no flow is using."""
+    n = rng.choice([255, 256, rng.randint(16, 255)])
+    check = rng.randint(2, min(32, n - 1))
+    punct = random_punct(rng, check) if rng.random() < 0.4 else 0
+    code = algo.Code(n, check, rng.randrange(256), punct)
+    word, rel = make_word(rng, code, rng.randint(0, check))
+    free = [ctx for ctx in range(NUM_CTX) if ctx not in busy]
+    if rng.random() < 0.5:
+        return Job("other_free", code, word, rel, rng, park=0)
+    return Job("other_ctx", code, word, rel, rng, park=1, ctx=rng.choice(free))
 
 
 def random_punct(rng, check, dense=False):
@@ -166,6 +284,90 @@ def timing_jobs(rng):
     return jobs
 
 
+def resume_jobs(rng):
+    jobs = []
+
+    # Budget case: RS(255,223), the last 8 check symbols held, all arriving, passes in between
+    for index, punct in enumerate([0xFF000000, 0x000000FF, 0x0F0F0F0F, 0x81818181]):
+        flow = Flow(f"budget{index}", rng, algo.Code(255, 32, rng.randrange(256), punct), index, 14)
+        jobs.append(flow.decode)
+        for _ in range(index):
+            jobs.append(other_pass(rng, {flow.ctx}))
+        jobs.append(flow.resume(count=8))
+
+    # Several resumes of one word, each parking again, on d-1 = 32 with every check symbol held
+    flow = Flow("all_held", rng, algo.Code(255, 32, 0, 0xFFFFFFFF), 5, 10)
+    jobs.append(flow.decode)
+    jobs.append(flow.resume(count=1))
+    jobs.append(other_pass(rng, {flow.ctx}))
+    jobs.append(flow.resume(count=6))
+    jobs.append(flow.resume(count=13))
+    jobs.append(other_pass(rng, {flow.ctx}))
+    jobs.append(flow.resume())
+
+    # Every held symbol in one resume
+    flow = Flow("all_at_once", rng, algo.Code(200, 32, 77, 0xFFFFFFFF), 6, 5)
+    jobs.append(flow.decode)
+    jobs.append(flow.resume(count=32))
+
+    # n = 256 with the extension symbol held back, arriving first alone, then with others
+    flow = Flow("ext_alone", rng, algo.Code(256, 32, 1, 0x80000001), 7, 8, lambda t: 2 if t == 255 else 11)
+    jobs.append(flow.decode)
+    jobs.append(flow.resume([255]))
+    jobs.append(flow.resume())
+    flow = Flow("ext_with", rng, algo.Code(256, 16, 9, 0xF00F), 8, 4)
+    jobs.append(flow.decode)
+    jobs.append(flow.resume([255, 256 - 16 + 2]))
+    jobs.append(flow.resume())
+
+    # Odd d-1, and d-1 = 2
+    flow = Flow("odd_17", rng, algo.Code(129, 17, 200, 0x1A5A5), 9, 6)
+    jobs.append(flow.decode)
+    jobs.append(flow.resume(count=3))
+    jobs.append(flow.resume())
+    flow = Flow("odd_31", rng, algo.Code(250, 31, 254, 0x7FFF0000), 10, 9)
+    jobs.append(flow.decode)
+    jobs.append(flow.resume(count=8))
+    jobs.append(flow.resume(count=7))
+    flow = Flow("check_2", rng, algo.Code(16, 2, 3, 0x3), 11, 0)
+    jobs.append(flow.decode)
+    jobs.append(flow.resume(count=1))
+    jobs.append(flow.resume())
+    flow = Flow("check_2_n256", rng, algo.Code(256, 2, 254, 0x2), 12, 0)
+    jobs.append(flow.decode)
+    jobs.append(flow.resume([255]))
+
+    # Ties between the new reliabilities, so the order falls back to the positions
+    flow = Flow("ties", rng, algo.Code(100, 20, 1, 0x55555), 13, 4)
+    jobs.append(flow.decode)
+    jobs.append(flow.resume(count=6, rel_of=lambda t: 9))
+    jobs.append(flow.resume(rel_of=lambda t: 0))
+
+    # Two contexts interleaved, then one reused by a new DECODE after its last RESUME
+    first = Flow("pair_a", rng, algo.Code(255, 32, 112, 0xFFFF0000), 14, 9)
+    second = Flow("pair_b", rng, algo.Code(64, 16, 5, 0xFF00), 15, 3)
+    jobs += [first.decode, second.decode, first.resume(count=4), second.resume(count=2),
+             other_pass(rng, {14, 15}), first.resume(count=8), second.resume()]
+    reused = Flow("reuse_b", rng, algo.Code(40, 8, 60, 0xF0), 15, 2)
+    jobs += [reused.decode, first.resume(), reused.resume(count=2), reused.resume()]
+
+    # Random flows
+    for index in range(12):
+        n = rng.choice([256, 255, rng.randint(16, 255)])
+        check = rng.choice([2, 3, 31, 32, rng.randint(2, min(32, n - 1))])
+        check = min(check, n - 1)
+        punct = random_punct(rng, check, dense=rng.random() < 0.5) | (1 << rng.randrange(check))
+        ctx = rng.randrange(NUM_CTX)
+        flow = Flow(f"random{index}", rng, algo.Code(n, check, rng.randrange(256), punct), ctx,
+                    rng.randint(0, check // 2 + 2))
+        jobs.append(flow.decode)
+        while flow.held:
+            if rng.random() < 0.4:
+                jobs.append(other_pass(rng, {ctx}))
+            jobs.append(flow.resume())
+    return jobs
+
+
 def write_set(path, jobs):
     with open(path, "w") as handle:
         for job in jobs:
@@ -174,8 +376,9 @@ def write_set(path, jobs):
     ext = sum(1 for job in jobs if algo.EXT_POSITION in job.tail and job.code.ext)
     held = sum(1 for job in jobs if job.held)
     clean = sum(1 for job in jobs if not any(job.start.sigma))
+    resumes = sum(1 for job in jobs if job.op == OP_RESUME)
     print(f"gen: {len(jobs)} jobs written to {path} ({ext} with the extension in the tail, "
-          f"{held} punctured, {clean} with every sigma zero)", flush=True)
+          f"{held} punctured, {clean} with every sigma zero, {resumes} resumes)", flush=True)
 
 
 def main():
@@ -188,6 +391,7 @@ def main():
     write_set(args.out / "directed.vec", directed(rng))
     write_set(args.out / "random.vec", random_jobs(rng, 600))
     write_set(args.out / "timing.vec", timing_jobs(rng))
+    write_set(args.out / "resume.vec", resume_jobs(rng))
 
 
 if __name__ == "__main__":

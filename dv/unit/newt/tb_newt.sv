@@ -1,4 +1,4 @@
-// Erasure decoder unit testbench
+// Starting value unit testbench
 
 module tb_newt;
   import bth_pkg::*;
@@ -17,6 +17,12 @@ module tb_newt;
     int first_root;
     logic [31:0] punct;
     int budget;
+    int op;
+    int park;
+    int ctx;
+    logic [31:0] mask;
+    int arrivals;
+    resume_lanes_t lanes;
     int tail_count;
     int held;
     sym_t synd[CHK_MAX];
@@ -43,6 +49,7 @@ module tb_newt;
   rel_t [CHK_MAX-1:0] tail_rel;
   chk_t tail_count;
   rel_sum_t rel_sum;
+  resume_lanes_t resume;
   logic rec_valid;
   logic rec_ready;
   tail_rec_t rec;
@@ -77,6 +84,7 @@ module tb_newt;
       .i_tail_rel  (tail_rel),
       .i_tail_count(tail_count),
       .i_rel_sum   (rel_sum),
+      .i_resume    (resume),
       .o_rec_valid (rec_valid),
       .i_rec_ready (rec_ready),
       .o_rec       (rec),
@@ -104,10 +112,10 @@ module tb_newt;
     value = '0;
     value.hdr.tag = tag_t'(job.tag);
     value.hdr.queue_id = queue_t'($urandom);
-    value.hdr.op = 1'($urandom) ? OP_DECODE : OP_RESUME;
-    value.hdr.park = 1'($urandom);
-    value.hdr.ctx = ctx_t'($urandom);
-    value.hdr.mask = chk_mask_t'($urandom);
+    value.hdr.op = op_e'(job.op);
+    value.hdr.park = job.park[0];
+    value.hdr.ctx = ctx_t'(job.ctx);
+    value.hdr.mask = job.mask;
     value.hdr.profile.n = len_t'(job.n);
     value.hdr.profile.ext = (job.n == int'(N_MAX));
     value.hdr.profile.check = chk_t'(job.check);
@@ -180,8 +188,30 @@ module tb_newt;
           ) != 8) begin
         $fatal(1, "FAIL: bad job line %0d in %s", jobs.size(), name);
       end
+      if ($fscanf(
+              fd, "%s %d %d %d %h", token, job.op, job.park, job.ctx, job.mask
+          ) != 5 || token != "hdr") begin
+        $fatal(1, "FAIL: bad hdr line in job %s", job.name);
+      end
 
+      // Lanes of a RESUME: source lane, arrival mask and new symbols
+      if ($fscanf(fd, "%s", token) != 1 || token != "source") begin
+        $fatal(1, "FAIL: expected source in job %s", job.name);
+      end
+      for (int i = 0; i < int'(CHK_MAX); i++) begin
+        if ($fscanf(fd, "%d", value) != 1) begin
+          $fatal(1, "FAIL: short source line in job %s", job.name);
+        end
+        job.lanes.source[i] = CHK_IDX_W'(value);
+      end
+      if ($fscanf(fd, "%s %h", token, job.lanes.arrived) != 2 || token != "arrived") begin
+        $fatal(1, "FAIL: bad arrived line in job %s", job.name);
+      end
+      job.arrivals = $countones(job.lanes.arrived);
       values = new[COEFS];
+      read_symbols(fd, "value", int'(CHK_MAX), values, job.name);
+      foreach (job.lanes.value[i]) job.lanes.value[i] = values[i];
+
       read_symbols(fd, "synd", int'(CHK_MAX), values, job.name);
       foreach (job.synd[i]) job.synd[i] = values[i];
 
@@ -250,6 +280,7 @@ module tb_newt;
       tail_rel <= '0;
       tail_count <= '0;
       rel_sum <= '0;
+      resume <= '0;
     end else begin
       req_valid <= 1'b1;
       req <= jobs[send_index].req;
@@ -257,6 +288,7 @@ module tb_newt;
       tail_rel <= jobs[send_index].tail_rel_in;
       tail_count <= chk_t'(jobs[send_index].check);
       rel_sum <= jobs[send_index].rel_sum;
+      resume <= jobs[send_index].lanes;
     end
   endtask
 
@@ -320,6 +352,7 @@ module tb_newt;
     tail_rel <= '0;
     rel_sum <= '0;
     tail_count <= '0;
+    resume <= '0;
     rec_ready <= 1'b0;
   endtask
 
@@ -330,6 +363,7 @@ module tb_newt;
     tail_rel = '0;
     rel_sum = '0;
     tail_count = '0;
+    resume = '0;
     rec_ready = 1'b0;
     running = 0;
     cycle = 0;
@@ -412,6 +446,28 @@ module tb_newt;
     end
   endtask
 
+  // Cycles of every RESUME from its request to its record
+  task automatic report_resume_timing();
+    int resumes;
+    resumes = 0;
+    foreach (jobs[i]) begin
+      int cycles;
+      if (jobs[i].op != int'(OP_RESUME)) begin
+        continue;
+      end
+      resumes++;
+      cycles = jobs[i].done_cycle - jobs[i].request_cycle;
+      $display("tb_newt: [resume timing] %s n %3d d-1 %2d, %2d arrived: %2d cycles from request to record",
+               jobs[i].name, jobs[i].n, jobs[i].check, jobs[i].arrivals, cycles);
+      if (jobs[i].check == int'(CHK_MAX) && jobs[i].arrivals == 8 && cycles > jobs[i].budget) begin
+        fail($sformatf("%s takes %0d cycles, more than %0d", jobs[i].name, cycles, jobs[i].budget));
+      end
+    end
+    if (resumes == 0) begin
+      fail("no RESUME in the resume set");
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("VEC_DIR=%s", vec_dir)) begin
       $fatal(1, "FAIL: +VEC_DIR=<folder> not given");
@@ -455,6 +511,19 @@ module tb_newt;
     set_knobs(0, 100, 0);
     run_set("timing", 0);
     report_timing();
+
+    $display("tb_newt: parked words resumed between other passes, random gaps and backpressure");
+    set_knobs(20, 50, 1);
+    run_set("resume", 0);
+
+    $display("tb_newt: parked words resumed back to back, output always ready");
+    set_knobs(0, 100, 1);
+    run_set("resume", 0);
+
+    $display("tb_newt: RESUME cycles, each sent to an idle decoder with no backpressure");
+    set_knobs(0, 100, 0);
+    run_set("resume", 0);
+    report_resume_timing();
 
     if (mismatches != 0) begin
       $fatal(1, "FAIL: %0d mismatches", mismatches);
