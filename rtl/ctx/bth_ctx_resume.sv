@@ -22,6 +22,7 @@ module bth_ctx_resume
     output rel_t      [ CHK_MAX-1:0] o_tail_rel,
     output chk_t                     o_tail_count,
     output rel_sum_t                 o_rel_sum,
+    output resume_lanes_t            o_resume,
     output logic                     o_out_valid,
     input  logic                     i_out_ready,
     output out_beat_t                o_out,
@@ -82,6 +83,7 @@ module bth_ctx_resume
   rel_t       [   CHK_MAX-1:0]              tail_rel_r;
   chk_t                                     tail_count_r;
   rel_sum_t                                 rel_sum_r;
+  resume_lanes_t                            resume_r;
   logic                                     tail_fire;
   logic                                     tail_has_ctx;
   logic                                     merge_free;
@@ -134,6 +136,7 @@ module bth_ctx_resume
   pos_t                                     walk_pos;
   logic                                     walk_new;
   logic                                     walk_held;
+  logic                                     walk_old_held;
   logic                                     walk_last;
   logic                                     walk_fire;
   logic                                     upd_valid_r;
@@ -158,6 +161,17 @@ module bth_ctx_resume
   rel_t       [   CHK_MAX-1:0]              build_rel_r;
   pos_t       [   CHK_MAX-1:0]              build_tail_nxt;
   rel_t       [   CHK_MAX-1:0]              build_rel_nxt;
+
+  // Lane of the last pass and value of every new symbol, and the lanes under construction
+  idx_t                                     old_lane_r;
+  idx_t       [   CHK_MAX-1:0]              new_source_r;
+  sym_t       [   CHK_MAX-1:0]              new_sym_r;
+  idx_t       [   CHK_MAX-1:0]              build_source_r;
+  logic       [   CHK_MAX-1:0]              build_arrived_r;
+  sym_t       [   CHK_MAX-1:0]              build_value_r;
+  idx_t       [   CHK_MAX-1:0]              build_source_nxt;
+  logic       [   CHK_MAX-1:0]              build_arrived_nxt;
+  sym_t       [   CHK_MAX-1:0]              build_value_nxt;
 
   // Outcome register toward bth_dma
   logic                                     out_valid_r;
@@ -193,12 +207,20 @@ module bth_ctx_resume
       tail_rel_r <= build_rel_r;
       tail_count_r <= hdr_r.profile.check;
       rel_sum_r <= rel_sum_saved_r + new_sum_r;
+      resume_r.source <= build_source_r;
+      resume_r.arrived <= build_arrived_r;
+      resume_r.value <= build_value_r;
     end else if (load_sort) begin
       tail_req_r <= i_sort_req;
       tail_r <= i_sort_tail;
       tail_rel_r <= i_sort_tail_rel;
       tail_count_r <= i_sort_tail_count;
       rel_sum_r <= i_sort_rel_sum;
+      for (int lane = 0; lane < CHK_MAX; lane++) begin
+        resume_r.source[lane] <= idx_t'(lane);
+      end
+      resume_r.arrived <= '0;
+      resume_r.value <= '0;
     end
   end
 
@@ -208,6 +230,7 @@ module bth_ctx_resume
   assign o_tail_rel = tail_rel_r;
   assign o_tail_count = tail_count_r;
   assign o_rel_sum = rel_sum_r;
+  assign o_resume = resume_r;
 
   // Write the record of a context job row by row from the merge register, which holds still
   // until the last row is written
@@ -355,6 +378,7 @@ module bth_ctx_resume
   assign walk_pos  = first_pos_r + pos_t'(walk_idx_r);
   assign walk_new  = hdr_r.mask[walk_idx_r];
   assign walk_held = hdr_r.profile.punct[walk_idx_r];
+  assign walk_old_held = walk_new || walk_held;
   assign walk_last = chk_t'(walk_idx_r) == hdr_r.profile.check - chk_t'(1);
   assign walk_fire = walking_r && (!walk_new || i_res_valid);
 
@@ -439,6 +463,17 @@ module bth_ctx_resume
   always_ff @(posedge i_clk) begin
     if (walk_fire && walk_new) begin
       new_rel_r[walk_idx_r] <= in_data.rel;
+      new_sym_r[walk_idx_r] <= in_data.sym;
+      new_source_r[walk_idx_r] <= old_lane_r;
+    end
+  end
+
+  // Count the lanes of the last pass's held positions, which sat last in increasing position
+  always_ff @(posedge i_clk) begin
+    if (hdr_fire) begin
+      old_lane_r <= idx_t'(in_hdr.profile.check - mask_count(in_hdr.profile.punct | in_hdr.mask));
+    end else if (walk_fire && walk_old_held) begin
+      old_lane_r <= old_lane_r + idx_t'(1);
     end
   end
 
@@ -532,6 +567,37 @@ module bth_ctx_resume
     end
   end
 
+  // Name the source lane of every place, and the value of every placed symbol
+  always_comb begin
+    for (int e = 0; e < CHK_MAX; e++) begin
+      build_source_nxt[e]  = build_source_r[e];
+      build_arrived_nxt[e] = build_arrived_r[e];
+      build_value_nxt[e]   = build_value_r[e];
+      if (extract && (new_ptr_r == chk_t'(e))) begin
+        build_source_nxt[e]  = new_source_r[pick_idx];
+        build_arrived_nxt[e] = 1'b1;
+        build_value_nxt[e]   = new_sym_r[pick_idx];
+      end
+      if (walk_fire && walk_held && (held_ptr_r == chk_t'(e))) begin
+        build_source_nxt[e] = old_lane_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (hdr_fire) begin
+      for (int e = 0; e < CHK_MAX; e++) begin
+        build_source_r[e] <= idx_t'(e);
+      end
+      build_arrived_r <= '0;
+      build_value_r   <= '0;
+    end else begin
+      build_source_r  <= build_source_nxt;
+      build_arrived_r <= build_arrived_nxt;
+      build_value_r   <= build_value_nxt;
+    end
+  end
+
   // Report a failed or aborted resume on its own
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -556,9 +622,10 @@ module bth_ctx_resume
   assign o_busy = (state_r != ST_IDLE) || tail_valid_r || capture_r || out_valid_r;
 
 `ifndef SYNTHESIS
-  logic [$bits(soft_req_t)+CHK_MAX*(POS_W+REL_W)+CHK_W+REL_SUM_W-1:0] tail_payload;
+  logic [$bits(soft_req_t)+CHK_MAX*(POS_W+REL_W)+CHK_W+REL_SUM_W+$bits(resume_lanes_t)-1:0]
+      tail_payload;
 
-  assign tail_payload = {o_tail_req, o_tail, o_tail_rel, o_tail_count, o_rel_sum};
+  assign tail_payload = {o_tail_req, o_tail, o_tail_rel, o_tail_count, o_rel_sum, o_resume};
 
   property p_tail_stable;
     @(posedge i_clk) disable iff (!i_rst_n)
@@ -671,6 +738,15 @@ module bth_ctx_resume
   endproperty
   a_tail_complete :
   assert property (p_tail_complete);
+
+  // A sort record takes no new symbol, and a resume places one for every beat
+  property p_resume_lanes;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (load_sort |=> (o_resume.arrived == '0)) and
+    (load_resume |-> ($countones(build_arrived_r) == int'(mask_count(hdr_r.mask))));
+  endproperty
+  a_resume_lanes :
+  assert property (p_resume_lanes);
 
   property p_no_request_after_failure;
     @(posedge i_clk) disable iff (!i_rst_n) load_resume |-> !(err_r || aborted_r || abort_now);

@@ -4,8 +4,13 @@
 import argparse
 import pathlib
 import random
+import sys
+from types import SimpleNamespace
 
 import galois
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "algo"))
+import gmd_algo as algo  # noqa: E402
 
 SEED = 20260611
 GF = galois.GF(2**8, irreducible_poly=0x11D, primitive_element=2)
@@ -73,6 +78,10 @@ class Header:
                 f"{self.accept:x} {self.park:x} {self.ctx:x} {self.mask:08x}")
 
 
+def lanes_text(source, arrived, value):
+    return f"{pack(source, 5):040x} {arrived:08x} {pack(value, 8):064x}"
+
+
 def request_text(slot, synd, tail, tail_rel, count, rel_sum):
     tail = tail + [0] * (CHK_MAX - len(tail))
     tail_rel = tail_rel + [0] * (CHK_MAX - len(tail_rel))
@@ -101,6 +110,17 @@ class Flow:
 
     def punct(self, held):
         return sum(1 << (t - self.k) for t in held)
+
+    def expected_lanes(self, new, rel):
+        """Lanes of a RESUME as the model's resume order gives them, with the new symbols."""
+        old_tail = (self.received + self.held)[self.k:]
+        code = algo.Code(self.n, self.check, self.first_root, self.punct(self.held))
+        parked = SimpleNamespace(code=code, held=code.held(), start=SimpleNamespace(tail=old_tail))
+        tail = algo.resume_order(parked, new, rel)
+        source = [old_tail.index(t) for t in tail] + list(range(self.check, CHK_MAX))
+        arrived = sum(1 << lane for lane, t in enumerate(tail) if t in new)
+        value = [self.word[t] if t in new else 0 for t in tail] + [0] * (CHK_MAX - self.check)
+        return tail, lanes_text(source, arrived, value)
 
     def expected(self, received, held):
         """Request fields of a soft pass over the received order, with held positions zeroed."""
@@ -147,8 +167,12 @@ class Flow:
         else:
             received = self.received + by_reliability(new, self.rel)
             synd, tail, tail_rel, rel_sum = self.expected(received, held_after)
+            model_tail, lanes = self.expected_lanes(new, self.rel)
+            if model_tail != tail:
+                raise AssertionError(f"resume order {tail} differs from the model's {model_tail}")
             slot = STREAM_SLOTS + self.ctx
-            lines.append(f"expect_req {request_text(slot, synd, tail, tail_rel, self.check, rel_sum)}\n")
+            lines.append(f"expect_req {request_text(slot, synd, tail, tail_rel, self.check, rel_sum)} "
+                         f"{lanes}\n")
             keep = True
         if keep:
             self.received = received

@@ -25,6 +25,7 @@ module tb_ctxres;
     tail_rel_t tail_rel;
     chk_t      count;
     rel_sum_t  rel_sum;
+    resume_lanes_t lanes;
   } tail_rec_s;
 
   // One resume job with its beats and expected result
@@ -65,6 +66,7 @@ module tb_ctxres;
   tail_rel_t tail_rel;
   chk_t tail_count;
   rel_sum_t rel_sum;
+  resume_lanes_t resume_lanes;
   logic out_valid;
   logic out_ready;
   out_beat_t out_beat;
@@ -121,6 +123,7 @@ module tb_ctxres;
       .o_tail_rel       (tail_rel),
       .o_tail_count     (tail_count),
       .o_rel_sum        (rel_sum),
+      .o_resume         (resume_lanes),
       .o_out_valid      (out_valid),
       .i_out_ready      (out_ready),
       .o_out            (out_beat),
@@ -146,6 +149,7 @@ module tb_ctxres;
     rec.tail_rel = tail_rel;
     rec.count = tail_count;
     rec.rel_sum = rel_sum;
+    rec.lanes = resume_lanes;
     return rec;
   endfunction
 
@@ -171,6 +175,29 @@ module tb_ctxres;
       fail($sformatf("%s count %0d sum %0d, expected %0d and %0d", name, seen.count, seen.rel_sum,
                      expected.count, expected.rel_sum));
     end
+    if (seen.lanes.source != expected.lanes.source) begin
+      fail($sformatf("%s source lanes %h, expected %h", name, seen.lanes.source,
+                     expected.lanes.source));
+    end
+    if (seen.lanes.arrived != expected.lanes.arrived) begin
+      fail($sformatf("%s arrived lanes %h, expected %h", name, seen.lanes.arrived,
+                     expected.lanes.arrived));
+    end
+    if (seen.lanes.value != expected.lanes.value) begin
+      fail($sformatf("%s new symbols %h, expected %h", name, seen.lanes.value,
+                     expected.lanes.value));
+    end
+  endfunction
+
+  // A record that is not a RESUME names its own lanes and no new symbol
+  function automatic resume_lanes_t unchanged_lanes();
+    resume_lanes_t lanes;
+    for (int lane = 0; lane < int'(CHK_MAX); lane++) begin
+      lanes.source[lane] = CHK_IDX_W'(lane);
+    end
+    lanes.arrived = '0;
+    lanes.value = '0;
+    return lanes;
   endfunction
 
   // Check every output handshake and the stability of a waiting output
@@ -351,6 +378,19 @@ module tb_ctxres;
     rec.tail_rel = rels;
     rec.count = chk_t'(count);
     rec.rel_sum = rel_sum_t'(sum);
+    rec.lanes = unchanged_lanes();
+  endtask
+
+  task automatic read_lanes(int fd, ref tail_rec_s rec);
+    logic [CHK_MAX*CHK_IDX_W-1:0] source;
+    logic [CHK_MAX-1:0] arrived;
+    logic [CHK_MAX*SYM_W-1:0] value;
+    if ($fscanf(fd, "%h %h %h", source, arrived, value) != 3) begin
+      $fatal(1, "FAIL: short resume lanes in the vectors");
+    end
+    rec.lanes.source = source;
+    rec.lanes.arrived = arrived;
+    rec.lanes.value = value;
   endtask
 
   task automatic read_resume(int fd, output resume_s job);
@@ -382,6 +422,7 @@ module tb_ctxres;
     if (keyword == "expect_req") begin
       job.expect_kind = EXPECT_REQ;
       read_request(fd, job.hdr, job.expect_req);
+      read_lanes(fd, job.expect_req);
     end else if (keyword == "expect_out") begin
       job.expect_kind = EXPECT_OUT;
       void'($fscanf(fd, "%h", result));
