@@ -3,31 +3,31 @@
 module bth_ctx_resume
   import bth_pkg::*;
 (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  logic                     i_res_valid,
-    output logic                     o_res_ready,
-    input  in_beat_t                 i_res,
-    input  logic                     i_sort_valid,
-    output logic                     o_sort_ready,
-    input  soft_req_t                i_sort_req,
-    input  pos_t      [ CHK_MAX-1:0] i_sort_tail,
-    input  rel_t      [ CHK_MAX-1:0] i_sort_tail_rel,
-    input  chk_t                     i_sort_tail_count,
-    input  rel_sum_t                 i_sort_rel_sum,
-    output logic                     o_tail_valid,
-    input  logic                     i_tail_ready,
-    output soft_req_t                o_tail_req,
-    output pos_t      [ CHK_MAX-1:0] o_tail,
-    output rel_t      [ CHK_MAX-1:0] o_tail_rel,
-    output chk_t                     o_tail_count,
-    output rel_sum_t                 o_rel_sum,
-    output resume_lanes_t            o_resume,
-    output logic                     o_out_valid,
-    input  logic                     i_out_ready,
-    output out_beat_t                o_out,
-    input  logic      [NUM_TAGS-1:0] i_abort_tags,
-    output logic                     o_busy
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_res_valid,
+    output logic                         o_res_ready,
+    input  in_beat_t                     i_res,
+    input  logic                         i_sort_valid,
+    output logic                         o_sort_ready,
+    input  soft_req_t                    i_sort_req,
+    input  pos_t          [ CHK_MAX-1:0] i_sort_tail,
+    input  rel_t          [ CHK_MAX-1:0] i_sort_tail_rel,
+    input  chk_t                         i_sort_tail_count,
+    input  rel_sum_t                     i_sort_rel_sum,
+    output logic                         o_tail_valid,
+    input  logic                         i_tail_ready,
+    output soft_req_t                    o_tail_req,
+    output pos_t          [ CHK_MAX-1:0] o_tail,
+    output rel_t          [ CHK_MAX-1:0] o_tail_rel,
+    output chk_t                         o_tail_count,
+    output rel_sum_t                     o_rel_sum,
+    output resume_lanes_t                o_resume,
+    output logic                         o_out_valid,
+    input  logic                         i_out_ready,
+    output out_beat_t                    o_out,
+    input  logic          [NUM_TAGS-1:0] i_abort_tags,
+    output logic                         o_busy
 );
 
   import bth_gf_pkg::gf_mul;
@@ -77,105 +77,105 @@ module bth_ctx_resume
   endfunction
 
   // Merge register toward bth_newt
-  logic                                     tail_valid_r;
-  soft_req_t                                tail_req_r;
-  pos_t       [   CHK_MAX-1:0]              tail_r;
-  rel_t       [   CHK_MAX-1:0]              tail_rel_r;
-  chk_t                                     tail_count_r;
-  rel_sum_t                                 rel_sum_r;
-  resume_lanes_t                            resume_r;
-  logic                                     tail_fire;
-  logic                                     tail_has_ctx;
-  logic                                     merge_free;
-  logic                                     load_resume;
-  logic                                     load_sort;
+  logic                                        tail_valid_r;
+  soft_req_t                                   tail_req_r;
+  pos_t          [   CHK_MAX-1:0]              tail_r;
+  rel_t          [   CHK_MAX-1:0]              tail_rel_r;
+  chk_t                                        tail_count_r;
+  rel_sum_t                                    rel_sum_r;
+  resume_lanes_t                               resume_r;
+  logic                                        tail_fire;
+  logic                                        tail_has_ctx;
+  logic                                        merge_free;
+  logic                                        load_resume;
+  logic                                        load_sort;
 
   // Capture of the record after a context job leaves
-  logic                                     capture_r;
-  row_idx_t                                 capture_row_r;
-  record_t                                  capture_record;
-  padded_t                                  capture_bits;
+  logic                                        capture_r;
+  row_idx_t                                    capture_row_r;
+  record_t                                     capture_record;
+  padded_t                                     capture_bits;
 
   // Record RAM
-  logic                                     ram_enable;
-  logic       [RAM_ADDR_W-1:0]              ram_addr;
-  row_t                                     ram_wdata;
-  row_t                                     ram_rdata;
+  logic                                        ram_enable;
+  logic          [RAM_ADDR_W-1:0]              ram_addr;
+  row_t                                        ram_wdata;
+  row_t                                        ram_rdata;
 
   // Resume job
-  state_e                                   state_r;
-  job_hdr_t                                 hdr_r;
-  job_hdr_t                                 in_hdr;
-  in_sym_t                                  in_data;
-  logic                                     hdr_fire;
-  pos_t                                     first_pos_r;
-  chk_t                                     kept_r;
-  chk_t                                     beats_left_r;
-  logic                                     err_r;
-  logic                                     aborted_r;
-  logic                                     abort_now;
-  logic                                     give_up;
-  logic                                     resume_wait;
-  logic                                     load_outcome;
+  state_e                                      state_r;
+  job_hdr_t                                    hdr_r;
+  job_hdr_t                                    in_hdr;
+  in_sym_t                                     in_data;
+  logic                                        hdr_fire;
+  pos_t                                        first_pos_r;
+  chk_t                                        kept_r;
+  chk_t                                        beats_left_r;
+  logic                                        err_r;
+  logic                                        aborted_r;
+  logic                                        abort_now;
+  logic                                        give_up;
+  logic                                        resume_wait;
+  logic                                        load_outcome;
 
   // Record load
-  row_count_t                               load_next_r;
-  logic                                     load_issue;
-  logic                                     load_rsp_r;
-  row_idx_t                                 load_row_r;
-  logic                                     load_done;
-  record_t                                  load_place;
-  record_t                                  load_enable;
-  logic       [   CHK_MAX-1:0]              keep;
-  sym_t       [   CHK_MAX-1:0]              synd_saved_r;
-  rel_sum_t                                 rel_sum_saved_r;
+  row_count_t                                  load_next_r;
+  logic                                        load_issue;
+  logic                                        load_rsp_r;
+  row_idx_t                                    load_row_r;
+  logic                                        load_done;
+  record_t                                     load_place;
+  record_t                                     load_enable;
+  logic          [   CHK_MAX-1:0]              keep;
+  sym_t          [   CHK_MAX-1:0]              synd_saved_r;
+  rel_sum_t                                    rel_sum_saved_r;
 
   // Walk over the check positions
-  logic                                     walking_r;
-  idx_t                                     walk_idx_r;
-  pos_t                                     walk_pos;
-  logic                                     walk_new;
-  logic                                     walk_held;
-  logic                                     walk_old_held;
-  logic                                     walk_last;
-  logic                                     walk_fire;
-  logic                                     upd_valid_r;
-  logic                                     upd_cyclic_r;
-  sym_t                                     upd_sym_r;
-  sym_t                                     exp_r;
-  sym_t                                     exp_step_r;
-  sym_t                                     scaled;
-  sym_t       [   CHK_MAX-1:0]              horner_r;
+  logic                                        walking_r;
+  idx_t                                        walk_idx_r;
+  pos_t                                        walk_pos;
+  logic                                        walk_new;
+  logic                                        walk_held;
+  logic                                        walk_old_held;
+  logic                                        walk_last;
+  logic                                        walk_fire;
+  logic                                        upd_valid_r;
+  logic                                        upd_cyclic_r;
+  sym_t                                        upd_sym_r;
+  sym_t                                        exp_r;
+  sym_t                                        exp_step_r;
+  sym_t                                        scaled;
+  sym_t          [   CHK_MAX-1:0]              horner_r;
 
   // New symbols by reliability, and the tail under construction
-  rel_t       [   CHK_MAX-1:0]              new_rel_r;
-  logic       [   CHK_MAX-1:0]              new_left_r;
-  logic       [      BINS-1:0][CHK_MAX-1:0] bin;
-  rel_sum_t                                 new_sum_r;
-  logic                                     extract;
-  rel_t                                     pick_rel;
-  idx_t                                     pick_idx;
-  chk_t                                     new_ptr_r;
-  chk_t                                     held_ptr_r;
-  pos_t       [   CHK_MAX-1:0]              build_tail_r;
-  rel_t       [   CHK_MAX-1:0]              build_rel_r;
-  pos_t       [   CHK_MAX-1:0]              build_tail_nxt;
-  rel_t       [   CHK_MAX-1:0]              build_rel_nxt;
+  rel_t          [   CHK_MAX-1:0]              new_rel_r;
+  logic          [   CHK_MAX-1:0]              new_left_r;
+  logic          [      BINS-1:0][CHK_MAX-1:0] bin;
+  rel_sum_t                                    new_sum_r;
+  logic                                        extract;
+  rel_t                                        pick_rel;
+  idx_t                                        pick_idx;
+  chk_t                                        new_ptr_r;
+  chk_t                                        held_ptr_r;
+  pos_t          [   CHK_MAX-1:0]              build_tail_r;
+  rel_t          [   CHK_MAX-1:0]              build_rel_r;
+  pos_t          [   CHK_MAX-1:0]              build_tail_nxt;
+  rel_t          [   CHK_MAX-1:0]              build_rel_nxt;
 
   // Lane of the last pass and value of every new symbol, and the lanes under construction
-  idx_t                                     old_lane_r;
-  idx_t       [   CHK_MAX-1:0]              new_source_r;
-  sym_t       [   CHK_MAX-1:0]              new_sym_r;
-  idx_t       [   CHK_MAX-1:0]              build_source_r;
-  logic       [   CHK_MAX-1:0]              build_arrived_r;
-  sym_t       [   CHK_MAX-1:0]              build_value_r;
-  idx_t       [   CHK_MAX-1:0]              build_source_nxt;
-  logic       [   CHK_MAX-1:0]              build_arrived_nxt;
-  sym_t       [   CHK_MAX-1:0]              build_value_nxt;
+  idx_t                                        old_lane_r;
+  idx_t          [   CHK_MAX-1:0]              new_source_r;
+  sym_t          [   CHK_MAX-1:0]              new_sym_r;
+  idx_t          [   CHK_MAX-1:0]              build_source_r;
+  logic          [   CHK_MAX-1:0]              build_arrived_r;
+  sym_t          [   CHK_MAX-1:0]              build_value_r;
+  idx_t          [   CHK_MAX-1:0]              build_source_nxt;
+  logic          [   CHK_MAX-1:0]              build_arrived_nxt;
+  sym_t          [   CHK_MAX-1:0]              build_value_nxt;
 
   // Outcome register toward bth_dma
-  logic                                     out_valid_r;
-  out_beat_t                                out_r;
+  logic                                        out_valid_r;
+  out_beat_t                                   out_r;
 
   assign in_hdr = beat_hdr(i_res.payload);
   assign in_data = beat_sym(i_res.payload);
@@ -220,7 +220,7 @@ module bth_ctx_resume
         resume_r.source[lane] <= idx_t'(lane);
       end
       resume_r.arrived <= '0;
-      resume_r.value <= '0;
+      resume_r.value   <= '0;
     end
   end
 
@@ -375,8 +375,8 @@ module bth_ctx_resume
   end
 
   // Step through positions k to n-1, taking a beat at every new one
-  assign walk_pos  = first_pos_r + pos_t'(walk_idx_r);
-  assign walk_new  = hdr_r.mask[walk_idx_r];
+  assign walk_pos = first_pos_r + pos_t'(walk_idx_r);
+  assign walk_new = hdr_r.mask[walk_idx_r];
   assign walk_held = hdr_r.profile.punct[walk_idx_r];
   assign walk_old_held = walk_new || walk_held;
   assign walk_last = chk_t'(walk_idx_r) == hdr_r.profile.check - chk_t'(1);
@@ -622,8 +622,11 @@ module bth_ctx_resume
   assign o_busy = (state_r != ST_IDLE) || tail_valid_r || capture_r || out_valid_r;
 
 `ifndef SYNTHESIS
-  logic [$bits(soft_req_t)+CHK_MAX*(POS_W+REL_W)+CHK_W+REL_SUM_W+$bits(resume_lanes_t)-1:0]
-      tail_payload;
+  logic [$bits(
+soft_req_t
+)+CHK_MAX*(POS_W+REL_W)+CHK_W+REL_SUM_W+$bits(
+resume_lanes_t
+)-1:0] tail_payload;
 
   assign tail_payload = {o_tail_req, o_tail, o_tail_rel, o_tail_count, o_rel_sum, o_resume};
 
@@ -743,7 +746,11 @@ module bth_ctx_resume
   property p_resume_lanes;
     @(posedge i_clk) disable iff (!i_rst_n)
     (load_sort |=> (o_resume.arrived == '0)) and
-    (load_resume |-> ($countones(build_arrived_r) == int'(mask_count(hdr_r.mask))));
+    (load_resume |-> ($countones(
+        build_arrived_r
+    ) == int'(mask_count(
+        hdr_r.mask
+    ))));
   endproperty
   a_resume_lanes :
   assert property (p_resume_lanes);

@@ -3,20 +3,20 @@
 module bth_newt
   import bth_pkg::*;
 (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
-    input  logic                    i_req_valid,
-    output logic                    o_req_ready,
-    input  soft_req_t               i_req,
-    input  pos_t      [CHK_MAX-1:0] i_tail,
-    input  rel_t      [CHK_MAX-1:0] i_tail_rel,
-    input  chk_t                    i_tail_count,
-    input  rel_sum_t                i_rel_sum,
-    input  resume_lanes_t           i_resume,
-    output logic                    o_rec_valid,
-    input  logic                    i_rec_ready,
-    output tail_rec_t               o_rec,
-    output logic                    o_busy
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_req_valid,
+    output logic                        o_req_ready,
+    input  soft_req_t                   i_req,
+    input  pos_t          [CHK_MAX-1:0] i_tail,
+    input  rel_t          [CHK_MAX-1:0] i_tail_rel,
+    input  chk_t                        i_tail_count,
+    input  rel_sum_t                    i_rel_sum,
+    input  resume_lanes_t               i_resume,
+    output logic                        o_rec_valid,
+    input  logic                        i_rec_ready,
+    output tail_rec_t                   o_rec,
+    output logic                        o_busy
 );
 
   import bth_gf_pkg::gf_mul;
@@ -30,7 +30,6 @@ module bth_newt
   localparam int unsigned BANK_ROW_W = $clog2(BANK_ROWS);
   localparam int unsigned BANK_DEPTH = NUM_CTX * BANK_ROWS;
   localparam int unsigned BANK_WIDTH = LANES * SYM_W;
-  localparam int unsigned LOAD_STEPS = BANK_ROWS + 1;
   localparam int unsigned DISTANCE_W = CHK_IDX_W;
 
   typedef logic [CHK_IDX_W-1:0] lane_t;
@@ -47,6 +46,17 @@ module bth_newt
   localparam bank_rows_t EARLY_ROWS = bank_rows_t'((1 << ROW_TAU) | (1 << ROW_POLY));
   localparam bank_rows_t LATE_ROWS = bank_rows_t'((1 << ROW_DERIV) | (1 << ROW_SIGMA));
 
+  // Load steps of a RESUME
+  // Row r is read at step r and arrives at step r+1. The new symbols are scaled meanwhile, and
+  // the product with T' needs the permuted T' of the first row.
+  localparam chk_t STEP_EXPONENT = chk_t'(0);
+  localparam chk_t STEP_SCALE = chk_t'(1);
+  localparam chk_t STEP_DERIV = chk_t'(2);
+  localparam chk_t ARRIVE_DERIV = chk_t'(ROW_DERIV) + chk_t'(1);
+  localparam chk_t ARRIVE_TAU = chk_t'(ROW_TAU) + chk_t'(1);
+  localparam chk_t ARRIVE_POLY = chk_t'(ROW_POLY) + chk_t'(1);
+  localparam chk_t ARRIVE_SIGMA = chk_t'(ROW_SIGMA) + chk_t'(1);
+
   typedef enum logic [2:0] {
     ST_IDLE,
     ST_BUILD,
@@ -56,6 +66,7 @@ module bth_newt
   } state_e;
 
   // Exponent (n'-1-t)(b+d-2) mod 255 of a check position, from its distance to the end
+  // The fold gives 255 in place of 0, which the exponent table maps to 1 as well.
   function automatic sym_t scale_exp(logic [DISTANCE_W-1:0] distance, sym_t scale);
     logic [2*SYM_W-1:0] product;
     logic [SYM_W:0] sum;
@@ -123,13 +134,13 @@ module bth_newt
   sym_t [CHK_MAX-1:0] quot_product;
   sym_t [CHK_MAX-1:0] deriv_product;
 
-  // RESUME lanes: source lane in the bank, and the new symbol on its way to sigma
+  // Lanes of a RESUME
   lane_t [CHK_MAX-1:0] source_r;
   sym_t [CHK_MAX-1:0] value_r;
   sym_t [CHK_MAX-1:0] value_factor;
   sym_t [CHK_MAX-1:0] value_product;
   sym_t scale_r;
-  logic [DISTANCE_W-1:0] distance[CHK_MAX];
+  logic [CHK_MAX-1:0][DISTANCE_W-1:0] distance;
 
   // Start bank
   bank_rows_t pending_r;
@@ -168,7 +179,7 @@ module bth_newt
   assign loading = (state_r == ST_LOAD);
   assign load_run = loading && ((pending_r == '0) || (step_r != '0));
   assign load_read = load_run && (step_r < chk_t'(BANK_ROWS));
-  assign load_last = load_run && (step_r == chk_t'(LOAD_STEPS - 1));
+  assign load_last = load_run && (step_r == ARRIVE_SIGMA);
 
   // Mark the lanes of the tail
   always_comb begin
@@ -287,7 +298,7 @@ module bth_newt
         tau_r[lane] <= '0;
       end else if (building && !build_last && lane_t'(step_r) == lane_t'(lane)) begin
         tau_r[lane] <= tau_new;
-      end else if (load_run && step_r == chk_t'(ROW_TAU) + chk_t'(1)) begin
+      end else if (load_run && step_r == ARRIVE_TAU) begin
         tau_r[lane] <= bank_lane[lane];
       end
     end
@@ -338,7 +349,7 @@ module bth_newt
         end else begin
           poly_r[coef] <= poly_r[coef-1] ^ shared_product[coef];
         end
-      end else if (load_run && step_r == chk_t'(ROW_POLY) + chk_t'(1)) begin
+      end else if (load_run && step_r == ARRIVE_POLY) begin
         poly_r[coef] <= (coef < LANES) ? bank_rdata[coef] : sym_t'(count_r == chk_t'(CHK_MAX));
       end
     end
@@ -355,7 +366,7 @@ module bth_newt
         quot_r[lane] <= sym_t'(active[lane]);
       end else if (dividing && active_r[lane]) begin
         quot_r[lane] <= quot_product[lane] ^ coef_value;
-      end else if (load_run && step_r == '0) begin
+      end else if (load_run && step_r == STEP_EXPONENT) begin
         quot_r[lane] <= (hdr_r.profile.ext && tail_r[lane] == EXT_POSITION) ? '0 :
             scale_exp(distance[lane], scale_r);
       end
@@ -370,9 +381,9 @@ module bth_newt
       end else if (dividing && active_r[lane]) begin
         sigma_r[lane] <= sigma_r[lane] ^ shared_product[lane];
         deriv_r[lane] <= deriv_product[lane] ^ quot_r[lane];
-      end else if (load_run && step_r == chk_t'(ROW_DERIV) + chk_t'(1)) begin
+      end else if (load_run && step_r == ARRIVE_DERIV) begin
         deriv_r[lane] <= bank_lane[lane];
-      end else if (load_run && step_r == chk_t'(ROW_SIGMA) + chk_t'(1)) begin
+      end else if (load_run && step_r == ARRIVE_SIGMA) begin
         sigma_r[lane] <= bank_lane[lane] ^ value_r[lane];
       end
     end
@@ -385,7 +396,7 @@ module bth_newt
     for (int lane = 0; lane < CHK_MAX; lane++) begin
       distance[lane] = DISTANCE_W'(~(offset_r + tail_r[lane]));
       bank_lane[lane] = bank_rdata[source_r[lane]];
-      value_factor[lane] = (step_r == chk_t'(1)) ? gf_alpha_pow(quot_r[lane]) : deriv_r[lane];
+      value_factor[lane] = (step_r == STEP_SCALE) ? gf_alpha_pow(quot_r[lane]) : deriv_r[lane];
       value_product[lane] = gf_mul(value_r[lane], value_factor[lane]);
     end
   end
@@ -395,7 +406,7 @@ module bth_newt
     for (int lane = 0; lane < CHK_MAX; lane++) begin
       if (accept) begin
         value_r[lane] <= i_resume.arrived[lane] ? i_resume.value[lane] : '0;
-      end else if (load_run && (step_r == chk_t'(1) || step_r == chk_t'(2))) begin
+      end else if (load_run && (step_r == STEP_SCALE || step_r == STEP_DERIV)) begin
         value_r[lane] <= value_product[lane];
       end
     end
@@ -405,7 +416,7 @@ module bth_newt
   // T and the locations are final after the build and must be stored before the next job is
   // accepted. Sigma and T' can wait until the next job's build ends.
   assign early_final = (build_last && holds_context(hdr_r)) || load_last;
-  assign late_final = (divide_last && holds_context(hdr_r)) || load_last;
+  assign late_final  = (divide_last && holds_context(hdr_r)) || load_last;
 
   // Store T and the locations first
   always_comb begin
@@ -422,7 +433,7 @@ module bth_newt
   assign storing = (pending_r != '0);
   assign store_rows = storing ? bank_rows_t'(1 << store_row) : '0;
   assign early_stored = ((pending_r & ~store_rows & EARLY_ROWS) == '0);
-  assign store_ctx = ((EARLY_ROWS >> store_row) & bank_rows_t'(1)) != '0 ? hdr_r.ctx : late_ctx_r;
+  assign store_ctx = EARLY_ROWS[store_row] ? hdr_r.ctx : late_ctx_r;
 
   always_comb begin
     pending_nxt = pending_r & ~store_rows;
@@ -450,16 +461,16 @@ module bth_newt
 
   always_comb begin
     case (store_row)
-      ROW_TAU: bank_wdata = tau_r;
-      ROW_POLY: bank_wdata = poly_r[LANES-1:0];
+      ROW_TAU:   bank_wdata = tau_r;
+      ROW_POLY:  bank_wdata = poly_r[LANES-1:0];
       ROW_DERIV: bank_wdata = deriv_r;
-      default: bank_wdata = sigma_r;
+      default:   bank_wdata = sigma_r;
     endcase
   end
 
   // Read the rows of a RESUME in row order, never while a store is pending
   assign bank_enable = storing || load_read;
-  assign bank_addr = storing ? {store_ctx, store_row} : {hdr_r.ctx, bank_row_t'(step_r)};
+  assign bank_addr   = storing ? {store_ctx, store_row} : {hdr_r.ctx, bank_row_t'(step_r)};
 
   bth_ram_sp #(
       .DEPTH(BANK_DEPTH),
@@ -494,6 +505,7 @@ module bth_newt
   logic tail_in_code;
   logic taus_match;
   logic sources_in_tail;
+  sym_t [CHK_MAX-1:0] tau_expected;
   localparam int unsigned PAYLOAD_W = $bits(
       soft_req_t
   ) + CHK_MAX * (POS_W + REL_W) + CHK_W + REL_SUM_W + $bits(
@@ -513,8 +525,11 @@ module bth_newt
       if (hdr_r.op != OP_RESUME && active_r[lane] && quot_r[lane] != '0) begin
         roots_found = 1'b0;
       end
-      if (active_r[lane] && tau_r[lane] != ((hdr_r.profile.ext && tail_r[lane] == EXT_POSITION) ?
-                                           '0 : gf_alpha_pow(tail_r[lane] + offset_r))) begin
+      tau_expected[lane] = gf_alpha_pow(tail_r[lane] + offset_r);
+      if (hdr_r.profile.ext && tail_r[lane] == EXT_POSITION) begin
+        tau_expected[lane] = '0;
+      end
+      if (active_r[lane] && tau_r[lane] != tau_expected[lane]) begin
         taus_match = 1'b0;
       end
       if (active[lane] ? (chk_t'(i_resume.source[lane]) >= i_tail_count) :
@@ -528,6 +543,12 @@ module bth_newt
         tail_in_code = 1'b0;
       end
     end
+  end
+
+  // Scale the new symbols by T' only once the permuted T' is in, and before sigma arrives
+  initial begin
+    assert (ARRIVE_DERIV < STEP_DERIV && STEP_DERIV < ARRIVE_SIGMA && STEP_SCALE < STEP_DERIV)
+    else $fatal(1, "bth_newt: load steps out of order");
   end
 
   assign rec_held = o_rec_valid && !i_rec_ready;
@@ -590,7 +611,8 @@ module bth_newt
 
   // Sigma and T' are cleared for a build only after the bank has stored them
   property p_late_rows_stored;
-    @(posedge i_clk) disable iff (!i_rst_n) build_last |-> (pending_r & ~store_rows & LATE_ROWS) == '0;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    build_last |-> (pending_r & ~store_rows & LATE_ROWS) == '0;
   endproperty
   a_late_rows_stored :
   assert property (p_late_rows_stored);

@@ -20,11 +20,11 @@ module tb_ctxres;
 
   // One record on the tail stream
   typedef struct {
-    soft_req_t req;
-    tail_t     tail;
-    tail_rel_t tail_rel;
-    chk_t      count;
-    rel_sum_t  rel_sum;
+    soft_req_t     req;
+    tail_t         tail;
+    tail_rel_t     tail_rel;
+    chk_t          count;
+    rel_sum_t      rel_sum;
     resume_lanes_t lanes;
   } tail_rec_s;
 

@@ -457,8 +457,9 @@ module tb_newt;
       end
       resumes++;
       cycles = jobs[i].done_cycle - jobs[i].request_cycle;
-      $display("tb_newt: [resume timing] %s n %3d d-1 %2d, %2d arrived: %2d cycles from request to record",
-               jobs[i].name, jobs[i].n, jobs[i].check, jobs[i].arrivals, cycles);
+      $display(
+          "tb_newt: [resume timing] %s n %3d d-1 %2d, %2d arrived: %2d cycles from request to record",
+          jobs[i].name, jobs[i].n, jobs[i].check, jobs[i].arrivals, cycles);
       if (jobs[i].check == int'(CHK_MAX) && jobs[i].arrivals == 8 && cycles > jobs[i].budget) begin
         fail($sformatf("%s takes %0d cycles, more than %0d", jobs[i].name, cycles, jobs[i].budget));
       end
