@@ -622,11 +622,13 @@ module bth_ctx_resume
   assign o_busy = (state_r != ST_IDLE) || tail_valid_r || capture_r || out_valid_r;
 
 `ifndef SYNTHESIS
-  logic [$bits(
-soft_req_t
-)+CHK_MAX*(POS_W+REL_W)+CHK_W+REL_SUM_W+$bits(
-resume_lanes_t
-)-1:0] tail_payload;
+  localparam int unsigned TAIL_PAYLOAD_W = $bits(
+      soft_req_t
+  ) + CHK_MAX * (POS_W + REL_W) + CHK_W + REL_SUM_W + $bits(
+      resume_lanes_t
+  );
+
+  logic [TAIL_PAYLOAD_W-1:0] tail_payload;
 
   assign tail_payload = {o_tail_req, o_tail, o_tail_rel, o_tail_count, o_rel_sum, o_resume};
 
@@ -743,14 +745,18 @@ resume_lanes_t
   assert property (p_tail_complete);
 
   // A sort record takes no new symbol, and a resume places one for every beat
+  property p_sort_lanes;
+    @(posedge i_clk) disable iff (!i_rst_n) load_sort |=> (o_resume.arrived == '0);
+  endproperty
+  a_sort_lanes :
+  assert property (p_sort_lanes);
+
   property p_resume_lanes;
-    @(posedge i_clk) disable iff (!i_rst_n)
-    (load_sort |=> (o_resume.arrived == '0)) and
-    (load_resume |-> ($countones(
+    @(posedge i_clk) disable iff (!i_rst_n) load_resume |-> (mask_count(
         build_arrived_r
-    ) == int'(mask_count(
+    ) == mask_count(
         hdr_r.mask
-    ))));
+    ));
   endproperty
   a_resume_lanes :
   assert property (p_resume_lanes);
