@@ -31,6 +31,7 @@ module bth_newt
   localparam int unsigned BANK_DEPTH = NUM_CTX * BANK_ROWS;
   localparam int unsigned BANK_WIDTH = LANES * SYM_W;
   localparam int unsigned DISTANCE_W = CHK_IDX_W;
+  localparam int unsigned DISTANCE_BIT_W = $clog2(DISTANCE_W);
 
   typedef logic [CHK_IDX_W-1:0] lane_t;
   typedef logic [CHK_MAX-1:0] lane_mask_t;
@@ -47,15 +48,17 @@ module bth_newt
   localparam bank_rows_t LATE_ROWS = bank_rows_t'((1 << ROW_DERIV) | (1 << ROW_SIGMA));
 
   // Load steps of a RESUME
-  // Row r is read at step r and arrives at step r+1. The new symbols are scaled meanwhile, and
-  // the product with T' needs the permuted T' of the first row.
-  localparam chk_t STEP_EXPONENT = chk_t'(0);
-  localparam chk_t STEP_SCALE = chk_t'(1);
-  localparam chk_t STEP_DERIV = chk_t'(2);
-  localparam chk_t ARRIVE_DERIV = chk_t'(ROW_DERIV) + chk_t'(1);
-  localparam chk_t ARRIVE_TAU = chk_t'(ROW_TAU) + chk_t'(1);
-  localparam chk_t ARRIVE_POLY = chk_t'(ROW_POLY) + chk_t'(1);
-  localparam chk_t ARRIVE_SIGMA = chk_t'(ROW_SIGMA) + chk_t'(1);
+  // Steps 0 to 4 raise beta = alpha^(b+d-2) to each lane's distance n'-1-t, one bit a step from
+  // the top. Row r is read at step 3+r and arrives a step later, so sigma arrives after the new
+  // symbols have been scaled by w and by the permuted T'.
+  localparam chk_t STEP_POWER_LAST = chk_t'(DISTANCE_W - 1);
+  localparam chk_t STEP_SCALE = chk_t'(DISTANCE_W);
+  localparam chk_t STEP_DERIV = chk_t'(DISTANCE_W + 1);
+  localparam chk_t STEP_READ = chk_t'(3);
+  localparam chk_t ARRIVE_DERIV = STEP_READ + chk_t'(ROW_DERIV) + chk_t'(1);
+  localparam chk_t ARRIVE_TAU = STEP_READ + chk_t'(ROW_TAU) + chk_t'(1);
+  localparam chk_t ARRIVE_POLY = STEP_READ + chk_t'(ROW_POLY) + chk_t'(1);
+  localparam chk_t ARRIVE_SIGMA = STEP_READ + chk_t'(ROW_SIGMA) + chk_t'(1);
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -65,14 +68,19 @@ module bth_newt
     ST_DONE
   } state_e;
 
-  // Exponent (n'-1-t)(b+d-2) mod 255 of a check position, from its distance to the end
-  // The fold gives 255 in place of 0, which the exponent table maps to 1 as well.
-  function automatic sym_t scale_exp(logic [DISTANCE_W-1:0] distance, sym_t scale);
-    logic [2*SYM_W-1:0] product;
-    logic [SYM_W:0] sum;
-    product = (2 * SYM_W)'(distance) * (2 * SYM_W)'(scale);
-    sum = {1'b0, product[2*SYM_W-1:SYM_W]} + {1'b0, product[SYM_W-1:0]};
-    return sum[SYM_W-1:0] + sym_t'(sum[SYM_W]);
+  // Square in GF(2^8), a linear map
+  function automatic sym_t gf_square(sym_t value);
+    logic [2*SYM_W-2:0] spread;
+    spread = '0;
+    for (int i = 0; i < SYM_W; i++) begin
+      spread[2*i] = value[i];
+    end
+    for (int i = 2 * SYM_W - 2; i >= SYM_W; i--) begin
+      if (spread[i]) begin
+        spread = spread ^ ((2 * SYM_W - 1)'(FIELD_POLY) << (i - SYM_W));
+      end
+    end
+    return spread[SYM_W-1:0];
   endfunction
 
   // Exponent b+d-2 mod 255 of the dual multipliers
@@ -139,14 +147,18 @@ module bth_newt
   sym_t [CHK_MAX-1:0] value_r;
   sym_t [CHK_MAX-1:0] value_factor;
   sym_t [CHK_MAX-1:0] value_product;
-  sym_t scale_r;
+  sym_t [CHK_MAX-1:0] power_square;
   logic [CHK_MAX-1:0][DISTANCE_W-1:0] distance;
+  logic [CHK_MAX-1:0] distance_bit;
+  logic [DISTANCE_BIT_W-1:0] power_bit;
+  logic powering;
 
   // Start bank
   bank_rows_t pending_r;
   bank_rows_t pending_nxt;
   bank_rows_t store_rows;
   bank_row_t store_row;
+  bank_row_t load_row;
   ctx_t late_ctx_r;
   ctx_t store_ctx;
   logic storing;
@@ -177,8 +189,10 @@ module bth_newt
 
   // Load a RESUME's rows once the last job's rows are stored
   assign loading = (state_r == ST_LOAD);
-  assign load_run = loading && ((pending_r == '0) || (step_r != '0));
-  assign load_read = load_run && (step_r < chk_t'(BANK_ROWS));
+  assign load_run = loading && ((pending_r == '0) || (step_r != STEP_READ));
+  assign load_read = load_run && (step_r >= STEP_READ) && (step_r < STEP_READ + chk_t'(BANK_ROWS));
+  assign powering = load_run && (step_r <= STEP_POWER_LAST);
+  assign power_bit = DISTANCE_BIT_W'(STEP_POWER_LAST - step_r);
   assign load_last = load_run && (step_r == ARRIVE_SIGMA);
 
   // Mark the lanes of the tail
@@ -242,7 +256,6 @@ module bth_newt
       count_r <= i_tail_count;
       active_r <= active;
       offset_r <= sym_t'(len_t'(N_MAX) - cyclic_len(i_req.hdr.profile.n, i_req.hdr.profile.ext));
-      scale_r <= scale_base(i_req.hdr.profile.first_root, i_req.hdr.profile.check);
       for (int lane = 0; lane < CHK_MAX; lane++) begin
         tail_r[lane] <= active[lane] ? i_tail[lane] : '0;
         tail_rel_r[lane] <= active[lane] ? i_tail_rel[lane] : '0;
@@ -305,10 +318,12 @@ module bth_newt
   end
 
   // Pass each location to the build, then the syndromes S_0 up to the division
-  assign shared_load = building || (dividing && !divide_last);
+  assign shared_load = building || (dividing && !divide_last) || (accept && resume_req);
 
   always_comb begin
-    if (building && !build_last) begin
+    if (!building && !dividing) begin
+      shared_nxt = gf_alpha_pow(scale_base(i_req.hdr.profile.first_root, i_req.hdr.profile.check));
+    end else if (building && !build_last) begin
       shared_nxt = tau_new;
     end else if (building) begin
       shared_nxt = synd_r[0];
@@ -326,7 +341,14 @@ module bth_newt
   // Multiply every lane by the shared operand, T's coefficients while building
   always_comb begin
     for (int lane = 0; lane < CHK_MAX; lane++) begin
-      shared_operand[lane] = building ? poly_r[lane] : quot_r[lane];
+      power_square[lane] = gf_square(quot_r[lane]);
+      if (building) begin
+        shared_operand[lane] = poly_r[lane];
+      end else if (loading) begin
+        shared_operand[lane] = power_square[lane];
+      end else begin
+        shared_operand[lane] = quot_r[lane];
+      end
       shared_product[lane] = gf_mul(shared_operand[lane], shared_r);
       quot_product[lane]   = gf_mul(quot_r[lane], tau_r[lane]);
       deriv_product[lane]  = gf_mul(deriv_r[lane], tau_r[lane]);
@@ -366,9 +388,8 @@ module bth_newt
         quot_r[lane] <= sym_t'(active[lane]);
       end else if (dividing && active_r[lane]) begin
         quot_r[lane] <= quot_product[lane] ^ coef_value;
-      end else if (load_run && step_r == STEP_EXPONENT) begin
-        quot_r[lane] <= (hdr_r.profile.ext && tail_r[lane] == EXT_POSITION) ? '0 :
-            scale_exp(distance[lane], scale_r);
+      end else if (powering) begin
+        quot_r[lane] <= distance_bit[lane] ? shared_product[lane] : power_square[lane];
       end
     end
   end
@@ -391,12 +412,17 @@ module bth_newt
 
   // Start a RESUME's lanes from the bank
   // Lane i reads the lane of the last pass that held its position, and every arrived lane adds
-  // u = y T'(tau) w to sigma. The quotient lanes hold the exponents of w meanwhile.
+  // u = y T'(tau) w to sigma. The quotient lanes build w meanwhile, from 1 at acceptance. Only
+  // check positions arrive, so n'-1-t fits five bits, and the extension symbol takes w = 1.
   always_comb begin
     for (int lane = 0; lane < CHK_MAX; lane++) begin
       distance[lane] = DISTANCE_W'(~(offset_r + tail_r[lane]));
+      if (hdr_r.profile.ext && tail_r[lane] == EXT_POSITION) begin
+        distance[lane] = '0;
+      end
+      distance_bit[lane] = distance[lane][power_bit];
       bank_lane[lane] = bank_rdata[source_r[lane]];
-      value_factor[lane] = (step_r == STEP_SCALE) ? gf_alpha_pow(quot_r[lane]) : deriv_r[lane];
+      value_factor[lane] = (step_r == STEP_SCALE) ? quot_r[lane] : deriv_r[lane];
       value_product[lane] = gf_mul(value_r[lane], value_factor[lane]);
     end
   end
@@ -470,7 +496,8 @@ module bth_newt
 
   // Read the rows of a RESUME in row order, never while a store is pending
   assign bank_enable = storing || load_read;
-  assign bank_addr   = storing ? {store_ctx, store_row} : {hdr_r.ctx, bank_row_t'(step_r)};
+  assign load_row    = bank_row_t'(step_r - STEP_READ);
+  assign bank_addr   = storing ? {store_ctx, store_row} : {hdr_r.ctx, load_row};
 
   bth_ram_sp #(
       .DEPTH(BANK_DEPTH),
@@ -547,7 +574,7 @@ module bth_newt
 
   // Scale the new symbols by T' only once the permuted T' is in, and before sigma arrives
   initial begin
-    assert (ARRIVE_DERIV < STEP_DERIV && STEP_DERIV < ARRIVE_SIGMA && STEP_SCALE < STEP_DERIV)
+    assert (ARRIVE_DERIV <= STEP_DERIV && STEP_DERIV < ARRIVE_SIGMA && STEP_SCALE < STEP_DERIV)
     else $fatal(1, "bth_newt: load steps out of order");
   end
 
@@ -619,7 +646,7 @@ module bth_newt
 
   // A RESUME reads the bank only after every store before it
   property p_load_alone;
-    @(posedge i_clk) disable iff (!i_rst_n) (loading && step_r != '0) |-> !storing;
+    @(posedge i_clk) disable iff (!i_rst_n) (loading && step_r > STEP_READ) |-> !storing;
   endproperty
   a_load_alone :
   assert property (p_load_alone);
