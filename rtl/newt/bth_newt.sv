@@ -49,12 +49,12 @@ module bth_newt
 
   // Load steps of a RESUME
   // Steps 0 to 4 raise beta = alpha^(b+d-2) to each lane's distance n'-1-t, one bit a step from
-  // the top. Row r is read at step 3+r and arrives a step later, so sigma arrives after the new
-  // symbols have been scaled by w and by the permuted T'.
+  // the top. The rows are read in row order and arrive a step later, timed so that sigma
+  // arrives right after the new symbols have been scaled by w and by the permuted T'.
   localparam chk_t STEP_POWER_LAST = chk_t'(DISTANCE_W - 1);
   localparam chk_t STEP_SCALE = chk_t'(DISTANCE_W);
   localparam chk_t STEP_DERIV = chk_t'(DISTANCE_W + 1);
-  localparam chk_t STEP_READ = chk_t'(3);
+  localparam chk_t STEP_READ = STEP_DERIV - chk_t'(ROW_SIGMA);
   localparam chk_t ARRIVE_DERIV = STEP_READ + chk_t'(ROW_DERIV) + chk_t'(1);
   localparam chk_t ARRIVE_TAU = STEP_READ + chk_t'(ROW_TAU) + chk_t'(1);
   localparam chk_t ARRIVE_POLY = STEP_READ + chk_t'(ROW_POLY) + chk_t'(1);
