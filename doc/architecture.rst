@@ -329,18 +329,67 @@ receive symbols, so the tail of a RESUME holds the same positions as the
 first pass's tail. The soft pass reads no tail symbol from the word store,
 so the new symbols are never written there.
 
-The request then runs through bth_newt, bth_gmd and bth_sel as a full pass
-over the combined word. Its result is a fresh decode in the RESUME order by
-construction, every old attempt is scored again with the new symbols, and
-the acceptance limit applies as in a first pass. A RESUME with a read error,
-or one aborted before its request leaves bth_ctx_resume, completes from
-bth_ctx_resume with an outcome beat of its own.
+The request then continues the context's last pass instead of starting a new
+one. The last pass never processed its held-back lanes, so every value that
+depends only on the other lanes, and every step it took, is still valid for
+the combined word. Each unit keeps the part of the context state that it
+reads, in a bank beside it, written during every pass whose job holds a
+context:
 
-The plan had a resume continue the saved state instead: the tail row and
-every body row kept in state banks, only the extra steps run and only the
-new attempts checked. That is not built. A full pass takes about as long as
-a first soft decision, so the resume latency misses its target, as the
-README states.
+.. list-table::
+   :header-rows: 1
+   :widths: 18 50 32
+
+   * - Unit
+     - State kept per context
+     - Use at a RESUME
+   * - bth_ctx_resume
+     - syndromes, tail order, tail reliabilities, reliability sum
+     - new syndromes by Horner, the RESUME tail order
+   * - bth_newt
+     - tau, sigma and T'(tau) per tail lane, and T
+     - starting values without the erasure decoder
+   * - bth_gmd
+     - script length and checkpoint count, and the final values of every
+       body row (Lambda, Lambda' and K of both sets)
+     - body rows continue with only the extra steps
+   * - bth_sel
+     - every candidate's head roots, and its head-root count and
+       reliability sum
+     - old candidates scored again without body values
+
+bth_ctx_resume hands bth_newt the source lane of every lane of the RESUME
+order and the new symbols by lane. bth_newt takes the saved starting values
+in that order and adds each new symbol's share u = y T'(tau) w to its lane's
+sigma, where w is the dual column multiplier of the position, so no division
+and no product over the head is needed.
+
+bth_gmd runs the tail row again from these starting values. That run is a
+fresh pass in the RESUME order, so its script begins with the last pass's
+script word for word, and its tail beats carry every old and new checkpoint
+with the discrepancies of the new symbols. The tail row is run again rather
+than continued from a saved row because the old checkpoints' discrepancies
+are exactly what the rescoring of the old candidates needs, and a rerun costs
+at most 2(d-1) steps. The body rows are loaded from the bank, take only the
+steps after the saved script length, report only the new checkpoints, and
+are stored back. When the RESUME adds no attempt, no body row runs.
+
+bth_sel scores a new candidate as in a first pass. An old candidate keeps
+its codeword and its head roots, so its head part comes from the summary
+and its tail part is scored from the tail beat with the new symbols. Every
+old candidate is scored again in this way, not only the d-1 attempt,
+because an arrived symbol moves the distance of every candidate that it
+agrees or disagrees with. A winning old candidate reads its head roots from
+the context's region of the head-root queue. The result equals a fresh
+decode of the combined word in the RESUME order, which the link monitor
+checks beat for beat.
+
+A RESUME with a read error, or one aborted before its request leaves
+bth_ctx_resume, completes from bth_ctx_resume with an outcome beat of its
+own. A pass that holds a context and is aborted leaves its banks partly
+written, which does no harm because an aborted job frees its context. The
+banks are not reset, because a context is free after reset and a RESUME can
+only name a context whose last pass wrote them.
 
 
 Memories
@@ -375,9 +424,27 @@ behavioral models in simulation.
    * - Head-root queue
      - bth_sel
      - head roots of every candidate with K and derivative values, 16 per
-       candidate
-     - 256 x 32 bits
-     - RM_IHPSG13_2P_256x32
+       candidate, in one region per context and one for passes without a
+       context
+     - 17 x 256 x 32 bits
+     - five RM_IHPSG13_1P_1024x32
+   * - Head-part summaries
+     - bth_sel
+     - per context and candidate the head-root count, their reliability sum
+       and the overflow flag, 256 rows of 18 bits
+     - 4.5 kbit
+     - RM_IHPSG13_1P_256x32
+   * - Body state bank
+     - bth_gmd
+     - per context the final Lambda, Lambda' and K of both sets in every
+       body row, one set of one row per access, 256 rows of 768 bits
+     - 192 kbit
+     - twelve RM_IHPSG13_1P_256x64 side by side
+   * - Pass counts
+     - bth_gmd
+     - per context the script length and checkpoint count of its last pass
+     - 192 bits
+     - flops
    * - Step script
      - bth_gmd
      - up to 64 steps of one pass

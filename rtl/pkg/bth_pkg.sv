@@ -89,18 +89,18 @@ package bth_pkg;
 
   // Status record result codes
   typedef enum logic [7:0] {
-    RES_OK            = 8'h00,
-    RES_CORRECTED     = 8'h01,
+    RES_OK             = 8'h00,
+    RES_CORRECTED      = 8'h01,
     RES_CORRECTED_SOFT = 8'h02,
-    RES_FAILED        = 8'h03,
-    RES_FAILED_PARKED = 8'h04,
-    RES_MALFORMED     = 8'h10,
-    RES_DESC_READ_ERR = 8'h11,
-    RES_DATA_READ_ERR = 8'h12,
+    RES_FAILED         = 8'h03,
+    RES_FAILED_PARKED  = 8'h04,
+    RES_MALFORMED      = 8'h10,
+    RES_DESC_READ_ERR  = 8'h11,
+    RES_DATA_READ_ERR  = 8'h12,
     RES_DATA_WRITE_ERR = 8'h13,
-    RES_ABORTED       = 8'h14,
-    RES_CTX_NOT_FREE  = 8'h15,
-    RES_CTX_EXPIRED   = 8'h16
+    RES_ABORTED        = 8'h14,
+    RES_CTX_NOT_FREE   = 8'h15,
+    RES_CTX_EXPIRED    = 8'h16
   } result_e;
 
   // Malformed descriptor reasons
@@ -158,13 +158,13 @@ package bth_pkg;
   localparam int unsigned DESC_BEATS = DESC_BYTES / 8;
 
   typedef struct packed {
-    logic [31:0] mask;
-    logic [15:0] user_tag;
-    logic [3:0]  reserved;
-    ctx_t        ctx;
-    logic        park;
+    logic [31:0]  mask;
+    logic [15:0]  user_tag;
+    logic [3:0]   reserved;
+    ctx_t         ctx;
+    logic         park;
     profile_idx_t profile;
-    logic [3:0]  op;
+    logic [3:0]   op;
   } desc_word0_t;
 
   // Status record in memory, two little-endian 64-bit words
@@ -231,13 +231,13 @@ package bth_pkg;
 
   // Outcome of one job as reported by the unit that holds it last
   typedef struct packed {
-    result_e     result;
-    logic [7:0]  detail;
-    logic [7:0]  errors;
-    logic [7:0]  erasures;
-    logic        soft_path;
-    logic        parked;
-    gd_t         gd;
+    result_e    result;
+    logic [7:0] detail;
+    logic [7:0] errors;
+    logic [7:0] erasures;
+    logic       soft_path;
+    logic       parked;
+    gd_t        gd;
   } outcome_t;
 
   localparam int unsigned OUTCOME_W = $bits(outcome_t);
@@ -277,11 +277,11 @@ package bth_pkg;
 
   // Per-queue configuration from bth_regs
   typedef struct packed {
-    logic      enable;
+    logic       enable;
     logic [3:0] size_log2;
-    addr_t     desc_base;
-    addr_t     status_base;
-    ring_idx_t prod;
+    addr_t      desc_base;
+    addr_t      status_base;
+    ring_idx_t  prod;
   } queue_cfg_t;
 
   // Per-queue state reported to bth_regs
@@ -314,15 +314,15 @@ package bth_pkg;
 
   // Syndrome record from bth_syn to bth_hdd
   typedef struct packed {
-    job_hdr_t              hdr;
-    ws_slot_t              slot;
-    logic                  in_err;
-    logic                  zero;
-    logic                  too_many;
-    len_t                  erasures;
-    sym_t [CHK_MAX-1:0]    synd;
-    sym_t [CHK_MAX:0]      eras_loc;
-    logic                  ext_erased;
+    job_hdr_t           hdr;
+    ws_slot_t           slot;
+    logic               in_err;
+    logic               zero;
+    logic               too_many;
+    len_t               erasures;
+    sym_t [CHK_MAX-1:0] synd;
+    sym_t [CHK_MAX:0]   eras_loc;
+    logic               ext_erased;
   } synd_rec_t;
 
   // Context claim at descriptor acceptance
@@ -444,7 +444,6 @@ package bth_pkg;
     return n - len_t'(check);
   endfunction
 
-  // Number of set bits in a check-symbol mask
   // A pass keeps its state in its context when it is a RESUME or a DECODE that may park
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic holds_context(job_hdr_t hdr);
@@ -452,6 +451,7 @@ package bth_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Number of set bits in a check-symbol mask
   function automatic chk_t mask_count(chk_mask_t mask);
     chk_t count;
     count = '0;

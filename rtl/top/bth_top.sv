@@ -4,9 +4,9 @@ module bth_top
   import bth_pkg::*;
   import bth_gmd_pkg::*;
 (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  logic                  i_test_mode,
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_test_mode,
 
     // APB4 completer
     input  logic                  i_psel,
@@ -41,10 +41,10 @@ module bth_top
     output logic                  o_wlast,
 
     // AXI4 manager, write response
-    input  logic                  i_bvalid,
-    output logic                  o_bready,
-    input  logic [  AXI_ID_W-1:0] i_bid,
-    input  logic [           1:0] i_bresp,
+    input  logic                i_bvalid,
+    output logic                o_bready,
+    input  logic [AXI_ID_W-1:0] i_bid,
+    input  logic [         1:0] i_bresp,
 
     // AXI4 manager, read address
     output logic                  o_arvalid,
@@ -68,13 +68,13 @@ module bth_top
     input  logic                  i_rlast,
 
     // Interrupt
-    output logic                  o_irq,
+    output logic o_irq,
 
     // AMBA Q-Channel
-    input  logic                  i_qreqn,
-    output logic                  o_qacceptn,
-    output logic                  o_qdeny,
-    output logic                  o_qactive
+    input  logic i_qreqn,
+    output logic o_qacceptn,
+    output logic o_qdeny,
+    output logic o_qactive
 );
 
   // Word store readers and free ports
@@ -230,6 +230,7 @@ module bth_top
   rel_t           [     CHK_MAX-1:0] newt_tail_rel;
   chk_t                              newt_tail_count;
   rel_sum_t                          newt_rel_sum;
+  resume_lanes_t                     newt_resume;
   logic                              tail_rec_valid;
   logic                              tail_rec_ready;
   tail_rec_t                         tail_rec;
@@ -582,6 +583,7 @@ module bth_top
       .o_tail_rel       (newt_tail_rel),
       .o_tail_count     (newt_tail_count),
       .o_rel_sum        (newt_rel_sum),
+      .o_resume         (newt_resume),
       .o_out_valid      (res_out_valid),
       .i_out_ready      (res_out_ready),
       .o_out            (res_out),
@@ -600,6 +602,7 @@ module bth_top
       .i_tail_rel  (newt_tail_rel),
       .i_tail_count(newt_tail_count),
       .i_rel_sum   (newt_rel_sum),
+      .i_resume    (newt_resume),
       .o_rec_valid (tail_rec_valid),
       .i_rec_ready (tail_rec_ready),
       .o_rec       (tail_rec),
