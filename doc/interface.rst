@@ -1214,7 +1214,10 @@ while the Q-Channel has the core clock stopped.
 
 A parked context holds the job's profile copy, the received word and its
 reliabilities, the held-back set, the Newton order of the tail with its
-reliabilities, the syndromes and the sum of the received reliabilities. A
+reliabilities, the syndromes and the sum of the received reliabilities. It
+also holds the state of its last soft pass (the starting values of the tail,
+the body rows, the step and checkpoint counts, and the head roots of every
+candidate), so a RESUME runs only the steps that the new symbols add. A
 RESUME is always decided by the soft path, and it runs with this profile
 copy, whatever the profile registers hold by then. Its result is the soft
 decision for the combined word in the RESUME order given above, so it equals
