@@ -119,9 +119,11 @@ is listed in ``dv/known_failing.txt``.
      - A resume needs 6 reads and 6 writes per body row on single-port state
        banks, about 336 cycles when done one after another.
      - medium
-     - A second lane register set overlaps loads and stores with the steps,
-       and the resume budget counts the context load.
-     - perf_resume, not yet run
+     - The body state bank is 768 bits wide, one register set of one row
+       per access, so a row loads in two accesses and stores in two. The
+       shadow register set overlaps them with the steps, and a RESUME loads
+       its first row while the tail row runs.
+     - the gmd unit test (8 rows in 49 cycles) and perf_resume
    * - 12
      - Two adjacent words fail hard, the second waits about 800 cycles for the
        engine, and its latency reaches 1,779 cycles.
@@ -217,8 +219,8 @@ specification and the algorithm model, and found these cases.
        agrees with the candidate exactly when its discrepancy at the
        attempt's checkpoint is zero, and a context keeps a valid bit and the
        distance of every attempt.
-     - the algorithm model's resume tests in ``dv/algo`` (pass); top_resume
-       not yet run
+     - the algorithm model's resume tests in ``dv/algo``, top_resume and
+       top_resume_old_winner (pass)
    * - F
      - bth_sel keeps each candidate's tail values in a table instead of
        replaying the script, and holds each tail checkpoint for four cycles.
@@ -266,7 +268,25 @@ specification and the algorithm model, and found these cases.
        long as a first soft decision, far above the 300-cycle target for 8
        more check symbols.
      - high
-     - None in this release. The planned fix is the continuation from saved
-       state (tail row and body rows in state banks, only the extra steps
-       run), which is not built.
-     - perf_resume (fails, listed as known failing)
+     - A RESUME continues its context's last pass. bth_newt takes the saved
+       starting values and adds the new symbols, bth_gmd runs the tail row
+       again and only the extra steps on the body rows loaded from its bank,
+       and bth_sel scores the old candidates from saved head parts.
+     - perf_resume (still above the target, listed as known failing)
+   * - K
+     - The body rows keep only their values after the whole script, so an
+       old attempt with head roots that wins after a RESUME has lost its
+       head roots and their values.
+     - high
+     - bth_sel keeps the head-root queue in one region per context and a
+       summary of every candidate's head part, so the winner's head roots
+       are read from its context's region and never recomputed.
+     - top_resume_old_winner and the chain set of the sel unit test (pass)
+   * - L
+     - A RESUME whose new symbols leave the last attempt where it was has
+       no new checkpoint, and a body row that waits for its last checkpoint
+       never ends.
+     - medium
+     - bth_gmd runs no body row when a RESUME adds no checkpoint, and the
+       pass ends after the tail row.
+     - top_resume_no_new_attempt and the gmd unit test (pass)

@@ -60,7 +60,10 @@ Checks in every top-level test
   fails the test, and so does a required pass that never comes. A pass is
   required when its queue is neither aborted nor reset. A RESUME pass is
   predicted as a fresh pass of the algorithm model over the combined word in
-  the RESUME order and is checked beat for beat in the same way. The
+  the RESUME order and is checked beat for beat in the same way, except that
+  its body beats are expected only for the checkpoints that the context's
+  last pass did not have. The header's count of those old checkpoints is
+  checked, and any other body beat is an error. The
   generator also holds the reference model's decision of every RESUME
   against that pass.
   A self-test runs the monitor on bth_gmd alone with the passes of
@@ -192,6 +195,22 @@ Normal operation
        resumed in batches of 1, 2, 8 or all the symbols still held back,
        round after round, until it decodes or holds nothing back. Every
        status record and ``DST`` byte is compared with the model.
+   * - top_resume_old_winner
+     - RS(40,33) with one check symbol held back and three head errors,
+       parked under an ``ACCEPT`` at the transmitted codeword's distance. The
+       RESUME is decided by an attempt that the parked pass already had and
+       that has a head root. The generator finds the word with the algorithm
+       model and refuses to write the scenario if the case is not hit.
+   * - top_resume_no_new_attempt
+     - RS(255,223) with 8 held back, resumed with one symbol, which leaves
+       the last attempt unchanged, then with the other seven
+   * - top_resume_chain
+     - One word resumed four times, two symbols at a time, while another
+       queue parks, resumes and decodes words of other contexts and words
+       without a context
+   * - top_resume_reuse
+     - Contexts resumed to a decision, claimed again by a DECODE with
+       ``PARK`` of another code, and resumed twice more
    * - top_ctx_all_parked
      - All 16 contexts parked from queues 1 and 2 while hard and soft DECODE
        traffic runs on queues 0 and 3, claims and RESUMEs that must fail,
