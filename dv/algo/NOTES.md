@@ -426,6 +426,21 @@ figures in the table only for the clean words whose 8 new symbols are all
 wrong, because 24 catch-ups are owed there. The old body replay did not occur
 in these words, and it would add up to 8 x 25 + 3 cycles.
 
+### How the RTL runs a resume
+
+The RTL keeps the result of `resume()` but takes two shortcuts that need no
+script stored per context. bth_gmd runs the tail row again from the updated
+starting values instead of continuing a saved row. That run is a fresh pass in
+the resume order, so its script starts with the old script word for word and
+its tail beats give every old checkpoint with the new discrepancies, which is
+what the rescoring above reads from its replay. bth_sel keeps, per context,
+every candidate's head roots with their K and derivative values and the
+count and reliability sum of those roots. An old candidate's distance is its
+saved head part plus the tail part scored from the new tail beat, and a
+winning old candidate reads its head roots from that store, so the old body
+replay of the model never happens in hardware. The body rows are continued
+from the saved rows exactly as described above.
+
 ### Results
 
 | Check | Words | Resumes | Mismatches |
