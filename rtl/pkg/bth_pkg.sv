@@ -242,11 +242,19 @@ package bth_pkg;
 
   localparam int unsigned OUTCOME_W = $bits(outcome_t);
 
-  // Output stream beat toward bth_dma: data symbols, then one outcome
+  // Output stream beat toward bth_dma: data beats of 1 to 8 symbols in output order, the first
+  // in the low byte, then one outcome beat
+  localparam int unsigned OUT_SYMS = AXI_DATA_W / SYM_W;
+  localparam int unsigned OUT_SYM_COUNT_W = $clog2(OUT_SYMS + 1);
+  localparam int unsigned OUT_PAYLOAD_W = (OUTCOME_W > AXI_DATA_W) ? OUTCOME_W : AXI_DATA_W;
+
+  typedef logic [OUT_SYM_COUNT_W-1:0] out_count_t;
+
   typedef struct packed {
-    tag_t                 tag;
-    logic                 is_outcome;
-    logic [OUTCOME_W-1:0] payload;
+    tag_t                     tag;
+    logic                     is_outcome;
+    out_count_t               count;
+    logic [OUT_PAYLOAD_W-1:0] payload;
   } out_beat_t;
 
   // Completion passed from bth_dma to bth_cmdq
@@ -414,7 +422,18 @@ package bth_pkg;
     out_beat_t beat;
     beat.tag = tag;
     beat.is_outcome = 1'b0;
-    beat.payload = OUTCOME_W'(sym);
+    beat.count = out_count_t'(1);
+    beat.payload = OUT_PAYLOAD_W'(sym);
+    return beat;
+  endfunction
+
+  function automatic out_beat_t out_data_row(tag_t tag, sym_t [OUT_SYMS-1:0] syms,
+                                             out_count_t count);
+    out_beat_t beat;
+    beat.tag = tag;
+    beat.is_outcome = 1'b0;
+    beat.count = count;
+    beat.payload = OUT_PAYLOAD_W'(syms);
     return beat;
   endfunction
 
@@ -422,7 +441,8 @@ package bth_pkg;
     out_beat_t beat;
     beat.tag = tag;
     beat.is_outcome = 1'b1;
-    beat.payload = outcome;
+    beat.count = '0;
+    beat.payload = OUT_PAYLOAD_W'(outcome);
     return beat;
   endfunction
 
