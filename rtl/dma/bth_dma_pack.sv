@@ -40,6 +40,7 @@ module bth_dma_pack
 );
 
   localparam int unsigned LANE_W = $clog2(BEAT_BYTES);
+  localparam int unsigned BEAT_ADDR_W = AXI_ADDR_W - LANE_W;
   localparam int unsigned PAGE_W = 12;
   localparam int unsigned BURST_COUNT_W = $clog2(BURST_BEATS + 1);
   localparam int unsigned BEAT_W = AXI_DATA_W + AXI_STRB_W;
@@ -47,7 +48,7 @@ module bth_dma_pack
 
   logic                                active_r;
   addr_t                               addr_r;
-  logic  [             AXI_DATA_W-1:0] beat_data_r;
+  sym_t  [             BEAT_BYTES-1:0] beat_data_r;
   logic  [             AXI_STRB_W-1:0] beat_strb_r;
   addr_t                               burst_addr_r;
   logic  [          BURST_COUNT_W-1:0] burst_beats_r;
@@ -62,9 +63,18 @@ module bth_dma_pack
   logic                                place;
   addr_t                               addr;
   logic  [                 LANE_W-1:0] lane;
-  logic  [             AXI_DATA_W-1:0] beat_data_new;
+  logic  [                   LANE_W:0] lane_end;
+  addr_t                               addr_next;
+  sym_t  [               OUT_SYMS-1:0] symbols;
+  logic  [               OUT_SYMS-1:0] symbol_mask;
+  sym_t  [             BEAT_BYTES-1:0] rotated;
+  logic  [           2*BEAT_BYTES-1:0] window_strb;
+  logic  [             AXI_STRB_W-1:0] current_strb;
+  logic  [             AXI_STRB_W-1:0] spill_strb;
+  sym_t  [             BEAT_BYTES-1:0] beat_data_new;
   logic  [             AXI_STRB_W-1:0] beat_strb_new;
   addr_t                               burst_start;
+  addr_t                               next_beat_addr;
   logic                                beat_complete;
   logic  [          BURST_COUNT_W-1:0] beats_after;
   logic                                burst_close;
@@ -97,21 +107,44 @@ module bth_dma_pack
   // Drop the data of an aborted job
   assign place = take_data && !i_abort_tags[i_out.tag];
 
-  // Place the symbol on its byte lane
+  // Advance the address by the symbol count
   assign addr = active_r ? addr_r : i_dst_table[i_out.tag];
   assign lane = addr[LANE_W-1:0];
+  assign lane_end = {1'b0, lane} + (LANE_W + 1)'(i_out.count);
+  assign addr_next = {
+    addr[AXI_ADDR_W-1:LANE_W] + BEAT_ADDR_W'(lane_end[LANE_W]), lane_end[LANE_W-1:0]
+  };
+  assign next_beat_addr = {addr_next[AXI_ADDR_W-1:LANE_W], LANE_W'(0)};
+
+  // Rotate the symbols onto their byte lanes. Lanes below the start lane wrap into the next
+  // beat of the 16-byte window.
+  assign symbols = i_out.payload[AXI_DATA_W-1:0];
 
   always_comb begin
-    beat_data_new = beat_data_r;
-    beat_data_new[lane*SYM_W+:SYM_W] = i_out.payload[SYM_W-1:0];
-    beat_strb_new = beat_strb_r | (AXI_STRB_W'(1) << lane);
+    for (int b = 0; b < BEAT_BYTES; b++) begin
+      rotated[b] = symbols[LANE_W'(b)-lane];
+      symbol_mask[b] = OUT_SYM_COUNT_W'(b) < i_out.count;
+    end
   end
 
+  assign window_strb  = {AXI_STRB_W'(0), symbol_mask} << lane;
+  assign current_strb = window_strb[AXI_STRB_W-1:0];
+  assign spill_strb   = window_strb[2*AXI_STRB_W-1:AXI_STRB_W];
+
+  // Merge the lanes of the current beat
+  always_comb begin
+    for (int b = 0; b < BEAT_BYTES; b++) begin
+      beat_data_new[b] = current_strb[b] ? rotated[b] : beat_data_r[b];
+    end
+    beat_strb_new = beat_strb_r | current_strb;
+  end
+
+  // Complete at most one beat, closing the burst at 16 beats or at the end of a page
   assign burst_start = pending ? burst_addr_r : {addr[AXI_ADDR_W-1:LANE_W], LANE_W'(0)};
-  assign beat_complete = place && (lane == LANE_W'(BEAT_BYTES - 1));
+  assign beat_complete = place && lane_end[LANE_W];
   assign beats_after = burst_beats_r + BURST_COUNT_W'(1);
   assign burst_close = beat_complete &&
-      ((beats_after == BURST_COUNT_W'(BURST_BEATS)) || (addr[PAGE_W-1:0] == '1));
+      ((beats_after == BURST_COUNT_W'(BURST_BEATS)) || (addr[PAGE_W-1:LANE_W] == '1));
 
   assign flush_partial = flush && (beat_strb_r != '0);
   assign flush_beats = flush_partial ? beats_after : burst_beats_r;
@@ -125,7 +158,9 @@ module bth_dma_pack
 
   always_comb begin
     if (take_outcome) begin
-      entry_push_data = {1'b1, i_out.tag, addr_t'(0), BURST_LEN_W'(0), outcome_t'(i_out.payload)};
+      entry_push_data = {
+        1'b1, i_out.tag, addr_t'(0), BURST_LEN_W'(0), outcome_t'(i_out.payload[OUTCOME_W-1:0])
+      };
     end else if (flush) begin
       entry_push_data = {
         1'b0, i_out.tag, burst_addr_r, BURST_LEN_W'(flush_beats - BURST_COUNT_W'(1)), outcome_t'(0)
@@ -137,6 +172,7 @@ module bth_dma_pack
     end
   end
 
+  // Start the next burst on the spilled lanes when this one closes
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       active_r      <= 1'b0;
@@ -147,10 +183,10 @@ module bth_dma_pack
     end else begin
       if (place) begin
         active_r     <= 1'b1;
-        addr_r       <= addr + addr_t'(1);
-        burst_addr_r <= burst_start;
+        addr_r       <= addr_next;
+        burst_addr_r <= burst_close ? next_beat_addr : burst_start;
         if (beat_complete) begin
-          beat_strb_r   <= '0;
+          beat_strb_r   <= spill_strb;
           burst_beats_r <= burst_close ? '0 : beats_after;
         end else begin
           beat_strb_r <= beat_strb_new;
@@ -168,7 +204,7 @@ module bth_dma_pack
 
   always_ff @(posedge i_clk) begin
     if (place) begin
-      beat_data_r <= beat_data_new;
+      beat_data_r <= beat_complete ? rotated : beat_data_new;
     end
   end
 
@@ -229,11 +265,30 @@ module bth_dma_pack
   a_one_tag_per_job :
   assert property (p_one_tag_per_job);
 
-  property p_data_payload;
-    @(posedge i_clk) disable iff (!i_rst_n) data_beat |-> (i_out.payload[OUTCOME_W-1:SYM_W] == '0);
+  property p_data_count;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    data_beat |-> (i_out.count != '0) && (32'(i_out.count) <= OUT_SYMS);
   endproperty
-  a_data_payload :
-  assert property (p_data_payload);
+  a_data_count :
+  assert property (p_data_count);
+
+  property p_outcome_count;
+    @(posedge i_clk) disable iff (!i_rst_n) outcome_beat |-> (i_out.count == '0);
+  endproperty
+  a_outcome_count :
+  assert property (p_outcome_count);
+
+  property p_lanes_free;
+    @(posedge i_clk) disable iff (!i_rst_n) place |-> ((beat_strb_r & current_strb) == '0);
+  endproperty
+  a_lanes_free :
+  assert property (p_lanes_free);
+
+  property p_spill_on_complete;
+    @(posedge i_clk) disable iff (!i_rst_n) (place && !beat_complete) |-> (spill_strb == '0);
+  endproperty
+  a_spill_on_complete :
+  assert property (p_spill_on_complete);
 
   if (OUTCOME_ONLY) begin : g_outcome_only
     property p_outcome_only;
