@@ -21,6 +21,13 @@ module tb_dma;
 
   localparam int MODE_MIXED = 0;
   localparam int MODE_THROUGHPUT = 1;
+  localparam int MODE_ROWS = 2;
+
+  localparam int ROW_SINGLE = 0;
+  localparam int ROW_RANDOM = 1;
+  localparam int ROW_FULL = 2;
+  localparam real ROW_CYCLES_MAX = 1.05;
+  localparam int unsigned ROW_JOBS = 100;
 
   localparam addr_t IN_BASE = 32'h1000_0000;
   localparam addr_t DESC_BASE = 32'h2000_0000;
@@ -46,6 +53,10 @@ module tb_dma;
     int           stream;
     int unsigned  first_bad;
     int           producer;
+    int           row_mode;
+    longint       row_first;
+    longint       row_last;
+    int unsigned  rows_sent;
     byte unsigned out_data     [$];
     outcome_t     outcome;
     bit           abort;
@@ -171,6 +182,8 @@ module tb_dma;
   int unsigned                   stat_err_pct;
   int unsigned                   cross_pct;
   int unsigned                   long_pct;
+  int unsigned                   wide_pct;
+  int unsigned                   sel_pct;
 
   // Scoreboard
   job_c                          job_cur;
@@ -222,6 +235,18 @@ module tb_dma;
   int unsigned                   write_errors_sent;
   int unsigned                   aw_taken;
   int unsigned                   wlast_taken;
+
+  // Row counters
+  int unsigned                   row_counts         [OUT_SYMS+1];
+  int unsigned                   row_spills;
+  int unsigned                   row_page_crossings;
+  int unsigned                   row_aborts;
+  int unsigned                   sel_outcome_only;
+  int unsigned                   row_beats;
+  int unsigned                   row_full_beats;
+  longint                        row_cycles;
+  longint                        row_job_cycles;
+  int unsigned                   row_jobs;
 
   // Memory with AXI checks
   bth_axi_mem #(
@@ -526,7 +551,7 @@ module tb_dma;
     j.park = 1'b0;
     j.ctx = '0;
     j.mask = '0;
-    if (job_mode == MODE_THROUGHPUT) begin
+    if (job_mode != MODE_MIXED) begin
       j.op = OP_DECODE;
       j.profile = PROFILE_RESET;
     end else begin
@@ -561,7 +586,8 @@ module tb_dma;
         j.in_len = int'(j.profile.n) - $countones(j.profile.punct);
         j.has_rel = 1'b1;
         j.stream = STREAM_DEC;
-        j.producer = chance(50) ? PROD_HDD : PROD_SEL;
+        j.producer = chance(sel_pct) ? PROD_SEL : PROD_HDD;
+        if (job_mode == MODE_ROWS) j.producer = PROD_SEL;
       end
       default: begin
         j.mask = nonzero_mask(int'(j.profile.check));
@@ -608,7 +634,7 @@ module tb_dma;
     j.outcome.parked = logic'(rand32() % 2);
     j.outcome.gd = gd_t'(rand32());
     out_len = 0;
-    if (chance(out_data_pct)) begin
+    if (chance(out_data_pct) || job_mode == MODE_ROWS) begin
       case (j.op)
         OP_ENCODE: out_len = int'(j.profile.n) - $countones(j.profile.punct);
         OP_RELEASE: out_len = $countones(j.mask);
@@ -631,7 +657,7 @@ module tb_dma;
     for (int unsigned i = 0; i < out_len; i++) begin
       j.out_data.push_back(8'(rand32()));
     end
-    j.abort = chance(abort_pct);
+    j.abort = chance(abort_pct) && job_mode != MODE_ROWS;
     if (j.outcome_only) begin
       out_len = 0;
       j.out_data.delete();
@@ -667,7 +693,59 @@ module tb_dma;
     end
     j.outcome_sent = 1'b0;
     j.in_seen = 0;
+
+    // Let the soft engine send whole or random word-store rows
+    j.row_mode = ROW_SINGLE;
+    if (j.producer == PROD_SEL) begin
+      if (job_mode == MODE_ROWS) j.row_mode = ROW_FULL;
+      else if (chance(wide_pct)) j.row_mode = chance(30) ? ROW_FULL : ROW_RANDOM;
+      if (out_len == 0) sel_outcome_only++;
+    end
+    j.row_first = -1;
+    j.row_last  = -1;
+    j.rows_sent = 0;
     return j;
+  endfunction
+
+  // Choose the symbol count of the next data beat
+  function automatic int unsigned row_count_of(job_c j, int unsigned index);
+    int unsigned left;
+    left = j.out_data.size() - index;
+    if (left > OUT_SYMS) left = OUT_SYMS;
+    case (j.row_mode)
+      ROW_FULL: return left;
+      ROW_RANDOM: return rand_range(1, left);
+      default: return 1;
+    endcase
+  endfunction
+
+  // Fill the lanes past the count with noise, which the packer must never write
+  function automatic out_beat_t data_row_of(job_c j, int unsigned index);
+    sym_t [OUT_SYMS-1:0] syms;
+    int unsigned count;
+    count = row_count_of(j, index);
+    for (int unsigned i = 0; i < OUT_SYMS; i++) begin
+      syms[i] = (i < count) ? sym_t'(j.out_data[index+i]) : sym_t'(rand32());
+    end
+    return out_data_row(j.tag, syms, out_count_t'(count));
+  endfunction
+
+  // Count data beats that spill into the next AXI beat or the next page
+  function automatic void note_row(job_c j, int unsigned index, int unsigned count);
+    addr_t first;
+    addr_t last;
+    row_counts[count]++;
+    if (abort_tags[j.tag]) begin
+      row_aborts++;
+      return;
+    end
+    first = j.dst + addr_t'(index);
+    last  = first + addr_t'(count - 1);
+    if ((first >> 3) != (last >> 3)) row_spills++;
+    if ((first >> 12) != (last >> 12)) row_page_crossings++;
+    if (j.row_first < 0) j.row_first = cycle;
+    j.row_last = cycle;
+    j.rows_sent++;
   endfunction
 
   function automatic bit agent_reset();
@@ -775,7 +853,19 @@ module tb_dma;
     end
   end
 
-  // Produce data symbols, then the outcome
+  // Time the rows of a whole-row job from its first data beat
+  function automatic void note_outcome(job_c j);
+    int unsigned full;
+    if (job_mode != MODE_ROWS || j.rows_sent == 0) return;
+    full = j.out_data.size() / OUT_SYMS;
+    row_beats += j.rows_sent;
+    row_full_beats += full;
+    row_cycles += j.row_last - j.row_first + 1;
+    row_job_cycles += cycle - j.row_first + 1;
+    row_jobs++;
+  endfunction
+
+  // Produce data beats, then the outcome
   always @(posedge clk) begin
     if (agent_reset()) begin
       out_valid <= '0;
@@ -786,11 +876,13 @@ module tb_dma;
       for (int p = 0; p < PRODUCERS; p++) begin
         if (out_valid[p] && out_ready[p]) begin
           if (out_beat[p].is_outcome) begin
+            note_outcome(prod_q[p][0]);
             prod_q[p][0].outcome_sent = 1'b1;
             void'(prod_q[p].pop_front());
             prod_index[p] = 0;
           end else begin
-            prod_index[p]++;
+            note_row(prod_q[p][0], prod_index[p], int'(out_beat[p].count));
+            prod_index[p] += int'(out_beat[p].count);
           end
         end
         if (!out_valid[p] || out_ready[p]) begin
@@ -801,7 +893,9 @@ module tb_dma;
               abort_tags[j.tag] <= 1'b1;
             end
             out_valid[p] <= 1'b1;
-            if (prod_index[p] < j.out_data.size()) begin
+            if (prod_index[p] < j.out_data.size() && j.row_mode != ROW_SINGLE) begin
+              out_beat[p] <= data_row_of(j, prod_index[p]);
+            end else if (prod_index[p] < j.out_data.size()) begin
               out_beat[p] <= out_data_beat(j.tag, j.out_data[prod_index[p]]);
             end else begin
               out_beat[p] <= out_outcome_beat(j.tag, j.outcome);
@@ -1109,6 +1203,8 @@ module tb_dma;
     stat_err_pct = 0;
     cross_pct = 0;
     long_pct = 0;
+    wide_pct = 0;
+    sel_pct = 50;
     u_mem.set_stalls(0, 0, 0);
     u_mem.set_gaps(0, 0);
   endtask
@@ -1274,6 +1370,16 @@ module tb_dma;
     write_errors_sent = 0;
     aw_taken = 0;
     wlast_taken = 0;
+    foreach (row_counts[c]) row_counts[c] = 0;
+    row_spills = 0;
+    row_page_crossings = 0;
+    row_aborts = 0;
+    sel_outcome_only = 0;
+    row_beats = 0;
+    row_full_beats = 0;
+    row_cycles = 0;
+    row_job_cycles = 0;
+    row_jobs = 0;
     tag_used = '0;
     tag_accepted = '0;
     abort_tags = '0;
@@ -1326,6 +1432,7 @@ module tb_dma;
     write_err_pct = 15;
     abort_pct = 10;
     stat_err_pct = 15;
+    wide_pct = 50;
     jobs_left = 300;
     stat_left = 120;
     run_phase("writes");
@@ -1342,10 +1449,25 @@ module tb_dma;
     read_err_pct = 15;
     desc_err_pct = 10;
     stat_err_pct = 10;
+    wide_pct = 50;
     jobs_left = 200;
     desc_left = 60;
     stat_left = 60;
     run_phase("mixed traffic");
+
+    // Soft engine rows of 1 to 8 symbols, unaligned and across pages, with aborts
+    set_quiet();
+    set_backpressure(25);
+    cross_pct = 60;
+    long_pct = 30;
+    out_data_pct = 85;
+    write_err_pct = 10;
+    abort_pct = 20;
+    wide_pct = 100;
+    sel_pct = 80;
+    jobs_left = 300;
+    stat_left = 40;
+    run_phase("rows");
     check_memory();
 
     // Throughput of back-to-back RS(255,223) decodes at the memory latency
@@ -1360,6 +1482,19 @@ module tb_dma;
     if (dec_data_beats != THROUGHPUT_JOBS * 255) fail("throughput run lost symbols");
     if (rate < THROUGHPUT_MIN) fail("input stream below the required rate");
 
+    // Whole rows at the soft engine port with no backpressure
+    set_quiet();
+    job_mode  = MODE_ROWS;
+    jobs_left = ROW_JOBS;
+    run_phase("row throughput");
+    rate = real'(row_cycles) / real'(row_beats);
+    $display(
+        "Row throughput: %0d data beats (%0d of 8 symbols) in %0d cycles, %.3f cycles per beat (maximum %.2f), %.1f cycles per job to its outcome",
+        row_beats, row_full_beats, row_cycles, rate, ROW_CYCLES_MAX,
+        real'(row_job_cycles) / real'(row_jobs));
+    if (row_jobs != ROW_JOBS) fail("row throughput run lost jobs");
+    if (rate > ROW_CYCLES_MAX) fail("soft engine port below one beat per cycle");
+
     // Reset in mid-traffic, then traffic again from the first cycle
     set_quiet();
     set_backpressure(20);
@@ -1368,6 +1503,7 @@ module tb_dma;
     jobs_left = 400;
     desc_left = 100;
     stat_left = 100;
+    wide_pct = 50;
     $display("Phase reset: traffic, then reset in its middle");
     repeat (3000) @(negedge clk);
     if (!busy || tag_used == '0) fail("no traffic in flight when reset was applied");
@@ -1417,11 +1553,19 @@ module tb_dma;
     $display(
         "Summary: %0d outcome-only RESUME beats (%0d of them aborts), %0d taken while another producer had a job open",
         res_outcomes, res_aborted, res_beside_others);
+    $display(
+        "Summary: data beats by symbol count 1..8: %0d %0d %0d %0d %0d %0d %0d %0d, %0d across an AXI beat, %0d across a page, %0d dropped by an abort, %0d soft engine jobs without data",
+        row_counts[1], row_counts[2], row_counts[3], row_counts[4], row_counts[5], row_counts[6],
+        row_counts[7], row_counts[8], row_spills, row_page_crossings, row_aborts, sel_outcome_only);
     if (read_errors_sent == 0 || write_errors_sent == 0 || err_symbols == 0 ||
         desc_err_beats == 0 || stat_err_count == 0 || write_err_jobs == 0 || early_abort_jobs == 0 ||
         page_crossings == 0 || full_jobs == 0 || res_outcomes == 0 || res_aborted == 0 ||
-        res_beside_others == 0) begin
+        res_beside_others == 0 || row_spills == 0 || row_page_crossings == 0 || row_aborts == 0 ||
+        sel_outcome_only == 0) begin
       fail("a fault case was never exercised");
+    end
+    for (int c = 1; c <= OUT_SYMS; c++) begin
+      if (row_counts[c] == 0) fail($sformatf("no data beat of %0d symbols was sent", c));
     end
     errors += u_mem.violations;
     if (errors != 0) begin

@@ -272,6 +272,9 @@ module tb_enc;
           if (out_beat.tag != tag_t'(job.tag)) begin
             fail($sformatf("job %0d tag %0d, expected %0d", job.index, out_beat.tag, job.tag));
           end
+          if (out_beat.count != (out_beat.is_outcome ? out_count_t'(0) : out_count_t'(1))) begin
+            fail($sformatf("job %0d beat of %0d symbols", job.index, out_beat.count));
+          end
           if (!out_beat.is_outcome) begin
             sym = out_beat.payload[7:0];
             if (job.seen >= job.expected.size()) begin

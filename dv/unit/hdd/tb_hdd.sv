@@ -563,6 +563,9 @@ module tb_hdd;
         if (int'(out_beat.tag) != words[expect_index].tag) begin
           fail($sformatf("tag %0d, expected %0d", out_beat.tag, words[expect_index].tag));
         end
+        if (out_beat.count != (out_beat.is_outcome ? out_count_t'(0) : out_count_t'(1))) begin
+          fail($sformatf("word %0d: beat of %0d symbols", expect_index, out_beat.count));
+        end
         if (!out_beat.is_outcome) begin
           if (words[expect_index].abort == 1 || data_seen >= words[expect_index].data.size()) begin
             fail($sformatf(
