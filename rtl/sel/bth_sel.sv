@@ -42,6 +42,7 @@ module bth_sel
     ST_PASS,
     ST_SCORE,
     ST_CHOOSE,
+    ST_RANK,
     ST_PICK,
     ST_FIX,
     ST_RELEASE,
@@ -50,9 +51,9 @@ module bth_sel
     ST_DRAIN
   } state_e;
 
-  localparam int unsigned SCORE_STAGES = 3;
-  localparam int unsigned SCORE_CNT_W = $clog2(SCORE_STAGES + 1);
   localparam int unsigned OUT_DEPTH = 2;
+  localparam int unsigned GROUP_CANDS = 4;
+  localparam int unsigned CAND_GROUPS = (CAND_MAX - 1) / GROUP_CANDS;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned ROW_SYM_W = $clog2(WS_ROW_SYMS);
 
@@ -64,11 +65,12 @@ module bth_sel
   /* verilator lint_on UNUSEDSIGNAL */
   logic aborted_r;
   logic end_taken_r;
+  logic store_busy_r;
   logic abort_now;
   logic take_hdr;
   logic take_end;
 
-  assign o_hdr_ready = i_rst_n && (state_r == ST_IDLE);
+  assign o_hdr_ready = i_rst_n && (state_r == ST_IDLE) && !store_busy_r;
   assign take_hdr = i_hdr_valid && o_hdr_ready;
   assign abort_now = i_abort_tags[hdr_r.hdr.tag];
 
@@ -190,17 +192,17 @@ module bth_sel
   end
 
   // Scoring
-  logic        score_active;
-  logic        score_tail_ready;
-  logic        score_body_ready;
-  logic        score_idle;
-  score_vec_t  score;
-  logic        table_wr_enable;
-  table_addr_t table_wr_addr;
-  table_row_t  table_wr_data;
-  logic        queue_wr_enable;
-  queue_addr_t queue_wr_addr;
-  root_t       queue_wr_data;
+  logic                          score_active;
+  logic                          score_tail_ready;
+  logic                          score_body_ready;
+  logic                          score_idle;
+  score_vec_t                    score;
+  logic                          table_wr_enable;
+  table_addr_t                   table_wr_addr;
+  table_row_t                    table_wr_data;
+  logic        [QUEUE_BANKS-1:0] queue_wr_enable;
+  queue_addr_t [QUEUE_BANKS-1:0] queue_wr_addr;
+  root_pair_t                    queue_wr_data;
 
   assign score_active = state_r == ST_PASS;
 
@@ -248,7 +250,7 @@ module bth_sel
   table_row_t  table_rd_data;
   logic        queue_rd_enable;
   queue_addr_t queue_rd_addr;
-  root_t       queue_rd_data;
+  root_pair_t  queue_rd_data;
 
   bth_ram_tp #(
       .DEPTH(TABLE_DEPTH),
@@ -263,28 +265,30 @@ module bth_sel
       .o_rd_data  (table_rd_data)
   );
 
-  // Roots are written while the beats are scored and read only once they are all in, so the
-  // queue needs a single port
-  queue_ram_addr_t queue_addr;
+  // Roots are written while the beats are scored and read only once they are all in, so each
+  // bank needs a single port. Even queue places go to bank 0, odd ones to bank 1.
+  for (genvar b = 0; b < int'(QUEUE_BANKS); b++) begin : g_queue
+    queue_ram_addr_t queue_addr;
 
-  assign queue_addr = queue_wr_enable ? {region_r, queue_wr_addr} : {region_r, queue_rd_addr};
+    assign queue_addr = queue_wr_enable[b] ? {region_r, queue_wr_addr[b]} :
+        {region_r, queue_rd_addr};
 
-  bth_ram_sp #(
-      .DEPTH(QUEUE_RAM_DEPTH),
-      .WIDTH($bits(root_t))
-  ) u_queue (
-      .i_clk   (i_clk),
-      .i_enable(queue_wr_enable || queue_rd_enable),
-      .i_write (queue_wr_enable),
-      .i_addr  (queue_addr),
-      .i_wdata (queue_wr_data),
-      .o_rdata (queue_rd_data)
-  );
+    bth_ram_sp #(
+        .DEPTH(QUEUE_RAM_DEPTH),
+        .WIDTH($bits(root_t))
+    ) u_queue (
+        .i_clk   (i_clk),
+        .i_enable(queue_wr_enable[b] || queue_rd_enable),
+        .i_write (queue_wr_enable[b]),
+        .i_addr  (queue_addr),
+        .i_wdata (queue_wr_data[b]),
+        .o_rdata (queue_rd_data[b])
+    );
+  end
 
-  // Summary of the head parts, written in the score and choose stages of a pass that holds
-  // its context
+  // Summary of the head parts, written behind the end of a pass that holds its context. The
+  // next header waits for it.
   logic          store_start;
-  logic          store_busy_r;
   cand_idx_t     store_cand_r;
   summary_addr_t summary_addr;
   head_part_t    summary_wr_data;
@@ -331,7 +335,7 @@ module bth_sel
       .o_rdata (summary_rd_data)
   );
 
-  // Distances and acceptance, three register stages behind the scores
+  // Distances and acceptance, two register stages behind the scores
   rel_sum_t [CAND_MAX-1:0] sum_r;
   logic     [CAND_MAX-1:0] valid_r;
   dist_t    [CAND_MAX-1:0] dist_r;
@@ -346,31 +350,29 @@ module bth_sel
       fixes_r[c] <= tally_t'(score[c].tail_roots) + tally_t'(score[c].erased) +
           tally_t'(score[c].head_roots);
       dist_r[c] <= base_r + (dist_t'(sum_r[c]) << 1);
-      accepted_r[c] <= valid_r[c] && (always_r || (dist_r[c] < limit_r));
+      accepted_r[c] <= valid_r[c] && (always_r || ((base_r + (dist_t'(sum_r[c]) << 1)) < limit_r));
     end
   end
 
-  // Choose: scan m downward, keep the lowest distance, the d-1 attempt last
+  // Choose in two compare stages: the lowest distance, the higher m on a tie, and the d-1
+  // attempt only when no other candidate is left
   cand_mask_t                   left_r;
-  cand_idx_t                    scan_r;
+  cand_mask_t                   eligible;
+  logic       [CAND_GROUPS-1:0] group_found_r;
+  cand_idx_t  [CAND_GROUPS-1:0] group_best_r;
+  dist_t      [CAND_GROUPS-1:0] group_dist_r;
   logic                         found_r;
   cand_idx_t                    best_r;
-  dist_t                        best_dist_r;
-  logic       [SCORE_CNT_W-1:0] wait_r;
-  logic                         scan_end;
-  logic                         scan_take;
+  gd_t                          best_gd_r;
   logic                         fix_start;
   logic                         fix_done;
   logic                         fix_pass;
   logic                         fix_idle;
   fix_count_t                   fix_count;
   fix_list_t                    fix_list;
-
   logic                         pick_fits;
 
-  assign scan_end = scan_r == '0;
-  assign scan_take = (state_r == ST_CHOOSE) && left_r[scan_r] && accepted_r[scan_r] &&
-      (scan_end ? !found_r : (!found_r || (dist_r[scan_r] < best_dist_r)));
+  assign eligible  = left_r & accepted_r;
   assign pick_fits = fixes_r[best_r] <= tally_t'(FIX_MAX);
   assign fix_start = (state_r == ST_PICK) && found_r && pick_fits && !abort_now;
 
@@ -383,25 +385,56 @@ module bth_sel
     end
   end
 
+  // Best of each group of four, scanned from the top
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      scan_r  <= cand_idx_t'(CAND_MAX - 1);
-      found_r <= 1'b0;
-    end else if (state_r == ST_CHOOSE) begin
-      scan_r <= scan_r - cand_idx_t'(1);
-      if (scan_take) begin
-        found_r <= 1'b1;
+    for (int g = 0; g < int'(CAND_GROUPS); g++) begin
+      logic      found;
+      cand_idx_t best;
+      dist_t     best_dist;
+      found = 1'b0;
+      best = '0;
+      best_dist = '0;
+      for (int i = int'(GROUP_CANDS) - 1; i >= 0; i--) begin
+        cand_idx_t cand;
+        cand = cand_idx_t'(1 + g * int'(GROUP_CANDS) + i);
+        if (eligible[cand] && (!found || (dist_r[cand] < best_dist))) begin
+          found = 1'b1;
+          best = cand;
+          best_dist = dist_r[cand];
+        end
       end
-    end else begin
-      scan_r  <= cand_idx_t'(CAND_MAX - 1);
-      found_r <= 1'b0;
+      group_found_r[g] <= found;
+      group_best_r[g]  <= best;
+      group_dist_r[g]  <= best_dist;
     end
   end
 
+  // Best of the groups, then the d-1 attempt
   always_ff @(posedge i_clk) begin
-    if (scan_take) begin
-      best_r <= scan_r;
-      best_dist_r <= dist_r[scan_r];
+    if (!i_rst_n) begin
+      found_r <= 1'b0;
+    end else if (state_r == ST_RANK) begin
+      logic      found;
+      cand_idx_t best;
+      dist_t     best_dist;
+      found = 1'b0;
+      best = '0;
+      best_dist = '0;
+      for (int g = int'(CAND_GROUPS) - 1; g >= 0; g--) begin
+        if (group_found_r[g] && (!found || (group_dist_r[g] < best_dist))) begin
+          found = 1'b1;
+          best = group_best_r[g];
+          best_dist = group_dist_r[g];
+        end
+      end
+      if (!found && eligible[0]) begin
+        found = 1'b1;
+        best = '0;
+        best_dist = dist_r[0];
+      end
+      found_r <= found;
+      best_r <= best;
+      best_gd_r <= gd_t'(best_dist);
     end
   end
 
@@ -410,9 +443,9 @@ module bth_sel
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_start          (fix_start),
-      .i_cand           (scan_take ? scan_r : best_r),
-      .i_changed        (score[scan_take?scan_r : best_r].changed),
-      .i_head_roots     (score[scan_take?scan_r : best_r].head_roots),
+      .i_cand           (best_r),
+      .i_changed        (score[best_r].changed),
+      .i_head_roots     (score[best_r].head_roots),
       .i_check          (hdr_r.hdr.profile.check),
       .i_ext            (hdr_r.hdr.profile.ext),
       .i_cyclic_n       (cyclic_n),
@@ -439,32 +472,51 @@ module bth_sel
       ((state_r == ST_DRAIN) && !end_taken_r));
   assign take_end = i_end_valid && o_end_ready;
 
-  // Write-out
-  len_t                        pos_r;
-  logic                        out_push_ready;
-  logic                        data_push;
-  logic                        outcome_push;
-  logic                        last_data;
-  sym_t                        fix_value;
-  sym_t                        data_sym;
-  outcome_t                    outcome;
-  out_beat_t                   out_beat;
-  logic                        out_pop_valid;
-  logic      [OUT_COUNT_W-1:0] out_count;
+  // Write-out, one word store row a beat with its corrections applied
+  ws_row_t                      write_row_r;
+  logic                         out_push_ready;
+  logic                         data_push;
+  logic                         outcome_push;
+  logic                         last_data;
+  out_count_t                   last_count;
+  out_count_t                   data_count;
+  logic       [    FIX_MAX-1:0] fix_in_row;
+  sym_t       [   OUT_SYMS-1:0] fix_value;
+  sym_t       [   OUT_SYMS-1:0] data_syms;
+  outcome_t                     outcome;
+  out_beat_t                    out_beat;
+  logic                         out_pop_valid;
+  logic       [OUT_COUNT_W-1:0] out_count;
 
+  // Match the row first, then the symbol within it
   always_comb begin
-    fix_value = '0;
     for (int f = 0; f < int'(FIX_MAX); f++) begin
-      if ((fix_count_t'(f) < fix_count) && (fix_list[f].pos == pos_t'(pos_r))) begin
-        fix_value = fix_value | fix_list[f].value;
+      fix_in_row[f] = (fix_count_t'(f) < fix_count) &&
+          (fix_list[f].pos[POS_W-1:ROW_SYM_W] == write_row_r);
+    end
+    for (int i = 0; i < int'(OUT_SYMS); i++) begin
+      fix_value[i] = '0;
+      for (int f = 0; f < int'(FIX_MAX); f++) begin
+        if (fix_in_row[f] && (fix_list[f].pos[ROW_SYM_W-1:0] == ROW_SYM_W'(i))) begin
+          fix_value[i] = fix_value[i] | fix_list[f].value;
+        end
       end
     end
   end
 
-  assign last_data = pos_r == data_n - len_t'(1);
-  assign data_sym = row.sym[pos_r[ROW_SYM_W-1:0]] ^ fix_value;
+  // The last data row may hold check symbols too, which are sent as zero and not counted
+  assign last_data  = write_row_r == data_last_r;
+  assign last_count = out_count_t'(data_n - len_t'({data_last_r, ROW_SYM_W'(0)}));
+  assign data_count = last_data ? last_count : out_count_t'(OUT_SYMS);
+
+  always_comb begin
+    for (int i = 0; i < int'(OUT_SYMS); i++) begin
+      data_syms[i] = (out_count_t'(i) < data_count) ? (row.sym[i] ^ fix_value[i]) : '0;
+    end
+  end
+
   assign data_push = (state_r == ST_WRITE) && !abort_now && row_valid && out_push_ready;
-  assign write_row_pop = data_push && ((pos_r[ROW_SYM_W-1:0] == '1) || last_data);
+  assign write_row_pop = data_push;
   assign outcome_push = (state_r == ST_OUTCOME) && out_push_ready && rows_idle && !row_valid;
 
   // A job that may park parks when no candidate is accepted and a position is still held back
@@ -481,15 +533,15 @@ module bth_sel
       if (result_r == RES_CORRECTED_SOFT) begin
         outcome.errors = 8'(score[best_r].degree);
         outcome.erasures = 8'(hdr_r.hdr.profile.check) - 8'({best_r, 1'b0});
-        outcome.gd = gd_t'(best_dist_r);
+        outcome.gd = best_gd_r;
       end
     end
   end
 
   assign out_beat = outcome_push ? out_outcome_beat(
       hdr_r.hdr.tag, outcome
-  ) : out_data_beat(
-      hdr_r.hdr.tag, data_sym
+  ) : out_data_row(
+      hdr_r.hdr.tag, data_syms, data_count
   );
 
   bth_fifo #(
@@ -512,9 +564,9 @@ module bth_sel
 
   always_ff @(posedge i_clk) begin
     if (rows_start) begin
-      pos_r <= '0;
+      write_row_r <= '0;
     end else if (data_push) begin
-      pos_r <= pos_r + len_t'(1);
+      write_row_r <= write_row_r + ws_row_t'(1);
     end
   end
 
@@ -524,7 +576,6 @@ module bth_sel
       state_r <= ST_IDLE;
       aborted_r <= 1'b0;
       end_taken_r <= 1'b0;
-      wait_r <= '0;
       result_r <= RES_FAILED;
     end else begin
       unique case (state_r)
@@ -544,17 +595,15 @@ module bth_sel
               aborted_r <= 1'b1;
               state_r   <= ST_DRAIN;
             end else begin
-              wait_r  <= '0;
               state_r <= ST_SCORE;
             end
           end
         end
         ST_SCORE: begin
-          wait_r <= wait_r + SCORE_CNT_W'(1);
           if (abort_now) begin
             aborted_r <= 1'b1;
             state_r   <= ST_DRAIN;
-          end else if (wait_r == SCORE_CNT_W'(SCORE_STAGES)) begin
+          end else begin
             state_r <= ST_CHOOSE;
           end
         end
@@ -562,7 +611,15 @@ module bth_sel
           if (abort_now) begin
             aborted_r <= 1'b1;
             state_r   <= ST_DRAIN;
-          end else if (scan_end) begin
+          end else begin
+            state_r <= ST_RANK;
+          end
+        end
+        ST_RANK: begin
+          if (abort_now) begin
+            aborted_r <= 1'b1;
+            state_r   <= ST_DRAIN;
+          end else begin
             state_r <= ST_PICK;
           end
         end
@@ -716,7 +773,7 @@ module bth_sel
 
   property p_start_row_held;
     @(posedge i_clk) disable iff (!i_rst_n)
-    (state_r inside {ST_PASS, ST_SCORE, ST_CHOOSE, ST_PICK, ST_FIX}) |=> $stable(
+    (state_r inside {ST_PASS, ST_SCORE, ST_CHOOSE, ST_RANK, ST_PICK, ST_FIX}) |=> $stable(
         i_start_row
     );
   endproperty
@@ -730,7 +787,7 @@ module bth_sel
   assert property (p_parked_only_if_held);
 
   property p_queue_one_access;
-    @(posedge i_clk) disable iff (!i_rst_n) !(queue_wr_enable && queue_rd_enable);
+    @(posedge i_clk) disable iff (!i_rst_n) !((queue_wr_enable != '0) && queue_rd_enable);
   endproperty
   a_queue_one_access :
   assert property (p_queue_one_access);
@@ -741,12 +798,11 @@ module bth_sel
   a_summary_one_access :
   assert property (p_summary_one_access);
 
-  // The summary is stored before the choice ends, so the next pass never waits for it
-  property p_store_in_pass;
-    @(posedge i_clk) disable iff (!i_rst_n) store_busy_r |-> (state_r inside {ST_SCORE, ST_CHOOSE});
+  property p_store_before_next;
+    @(posedge i_clk) disable iff (!i_rst_n) store_busy_r |-> !take_hdr;
   endproperty
-  a_store_in_pass :
-  assert property (p_store_in_pass);
+  a_store_before_next :
+  assert property (p_store_before_next);
 
   property p_old_only_resume;
     @(posedge i_clk) disable iff (!i_rst_n) take_hdr && (i_hdr.base_cps != '0) |-> (i_hdr.hdr.op == OP_RESUME);
@@ -755,10 +811,23 @@ module bth_sel
   assert property (p_old_only_resume);
 
   property p_write_in_order;
-    @(posedge i_clk) disable iff (!i_rst_n) data_push |-> pos_r < data_n;
+    @(posedge i_clk) disable iff (!i_rst_n) data_push |-> (write_row_r <= data_last_r);
   endproperty
   a_write_in_order :
   assert property (p_write_in_order);
+
+  property p_row_count;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    data_push |-> (data_count != '0) && (data_count <= out_count_t'(OUT_SYMS));
+  endproperty
+  a_row_count :
+  assert property (p_row_count);
+
+  property p_choose_stages;
+    @(posedge i_clk) disable iff (!i_rst_n) (state_r == ST_CHOOSE) |=> (state_r inside {ST_RANK, ST_DRAIN});
+  endproperty
+  a_choose_stages :
+  assert property (p_choose_stages);
 `endif
 
 endmodule

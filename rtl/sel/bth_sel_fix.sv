@@ -27,7 +27,7 @@ module bth_sel_fix
     input  table_row_t                i_table_rd_data,
     output logic                      o_queue_rd_enable,
     output queue_addr_t               o_queue_rd_addr,
-    input  root_t                     i_queue_rd_data,
+    input  root_pair_t                i_queue_rd_data,
     output logic                      o_done,
     output logic                      o_pass,
     output logic                      o_idle,
@@ -37,6 +37,9 @@ module bth_sel_fix
 
   localparam int unsigned SLICE_LANE_W = $clog2(TABLE_LANES);
   localparam int unsigned VALUE_STAGES = 5;
+  localparam int unsigned CHECK_GROUPS = 4;
+  localparam int unsigned GROUP_LANES = LANES / CHECK_GROUPS;
+  localparam int unsigned GROUP_SHIFT = $clog2(GROUP_LANES);
   localparam pos_t EXT_POS = pos_t'(N_MAX - 1);
 
   typedef enum logic [1:0] {
@@ -161,58 +164,64 @@ module bth_sel_fix
       (cand_r != '0);
   assign o_table_rd_addr = table_addr_t'({cand_r - cand_idx_t'(1), tail_slice_r});
 
-  // Head roots, loaded from the queue and evaluated in T(x) on parallel lanes
+  // Head roots, loaded two a cycle from the queue banks and evaluated in T(x) on parallel lanes
   head_state_e                  head_state_r;
-  root_count_t                  load_index_r;
+  logic        [  PAIR_IDX_W:0] load_pair_r;
+  logic        [  PAIR_IDX_W:0] pair_count_r;
   logic                         load_valid_r;
-  logic        [ROOT_IDX_W-1:0] load_lane_r;
+  logic        [PAIR_IDX_W-1:0] load_lane_r;
   chk_t                         coef_r;
   root_count_t                  issue_index_r;
   pos_t        [ ROOTS_MAX-1:0] head_pos_r;
   sym_t        [ ROOTS_MAX-1:0] head_z_r;
+  sym_t        [ ROOTS_MAX-1:0] head_z2_r;
   sym_t        [ ROOTS_MAX-1:0] head_k_r;
   sym_t        [ ROOTS_MAX-1:0] head_dlambda_r;
   sym_t        [ ROOTS_MAX-1:0] head_t_r;
   logic                         load_read;
+  logic                         head_ready;
   logic                         head_issue;
   logic                         head_done;
   logic        [ROOT_IDX_W-1:0] issue_lane;
 
-  assign load_read = (head_state_r == HEAD_LOAD) && (load_index_r != head_count_r);
-  assign head_issue = (head_state_r == HEAD_ISSUE) && tail_done;
+  assign load_read = (head_state_r == HEAD_LOAD) && (load_pair_r != pair_count_r);
+  assign head_ready = head_state_r == HEAD_ISSUE;
+  assign head_issue = head_ready && !tail_issue;
   assign head_done = head_state_r == HEAD_IDLE;
   assign issue_lane = issue_index_r[ROOT_IDX_W-1:0];
 
   assign o_queue_rd_enable = i_rst_n && load_read;
-  assign o_queue_rd_addr = queue_addr_t'({cand_r - cand_idx_t'(1), load_index_r[ROOT_IDX_W-1:0]});
+  assign o_queue_rd_addr = queue_addr_t'({cand_r - cand_idx_t'(1), load_pair_r[PAIR_IDX_W-1:0]});
 
+  // Start an odd count of Horner steps from zero, so that every step takes two coefficients.
+  // The last pair of lanes is written at the same edge that enters the Horner steps.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       head_state_r <= HEAD_IDLE;
-      load_index_r <= '0;
+      load_pair_r <= '0;
       load_valid_r <= 1'b0;
       coef_r <= '0;
       issue_index_r <= '0;
     end else if (i_start) begin
       head_state_r <= (i_head_roots == '0) ? HEAD_IDLE : HEAD_LOAD;
-      load_index_r <= '0;
+      load_pair_r <= '0;
       load_valid_r <= 1'b0;
-      coef_r <= i_check;
+      coef_r <= i_check[0] ? i_check : i_check - chk_t'(1);
       issue_index_r <= '0;
     end else begin
       load_valid_r <= load_read;
       if (load_read) begin
-        load_index_r <= load_index_r + root_count_t'(1);
+        load_pair_r <= load_pair_r + (PAIR_IDX_W + 1)'(1);
       end
       unique case (head_state_r)
         HEAD_IDLE: ;
         HEAD_LOAD: begin
-          if (!load_read && !load_valid_r) begin
+          if (!load_read) begin
             head_state_r <= HEAD_HORNER;
           end
         end
         HEAD_HORNER: begin
-          coef_r <= coef_r - chk_t'(1);
+          coef_r <= coef_r - chk_t'(2);
           if (coef_r == chk_t'(1)) begin
             head_state_r <= HEAD_ISSUE;
           end
@@ -231,40 +240,49 @@ module bth_sel_fix
   end
 
   always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      pair_count_r <= (PAIR_IDX_W + 1)'((i_head_roots + root_count_t'(1)) >> 1);
+    end
     if (load_read) begin
-      load_lane_r <= load_index_r[ROOT_IDX_W-1:0];
+      load_lane_r <= load_pair_r[PAIR_IDX_W-1:0];
     end
   end
 
-  // Load a lane with its location, z = 0 for the extension symbol
+  // Load a pair of lanes with their locations and squares, z = 0 for the extension symbol
   always_ff @(posedge i_clk) begin
     if (load_valid_r) begin
-      head_pos_r[load_lane_r] <= i_queue_rd_data.pos;
-      head_z_r[load_lane_r] <= (i_ext && (i_queue_rd_data.pos == EXT_POS)) ? '0 :
-          bth_gf_pkg::gf_mul(
-          i_queue_rd_data.power, i_location_base
-      );
-      head_k_r[load_lane_r] <= i_queue_rd_data.k;
-      head_dlambda_r[load_lane_r] <= i_queue_rd_data.dlambda;
-    end
-  end
-
-  // Horner steps over the coefficients of T, top first
-  sym_t coef_next;
-
-  assign coef_next = i_start_row.poly[coef_r-chk_t'(1)];
-
-  always_ff @(posedge i_clk) begin
-    if (head_state_r == HEAD_LOAD) begin
-      head_t_r <= {ROOTS_MAX{i_start_row.poly[coef_r]}};
-    end else if (head_state_r == HEAD_HORNER) begin
-      for (int h = 0; h < int'(ROOTS_MAX); h++) begin
-        head_t_r[h] <= bth_gf_pkg::gf_mul(head_t_r[h], head_z_r[h]) ^ coef_next;
+      for (int b = 0; b < int'(QUEUE_BANKS); b++) begin
+        sym_t z;
+        z = (i_ext && (i_queue_rd_data[b].pos == EXT_POS)) ? '0 :
+            bth_gf_pkg::gf_mul(i_queue_rd_data[b].power, i_location_base);
+        head_pos_r[{load_lane_r, 1'(b)}] <= i_queue_rd_data[b].pos;
+        head_z_r[{load_lane_r, 1'(b)}] <= z;
+        head_z2_r[{load_lane_r, 1'(b)}] <= gf_square(z);
+        head_k_r[{load_lane_r, 1'(b)}] <= i_queue_rd_data[b].k;
+        head_dlambda_r[{load_lane_r, 1'(b)}] <= i_queue_rd_data[b].dlambda;
       end
     end
   end
 
-  // Issue one correction a cycle, the tail ones first
+  // Horner steps over the coefficients of T, two a cycle, top first
+  sym_t coef_high;
+  sym_t coef_low;
+
+  assign coef_high = i_start_row.poly[coef_r];
+  assign coef_low  = i_start_row.poly[coef_r-chk_t'(1)];
+
+  always_ff @(posedge i_clk) begin
+    if (head_state_r == HEAD_LOAD) begin
+      head_t_r <= {ROOTS_MAX{i_check[0] ? sym_t'(0) : i_start_row.poly[i_check]}};
+    end else if (head_state_r == HEAD_HORNER) begin
+      for (int h = 0; h < int'(ROOTS_MAX); h++) begin
+        head_t_r[h] <= bth_gf_pkg::gf_mul(head_t_r[h], head_z2_r[h]) ^
+            bth_gf_pkg::gf_mul(coef_high, head_z_r[h]) ^ coef_low;
+      end
+    end
+  end
+
+  // Issue one correction a cycle, a tail one whenever there is one
   fix_item_t item;
   logic      item_valid;
 
@@ -302,6 +320,7 @@ module bth_sel_fix
   sym_t num_3_r;
   sym_t inv_3_r;
   sym_t x_3_r;
+  pos_t power_3_r;
   logic [2*SYM_W-1:0] scale_3_r;
   logic [2*SYM_W-1:0] shift_3_r;
   pos_t pos_4_r;
@@ -310,17 +329,18 @@ module bth_sel_fix
   sym_t x_4_r;
   sym_t scale_4_r;
   sym_t shift_4_r;
+  sym_t [CHECK_GROUPS-1:0] ahead_4_r;
   pos_t pos_5_r;
   sym_t quot_5_r;
   sym_t x_5_r;
   sym_t lambda_5_r;
-  sym_t step_5_r;
+  sym_t [CHECK_GROUPS-1:0] step_5_r;
   logic ext_5_r;
   sym_t den;
   sym_t inv;
   sym_t quot;
   sym_t value;
-  sym_t first_term;
+  sym_t [CHECK_GROUPS-1:0] first_term;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -361,6 +381,7 @@ module bth_sel_fix
     num_3_r <= num_2_r;
     inv_3_r <= inv;
     x_3_r <= bth_gf_pkg::gf_alpha_pow(power_2_r);
+    power_3_r <= power_2_r;
     scale_3_r <= (2 * SYM_W)'(power_2_r) * (2 * SYM_W)'(scale_exp_r);
     shift_3_r <= (2 * SYM_W)'(power_2_r) * (2 * SYM_W)'(shift_exp_r);
   end
@@ -380,6 +401,20 @@ module bth_sel_fix
     shift_4_r <= exp_fold(shift_3_r);
   end
 
+  // Exponent of X^(8g) for the first lane of group g, as rotations of the exponent of X
+  always_ff @(posedge i_clk) begin
+    for (int g = 0; g < int'(CHECK_GROUPS); g++) begin
+      sym_t ahead;
+      ahead = '0;
+      for (int bit_index = 0; bit_index < $clog2(CHECK_GROUPS); bit_index++) begin
+        if (g[bit_index]) begin
+          ahead = bth_gf_pkg::gf_exp_add(ahead, exp_rotate(power_3_r, GROUP_SHIFT + bit_index));
+        end
+      end
+      ahead_4_r[g] <= ahead;
+    end
+  end
+
   // Negated exponents: alpha^255 is 1, so the complement of 0 and of 255 both give 1
   always_ff @(posedge i_clk) begin
     pos_5_r <= pos_4_r;
@@ -387,7 +422,10 @@ module bth_sel_fix
     quot_5_r <= quot_4_r;
     x_5_r <= ext_4_r ? sym_t'(1) : x_4_r;
     lambda_5_r <= ext_4_r ? sym_t'(1) : bth_gf_pkg::gf_alpha_pow(~scale_4_r);
-    step_5_r <= ext_4_r ? sym_t'(1) : bth_gf_pkg::gf_alpha_pow(~shift_4_r);
+    for (int g = 0; g < int'(CHECK_GROUPS); g++) begin
+      step_5_r[g] <= ext_4_r ? sym_t'(1) :
+          bth_gf_pkg::gf_alpha_pow(bth_gf_pkg::gf_exp_add(~shift_4_r, ahead_4_r[g]));
+    end
   end
 
   bth_gf_mul u_value_mul (
@@ -396,11 +434,13 @@ module bth_sel_fix
       .o_product(value)
   );
 
-  bth_gf_mul u_term_mul (
-      .i_a      (quot_5_r),
-      .i_b      (step_5_r),
-      .o_product(first_term)
-  );
+  for (genvar g = 0; g < int'(CHECK_GROUPS); g++) begin : g_term
+    bth_gf_mul u_term_mul (
+        .i_a      (quot_5_r),
+        .i_b      (step_5_r[g]),
+        .o_product(first_term[g])
+    );
+  end
 
   // Correction list
   fix_count_t count_r;
@@ -425,29 +465,35 @@ module bth_sel_fix
     end
   end
 
-  // Check lanes, lane j adds e X^(b+j) and passes e X^(b+j+1) on
-  logic [  LANES-1:0] lane_valid_r;
-  sym_t [  LANES-1:0] lane_term_r;
-  sym_t [  LANES-1:0] lane_x_r;
-  logic [  LANES-1:0] lane_ext_r;
-  sym_t [CHK_MAX-1:0] synd_r;
+  // Check lanes in groups of eight, lane j adds e X^(b+j) and passes e X^(b+j+1) on within
+  // its group
+  logic [GROUP_LANES-1:0] lane_valid_r;
+  sym_t [      LANES-1:0] lane_term_r;
+  sym_t [GROUP_LANES-1:0] lane_x_r;
+  logic [GROUP_LANES-1:0] lane_ext_r;
+  sym_t [    CHK_MAX-1:0] synd_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       lane_valid_r <= '0;
     end else begin
-      lane_valid_r <= {lane_valid_r[LANES-2:0], fix_valid};
+      lane_valid_r <= {lane_valid_r[GROUP_LANES-2:0], fix_valid};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    lane_term_r[0] <= first_term;
-    lane_x_r[0] <= x_5_r;
+    lane_x_r[0]   <= x_5_r;
     lane_ext_r[0] <= ext_5_r;
-    for (int j = 1; j < int'(LANES); j++) begin
-      lane_term_r[j] <= bth_gf_pkg::gf_mul(lane_term_r[j-1], lane_x_r[j-1]);
-      lane_x_r[j] <= lane_x_r[j-1];
-      lane_ext_r[j] <= lane_ext_r[j-1];
+    for (int i = 1; i < int'(GROUP_LANES); i++) begin
+      lane_x_r[i]   <= lane_x_r[i-1];
+      lane_ext_r[i] <= lane_ext_r[i-1];
+    end
+    for (int j = 0; j < int'(LANES); j++) begin
+      if (j % int'(GROUP_LANES) == 0) begin
+        lane_term_r[j] <= first_term[j/int'(GROUP_LANES)];
+      end else begin
+        lane_term_r[j] <= bth_gf_pkg::gf_mul(lane_term_r[j-1], lane_x_r[j%int'(GROUP_LANES)-1]);
+      end
     end
   end
 
@@ -457,8 +503,8 @@ module bth_sel_fix
       synd_r <= i_synd;
     end else begin
       for (int j = 0; j < int'(CHK_MAX); j++) begin
-        if (lane_valid_r[j] && (chk_t'(j) < i_check) &&
-            (!lane_ext_r[j] || (chk_t'(j) == i_check - chk_t'(1)))) begin
+        if (lane_valid_r[j%int'(GROUP_LANES)] && (chk_t'(j) < i_check) &&
+            (!lane_ext_r[j%int'(GROUP_LANES)] || (chk_t'(j) == i_check - chk_t'(1)))) begin
           synd_r[j] <= synd_r[j] ^ lane_term_r[j];
         end
       end
@@ -518,6 +564,18 @@ module bth_sel_fix
   endproperty
   a_one_item :
   assert property (p_one_item);
+
+  property p_horner_odd;
+    @(posedge i_clk) disable iff (!i_rst_n) (head_state_r == HEAD_HORNER) |-> coef_r[0];
+  endproperty
+  a_horner_odd :
+  assert property (p_horner_odd);
+
+  property p_pairs_bounded;
+    @(posedge i_clk) disable iff (!i_rst_n) load_read |-> (load_pair_r < (PAIR_IDX_W + 1)'(PAIRS_MAX));
+  endproperty
+  a_pairs_bounded :
+  assert property (p_pairs_bounded);
 
   property p_list_bounded;
     @(posedge i_clk) disable iff (!i_rst_n) fix_valid |-> (count_r < fix_count_t'(FIX_MAX));

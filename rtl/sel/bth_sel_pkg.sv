@@ -17,7 +17,10 @@ package bth_sel_pkg;
   localparam int unsigned TABLE_LANES = LANES / TABLE_ROWS;
   localparam int unsigned TABLE_DEPTH = (CAND_MAX - 1) * TABLE_ROWS;
   localparam int unsigned TABLE_ADDR_W = $clog2(TABLE_DEPTH);
-  localparam int unsigned QUEUE_DEPTH = (CAND_MAX - 1) * ROOTS_MAX;
+  localparam int unsigned QUEUE_BANKS = 2;
+  localparam int unsigned PAIRS_MAX = ROOTS_MAX / QUEUE_BANKS;
+  localparam int unsigned PAIR_IDX_W = $clog2(PAIRS_MAX);
+  localparam int unsigned QUEUE_DEPTH = (CAND_MAX - 1) * PAIRS_MAX;
   localparam int unsigned QUEUE_ADDR_W = $clog2(QUEUE_DEPTH);
   localparam int unsigned REGIONS = NUM_CTX + 1;
   localparam int unsigned REGION_W = $clog2(REGIONS);
@@ -60,6 +63,8 @@ package bth_sel_pkg;
     sym_t k;
     sym_t dlambda;
   } root_t;
+
+  typedef root_t [QUEUE_BANKS-1:0] root_pair_t;
 
   // Score of one candidate
   typedef struct packed {
@@ -106,6 +111,28 @@ package bth_sel_pkg;
     logic [SYM_W:0] sum;
     sum = {1'b0, product[2*SYM_W-1:SYM_W]} + {1'b0, product[SYM_W-1:0]};
     return sum[SYM_W-1:0] + sym_t'(sum[SYM_W]);
+  endfunction
+
+  // Exponent times 2^shift modulo 255, a rotation because 2^8 is 1 modulo 255
+  function automatic sym_t exp_rotate(sym_t exponent, int unsigned shift);
+    int unsigned places;
+    places = shift % SYM_W;
+    return (exponent << places) | (exponent >> (SYM_W - places));
+  endfunction
+
+  // Square in GF(2^8): spread the bits to even powers, then reduce
+  function automatic sym_t gf_square(sym_t a);
+    logic [2*SYM_W-2:0] spread;
+    spread = '0;
+    for (int i = 0; i < int'(SYM_W); i++) begin
+      spread[2*i] = a[i];
+    end
+    for (int i = 2 * SYM_W - 2; i >= int'(SYM_W); i--) begin
+      if (spread[i]) begin
+        spread = spread ^ ((2 * SYM_W - 1)'(FIELD_POLY) << (i - SYM_W));
+      end
+    end
+    return spread[SYM_W-1:0];
   endfunction
 
 endpackage

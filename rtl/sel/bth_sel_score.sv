@@ -5,43 +5,43 @@ module bth_sel_score
   import bth_gmd_pkg::*;
   import bth_sel_pkg::*;
 (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  logic                       i_clear,
-    input  logic                       i_active,
-    input  chk_t                       i_check,
-    input  attempt_t                   i_m_max,
-    input  cp_count_t                  i_base_cps,
-    input  body_row_t                  i_last_row,
-    input  ws_row_t                    i_last_ws_row,
-    input  rel_t         [CHK_MAX-1:0] i_tail_rel,
-    input  logic                       i_tail_valid,
-    output logic                       o_tail_ready,
-    input  gmd_tail_cp_t               i_tail,
-    input  logic                       i_body_valid,
-    output logic                       o_body_ready,
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  logic                           i_clear,
+    input  logic                           i_active,
+    input  chk_t                           i_check,
+    input  attempt_t                       i_m_max,
+    input  cp_count_t                      i_base_cps,
+    input  body_row_t                      i_last_row,
+    input  ws_row_t                        i_last_ws_row,
+    input  rel_t         [    CHK_MAX-1:0] i_tail_rel,
+    input  logic                           i_tail_valid,
+    output logic                           o_tail_ready,
+    input  gmd_tail_cp_t                   i_tail,
+    input  logic                           i_body_valid,
+    output logic                           o_body_ready,
     /* verilator lint_off UNUSEDSIGNAL */
     // Roots come as a mask, so the locator values of the body are not read
-    input  gmd_body_cp_t               i_body,
+    input  gmd_body_cp_t                   i_body,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                       i_load_pending,
-    input  logic                       i_load_valid,
-    input  cand_idx_t                  i_load_cand,
-    input  head_part_t                 i_load_head,
-    input  logic                       i_row_valid,
-    output logic                       o_row_pop,
+    input  logic                           i_load_pending,
+    input  logic                           i_load_valid,
+    input  cand_idx_t                      i_load_cand,
+    input  head_part_t                     i_load_head,
+    input  logic                           i_row_valid,
+    output logic                           o_row_pop,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the reliabilities of a row are scored
-    input  ws_row_data_t               i_row,
+    input  ws_row_data_t                   i_row,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                       o_table_wr_enable,
-    output table_addr_t                o_table_wr_addr,
-    output table_row_t                 o_table_wr_data,
-    output logic                       o_queue_wr_enable,
-    output queue_addr_t                o_queue_wr_addr,
-    output root_t                      o_queue_wr_data,
-    output score_vec_t                 o_score,
-    output logic                       o_idle
+    output logic                           o_table_wr_enable,
+    output table_addr_t                    o_table_wr_addr,
+    output table_row_t                     o_table_wr_data,
+    output logic         [QUEUE_BANKS-1:0] o_queue_wr_enable,
+    output queue_addr_t  [QUEUE_BANKS-1:0] o_queue_wr_addr,
+    output root_pair_t                     o_queue_wr_data,
+    output score_vec_t                     o_score,
+    output logic                           o_idle
 );
 
   localparam int unsigned SLICE_SUM_W = REL_W + $clog2(TABLE_LANES);
@@ -194,30 +194,37 @@ module bth_sel_score
     end
   end
 
-  // Body beat, one head root a cycle
-  logic                   body_busy_r;
-  cand_idx_t              body_cand_r;
-  logic      [ LANES-1:0] left_r;
-  lane_vec_t              k_r;
-  lane_vec_t              body_dlambda_r;
-  logic                   last_pick;
-  logic                   take_body;
-  logic                   rel_ready;
-  body_row_t              next_row;
-  logic                   rel_done;
-  logic                   pick;
-  logic      [LANE_W-1:0] pick_lane;
+  // Body beat, two head roots a cycle
+  logic                                    body_busy_r;
+  cand_idx_t                               body_cand_r;
+  logic      [      LANES-1:0]             left_r;
+  lane_vec_t                               k_r;
+  lane_vec_t                               body_dlambda_r;
+  logic      [      LANES-1:0]             left_after_first;
+  logic      [      LANES-1:0]             left_after_pair;
+  logic                                    last_pick;
+  logic                                    take_body;
+  logic                                    rel_ready;
+  body_row_t                               next_row;
+  logic                                    rel_done;
+  logic                                    pick;
+  logic      [QUEUE_BANKS-1:0]             pick_valid;
+  logic      [QUEUE_BANKS-1:0][LANE_W-1:0] pick_lane;
 
   // Wait for the next row as well, so that ready never depends on the beat
   assign next_row = (cur_row_r == i_last_row) ? cur_row_r : cur_row_r + body_row_t'(1);
   assign rel_done = fill_r > fill_t'(i_last_ws_row);
   assign rel_ready = rel_done || (fill_r > fill_t'({next_row, 2'b11}));
-  assign last_pick = (left_r & (left_r - LANES'(1))) == '0;
+  assign left_after_first = left_r & (left_r - LANES'(1));
+  assign left_after_pair = left_after_first & (left_after_first - LANES'(1));
+  assign last_pick = left_after_pair == '0;
   assign o_body_ready = i_rst_n && i_active && tail_done_r && !i_load_pending &&
       (!body_busy_r || last_pick) && rel_ready;
   assign take_body = i_body_valid && o_body_ready;
   assign pick = body_busy_r && (left_r != '0);
-  assign pick_lane = first_set(left_r);
+  assign pick_valid = {left_after_first != '0, 1'b1} & {QUEUE_BANKS{pick}};
+  assign pick_lane[0] = first_set(left_r);
+  assign pick_lane[1] = first_set(left_after_first);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -241,51 +248,69 @@ module bth_sel_score
       k_r <= i_body.k;
       body_dlambda_r <= i_body.dlambda;
     end else if (pick) begin
-      left_r <= left_r & (left_r - LANES'(1));
+      left_r <= left_after_pair;
     end
   end
 
-  // Queue the root, with alpha to its position
-  logic      root_valid_r;
-  cand_idx_t root_cand_r;
-  pos_t      root_pos_r;
-  sym_t      root_k_r;
-  sym_t      root_dlambda_r;
-  rel_t      root_rel_r;
+  // Queue the roots, with alpha to their positions
+  logic       [QUEUE_BANKS-1:0] root_valid_r;
+  cand_idx_t                    root_cand_r;
+  root_pair_t                   root_r;
+  rel_t       [QUEUE_BANKS-1:0] root_rel_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      root_valid_r <= 1'b0;
+      root_valid_r <= '0;
     end else begin
-      root_valid_r <= pick;
+      root_valid_r <= pick_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (pick) begin
       root_cand_r <= body_cand_r;
-      root_pos_r <= pos_t'({cur_row_r, pick_lane});
-      root_k_r <= k_r[pick_lane];
-      root_dlambda_r <= body_dlambda_r[pick_lane];
-      root_rel_r <= body_rel_r[cur_row_r[0]][pick_lane];
+      for (int e = 0; e < int'(QUEUE_BANKS); e++) begin
+        root_r[e].pos <= pos_t'({cur_row_r, pick_lane[e]});
+        root_r[e].k <= k_r[pick_lane[e]];
+        root_r[e].dlambda <= body_dlambda_r[pick_lane[e]];
+        root_rel_r[e] <= body_rel_r[cur_row_r[0]][pick_lane[e]];
+      end
     end
   end
 
-  root_count_t root_count;
-  logic root_room;
+  // The two roots of a cycle take consecutive queue places, so they fall in different banks
+  root_count_t                   root_count;
+  logic        [QUEUE_BANKS-1:0] root_room;
+  logic        [QUEUE_BANKS-1:0] root_store;
+  root_count_t                   roots_stored;
+  rel_sum_t                      roots_rel;
+  logic                          bank_swap;
 
   assign root_count = score_r[root_cand_r].head_roots;
-  assign root_room = (root_cand_r != '0) && (root_count < root_count_t'(ROOTS_MAX));
-  assign o_queue_wr_enable = i_rst_n && root_valid_r && root_room;
-  assign o_queue_wr_addr = queue_addr_t'({
-    root_cand_r - cand_idx_t'(1), root_count[ROOT_IDX_W-1:0]
-  });
-  assign o_queue_wr_data = '{
-          pos: root_pos_r,
-          power: bth_gf_pkg::gf_alpha_pow(root_pos_r),
-          k: root_k_r,
-          dlambda: root_dlambda_r
+  assign root_room[0] = (root_cand_r != '0) && (root_count < root_count_t'(ROOTS_MAX));
+  assign root_room[1] = (root_cand_r != '0) && (root_count < root_count_t'(ROOTS_MAX - 1));
+  assign root_store = root_valid_r & root_room;
+  assign roots_stored = root_count_t'(root_store[0]) + root_count_t'(root_store[1]);
+  assign roots_rel = (root_valid_r[0] ? rel_sum_t'(root_rel_r[0]) : '0) +
+      (root_valid_r[1] ? rel_sum_t'(root_rel_r[1]) : '0);
+  assign bank_swap = root_count[0];
+
+  always_comb begin
+    for (int b = 0; b < int'(QUEUE_BANKS); b++) begin
+      logic                  entry;
+      logic [PAIR_IDX_W-1:0] pair;
+      entry = 1'(b) ^ bank_swap;
+      pair = root_count[ROOT_IDX_W-1:1] + PAIR_IDX_W'(entry && bank_swap);
+      o_queue_wr_enable[b] = i_rst_n && root_store[entry];
+      o_queue_wr_addr[b] = queue_addr_t'({root_cand_r - cand_idx_t'(1), pair});
+      o_queue_wr_data[b] = '{
+          pos: root_r[entry].pos,
+          power: bth_gf_pkg::gf_alpha_pow(root_r[entry].pos),
+          k: root_r[entry].k,
+          dlambda: root_r[entry].dlambda
       };
+    end
+  end
 
   // Scores
   always_ff @(posedge i_clk) begin
@@ -317,19 +342,18 @@ module bth_sel_score
         score_r[i_load_cand].head_roots <= i_load_head.head_roots;
         score_r[i_load_cand].head_sum <= i_load_head.head_sum;
       end
-      if (root_valid_r) begin
-        if (root_room) begin
-          score_r[root_cand_r].head_roots <= root_count + root_count_t'(1);
-        end else begin
+      if (root_valid_r[0]) begin
+        score_r[root_cand_r].head_roots <= root_count + roots_stored;
+        if (root_valid_r != root_store) begin
           score_r[root_cand_r].over <= 1'b1;
         end
-        score_r[root_cand_r].head_sum <= score_r[root_cand_r].head_sum + rel_sum_t'(root_rel_r);
+        score_r[root_cand_r].head_sum <= score_r[root_cand_r].head_sum + roots_rel;
       end
     end
   end
 
   assign o_score = score_r;
-  assign o_idle  = (tail_slice_r == '0) && !tally_valid_r && !body_busy_r && !root_valid_r &&
+  assign o_idle  = (tail_slice_r == '0) && !tally_valid_r && !body_busy_r && (root_valid_r == '0) &&
       !i_load_pending;
 
 `ifndef SYNTHESIS
@@ -383,7 +407,7 @@ module bth_sel_score
 
   property p_load_old_only;
     @(posedge i_clk) disable iff (!i_rst_n)
-    i_load_valid |-> (i_load_cand != '0) && (cp_count_t'(i_load_cand) < i_base_cps) && !root_valid_r;
+    i_load_valid |-> (i_load_cand != '0) && (cp_count_t'(i_load_cand) < i_base_cps) && (root_valid_r == '0);
   endproperty
   a_load_old_only :
   assert property (p_load_old_only);
@@ -407,10 +431,17 @@ module bth_sel_score
   assert property (p_no_clear_busy);
 
   property p_roots_bounded;
-    @(posedge i_clk) disable iff (!i_rst_n) o_queue_wr_enable |-> (root_count < root_count_t'(ROOTS_MAX));
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (o_queue_wr_enable != '0) |-> (root_count + roots_stored <= root_count_t'(ROOTS_MAX));
   endproperty
   a_roots_bounded :
   assert property (p_roots_bounded);
+
+  property p_second_with_first;
+    @(posedge i_clk) disable iff (!i_rst_n) root_valid_r[1] |-> root_valid_r[0];
+  endproperty
+  a_second_with_first :
+  assert property (p_second_with_first);
 `endif
 
 endmodule

@@ -79,6 +79,7 @@ module tb_sel;
     int tag_abort_cycle;
     int end_offer_cycle;
     int first_out_cycle;
+    int last_data_cycle;
     bit measure;
   } flight_s;
 
@@ -188,6 +189,9 @@ module tb_sel;
   int first_latency_count;
   int resume_latency_max;
   int resume_latency_count;
+  int write_latency_max;
+  int first_write_latency_max;
+  int resume_write_latency_max;
   int resumes_checked;
 
   // Traffic shape of the set being run
@@ -640,31 +644,54 @@ module tb_sel;
     end
     index = flight[0].index;
 
-    // Data beat
+    // Data beat: the symbols up to the next word store row boundary or the end of the data
     if (!out_beat.is_outcome) begin
-      if (flight[0].data_seen >= passes[index].data.size()) begin
+      int want_count;
+      int first;
+      first = flight[0].data_seen;
+      if (first >= passes[index].data.size()) begin
         fail($sformatf("%s: extra data beat %h", passes[index].name, out_beat));
         return;
       end
-      want = out_data_beat(tag_t'(flight[0].tag), sym_t'(passes[index].data[flight[0].data_seen]));
-      if (out_beat != want) begin
+      want_count = WS_ROW_SYMS - first % WS_ROW_SYMS;
+      if (want_count > passes[index].data.size() - first) begin
+        want_count = passes[index].data.size() - first;
+      end
+      if (out_beat.tag != tag_t'(flight[0].tag) || int'(out_beat.count) != want_count) begin
         fail($sformatf(
-             "%s: data beat %0d is %h, expected %h",
+             "%s: data beat at symbol %0d has tag %0d and count %0d, expected tag %0d and count %0d",
              passes[index].name,
-             flight[0].data_seen,
-             out_beat,
-             want
+             first,
+             out_beat.tag,
+             out_beat.count,
+             flight[0].tag,
+             want_count
              ));
+        want_count = (int'(out_beat.count) < want_count) ? int'(out_beat.count) : want_count;
+      end
+      for (int i = 0; i < want_count; i++) begin
+        sym_t got;
+        got = out_beat.payload[i*SYM_W+:SYM_W];
+        if (got != sym_t'(passes[index].data[first+i])) begin
+          fail($sformatf(
+               "%s: data symbol %0d is %h, expected %h",
+               passes[index].name,
+               first + i,
+               got,
+               passes[index].data[first+i]
+               ));
+        end
       end
       if (flight[0].abort_cycle >= 0 && out_offer_cycle > flight[0].abort_cycle + ABORT_LAG) begin
         fail($sformatf(
-             "%s: data beat %0d offered %0d cycles after the abort",
+             "%s: data beat at symbol %0d offered %0d cycles after the abort",
              passes[index].name,
-             flight[0].data_seen,
+             first,
              out_offer_cycle - flight[0].abort_cycle
              ));
       end
-      flight[0].data_seen++;
+      flight[0].data_seen += (want_count > 0) ? want_count : 1;
+      flight[0].last_data_cycle = out_offer_cycle;
       data_checked++;
       return;
     end
@@ -692,7 +719,7 @@ module tb_sel;
       end
       if (flight[0].data_seen != passes[index].data.size()) begin
         fail($sformatf(
-             "%s: outcome after %0d of %0d data beats",
+             "%s: outcome after %0d of %0d data symbols",
              passes[index].name,
              flight[0].data_seen,
              passes[index].data.size()
@@ -733,6 +760,21 @@ module tb_sel;
       latency = flight[0].first_out_cycle - flight[0].end_offer_cycle;
       $display("tb_sel: [%s] %s end beat to first output %0d cycles", set_name,
                passes[flight[0].index].name, latency);
+
+      // Time to the last data beat of a corrected word
+      if (flight[0].last_data_cycle >= 0) begin
+        int write_latency;
+        write_latency = flight[0].last_data_cycle - flight[0].end_offer_cycle;
+        $display("tb_sel: [%s] %s end beat to last data beat %0d cycles", set_name,
+                 passes[flight[0].index].name, write_latency);
+        if (passes[flight[0].index].op == int'(OP_RESUME)) begin
+          if (write_latency > resume_write_latency_max) resume_write_latency_max = write_latency;
+        end else if (set_name == "worst") begin
+          if (write_latency > write_latency_max) write_latency_max = write_latency;
+        end else if (write_latency > first_write_latency_max) begin
+          first_write_latency_max = write_latency;
+        end
+      end
 
       // Keep the worst RS(255,223) words, other first passes and RESUMEs apart
       if (passes[flight[0].index].op == int'(OP_RESUME)) begin
@@ -897,6 +939,7 @@ module tb_sel;
     entry.tag_abort_cycle = -1;
     entry.end_offer_cycle = -1;
     entry.first_out_cycle = -1;
+    entry.last_data_cycle = -1;
     entry.measure = measure;
     flight.push_back(entry);
     if (kind == RUN_ABORT_AT_HEADER) begin
@@ -954,8 +997,8 @@ module tb_sel;
       flight[0].abort_cycle = cycle;
       flight[0].tag_abort_cycle = cycle;
       abort_own[flight[0].tag] = 1'b1;
-      $display("tb_sel: [%s] %s aborted after %0d of %0d data beats", set_name, passes[index].name,
-               flight[0].data_seen, passes[index].data.size());
+      $display("tb_sel: [%s] %s aborted after %0d of %0d data symbols", set_name,
+               passes[index].name, flight[0].data_seen, passes[index].data.size());
     end
   endtask
 
@@ -1126,6 +1169,9 @@ module tb_sel;
     first_latency_count = 0;
     resume_latency_max = 0;
     resume_latency_count = 0;
+    write_latency_max = 0;
+    first_write_latency_max = 0;
+    resume_write_latency_max = 0;
     resumes_checked = 0;
     hdr_taken_count = 0;
     tail_taken_count = 0;
@@ -1171,6 +1217,10 @@ module tb_sel;
              first_latency_max, first_latency_count);
     $display("tb_sel: RESUME end beat to first output %0d cycles over %0d passes",
              resume_latency_max, resume_latency_count);
+    $display("tb_sel: worst RS(255,223) end beat to last data beat %0d cycles", write_latency_max);
+    $display("tb_sel: other first passes end beat to last data beat %0d cycles",
+             first_write_latency_max);
+    $display("tb_sel: RESUME end beat to last data beat %0d cycles", resume_write_latency_max);
     $display("tb_sel: %0d RESUME outcomes with old candidates from the context", resumes_checked);
     if (mismatches != 0 || corrected_seen == 0 || failed_seen == 0 || parked_seen == 0 ||
         aborted_seen == 0 || park_aborted_seen == 0 || latency_count == 0 ||
