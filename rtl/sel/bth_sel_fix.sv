@@ -37,7 +37,7 @@ module bth_sel_fix
 
   localparam int unsigned SLICE_LANE_W = $clog2(TABLE_LANES);
   localparam int unsigned VALUE_STAGES = 5;
-  localparam int unsigned CHECK_GROUPS = 4;
+  localparam int unsigned CHECK_GROUPS = 8;
   localparam int unsigned GROUP_LANES = LANES / CHECK_GROUPS;
   localparam int unsigned GROUP_SHIFT = $clog2(GROUP_LANES);
   localparam pos_t EXT_POS = pos_t'(N_MAX - 1);
@@ -58,6 +58,18 @@ module bth_sel_fix
 
   typedef logic [TABLE_ROW_W-1:0] table_row_idx_t;
   typedef logic [TABLE_LANES-1:0] slice_mask_t;
+  typedef logic [TABLE_ROWS-1:0] table_mask_t;
+
+  function automatic table_row_idx_t first_row(table_mask_t mask);
+    table_row_idx_t index;
+    index = '0;
+    for (int i = TABLE_ROWS - 1; i >= 0; i--) begin
+      if (mask[i]) begin
+        index = table_row_idx_t'(i);
+      end
+    end
+    return index;
+  endfunction
 
   function automatic logic [SLICE_LANE_W-1:0] first_set(slice_mask_t mask);
     logic [SLICE_LANE_W-1:0] index;
@@ -93,22 +105,37 @@ module bth_sel_fix
     end
   end
 
-  // Tail corrections, one table row of eight lanes at a time
+  // Tail corrections, one table row of eight lanes at a time. Rows with no change are skipped,
+  // and the next row is read with the last correction of the row before it.
   tail_state_e                       tail_state_r;
   table_row_idx_t                    tail_slice_r;
   slice_mask_t                       tail_left_r;
   table_row_t                        tail_row_r;
   table_row_t                        sigma_row;
   slice_mask_t                       slice_changed;
+  table_mask_t                       rows_changed;
+  table_mask_t                       rows_after;
+  table_row_idx_t                    read_slice;
   logic                              tail_issue;
-  logic                              tail_slice_end;
+  logic                              tail_row_end;
+  logic                              tail_read;
   logic                              tail_done;
   logic           [SLICE_LANE_W-1:0] tail_pick;
   logic           [      LANE_W-1:0] tail_lane;
 
+  always_comb begin
+    for (int r = 0; r < int'(TABLE_ROWS); r++) begin
+      rows_changed[r] = changed_r[r*int'(TABLE_LANES)+:TABLE_LANES] != '0;
+      rows_after[r]   = rows_changed[r] && (table_row_idx_t'(r) > tail_slice_r);
+    end
+  end
+
   assign slice_changed = changed_r[{tail_slice_r, SLICE_LANE_W'(0)}+:TABLE_LANES];
-  assign tail_slice_end = tail_slice_r == table_row_idx_t'(TABLE_ROWS - 1);
   assign tail_issue = tail_state_r == TAIL_ISSUE;
+  assign tail_row_end = tail_issue && ((tail_left_r & (tail_left_r - slice_mask_t'(1))) == '0);
+  assign tail_read = ((tail_state_r == TAIL_READ) && (rows_changed != '0)) ||
+      (tail_row_end && (rows_after != '0));
+  assign read_slice = (tail_state_r == TAIL_READ) ? first_row(rows_changed) : first_row(rows_after);
   assign tail_pick = first_set(tail_left_r);
   assign tail_lane = {tail_slice_r, tail_pick};
   assign tail_done = tail_state_r == TAIL_IDLE;
@@ -121,22 +148,16 @@ module bth_sel_fix
       tail_state_r <= TAIL_READ;
       tail_slice_r <= '0;
     end else begin
+      if (tail_read) begin
+        tail_slice_r <= read_slice;
+      end
       unique case (tail_state_r)
         TAIL_IDLE: ;
-        TAIL_READ: begin
-          if (slice_changed != '0) begin
-            tail_state_r <= TAIL_LOAD;
-          end else if (tail_slice_end) begin
-            tail_state_r <= TAIL_IDLE;
-          end else begin
-            tail_slice_r <= tail_slice_r + table_row_idx_t'(1);
-          end
-        end
+        TAIL_READ: tail_state_r <= tail_read ? TAIL_LOAD : TAIL_IDLE;
         TAIL_LOAD: tail_state_r <= TAIL_ISSUE;
         TAIL_ISSUE: begin
-          if ((tail_left_r & (tail_left_r - slice_mask_t'(1))) == '0) begin
-            tail_state_r <= tail_slice_end ? TAIL_IDLE : TAIL_READ;
-            tail_slice_r <= tail_slice_r + table_row_idx_t'(1);
+          if (tail_row_end) begin
+            tail_state_r <= tail_read ? TAIL_LOAD : TAIL_IDLE;
           end
         end
         default:   tail_state_r <= TAIL_IDLE;
@@ -160,9 +181,8 @@ module bth_sel_fix
     end
   end
 
-  assign o_table_rd_enable = i_rst_n && (tail_state_r == TAIL_READ) && (slice_changed != '0) &&
-      (cand_r != '0);
-  assign o_table_rd_addr = table_addr_t'({cand_r - cand_idx_t'(1), tail_slice_r});
+  assign o_table_rd_enable = i_rst_n && tail_read && (cand_r != '0);
+  assign o_table_rd_addr   = table_addr_t'({cand_r - cand_idx_t'(1), read_slice});
 
   // Head roots, loaded two a cycle from the queue banks and evaluated in T(x) on parallel lanes
   head_state_e                  head_state_r;
@@ -401,7 +421,7 @@ module bth_sel_fix
     shift_4_r <= exp_fold(shift_3_r);
   end
 
-  // Exponent of X^(8g) for the first lane of group g, as rotations of the exponent of X
+  // Exponent of X^(4g) for the first lane of group g, as rotations of the exponent of X
   always_ff @(posedge i_clk) begin
     for (int g = 0; g < int'(CHECK_GROUPS); g++) begin
       sym_t ahead;
@@ -465,7 +485,7 @@ module bth_sel_fix
     end
   end
 
-  // Check lanes in groups of eight, lane j adds e X^(b+j) and passes e X^(b+j+1) on within
+  // Check lanes in groups of four, lane j adds e X^(b+j) and passes e X^(b+j+1) on within
   // its group
   logic [GROUP_LANES-1:0] lane_valid_r;
   sym_t [      LANES-1:0] lane_term_r;
