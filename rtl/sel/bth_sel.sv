@@ -386,55 +386,67 @@ module bth_sel
   end
 
   // Best of each group of four, scanned from the top
-  always_ff @(posedge i_clk) begin
+  logic      [CAND_GROUPS-1:0] group_found;
+  cand_idx_t [CAND_GROUPS-1:0] group_best;
+  dist_t     [CAND_GROUPS-1:0] group_dist;
+
+  always_comb begin
     for (int g = 0; g < int'(CAND_GROUPS); g++) begin
-      logic      found;
-      cand_idx_t best;
-      dist_t     best_dist;
-      found = 1'b0;
-      best = '0;
-      best_dist = '0;
+      group_found[g] = 1'b0;
+      group_best[g]  = '0;
+      group_dist[g]  = '0;
       for (int i = int'(GROUP_CANDS) - 1; i >= 0; i--) begin
-        cand_idx_t cand;
-        cand = cand_idx_t'(1 + g * int'(GROUP_CANDS) + i);
-        if (eligible[cand] && (!found || (dist_r[cand] < best_dist))) begin
-          found = 1'b1;
-          best = cand;
-          best_dist = dist_r[cand];
+        if (eligible[1+g*int'(GROUP_CANDS)+i] &&
+            (!group_found[g] || (dist_r[1+g*int'(GROUP_CANDS)+i] < group_dist[g]))) begin
+          group_found[g] = 1'b1;
+          group_best[g]  = cand_idx_t'(1 + g * int'(GROUP_CANDS) + i);
+          group_dist[g]  = dist_r[1+g*int'(GROUP_CANDS)+i];
         end
       end
-      group_found_r[g] <= found;
-      group_best_r[g]  <= best;
-      group_dist_r[g]  <= best_dist;
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    group_found_r <= group_found;
+    group_best_r  <= group_best;
+    group_dist_r  <= group_dist;
+  end
+
   // Best of the groups, then the d-1 attempt
+  logic      rank_found;
+  cand_idx_t rank_best;
+  dist_t     rank_dist;
+
+  always_comb begin
+    rank_found = 1'b0;
+    rank_best  = '0;
+    rank_dist  = '0;
+    for (int g = int'(CAND_GROUPS) - 1; g >= 0; g--) begin
+      if (group_found_r[g] && (!rank_found || (group_dist_r[g] < rank_dist))) begin
+        rank_found = 1'b1;
+        rank_best  = group_best_r[g];
+        rank_dist  = group_dist_r[g];
+      end
+    end
+    if (!rank_found && eligible[0]) begin
+      rank_found = 1'b1;
+      rank_best  = '0;
+      rank_dist  = dist_r[0];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       found_r <= 1'b0;
     end else if (state_r == ST_RANK) begin
-      logic      found;
-      cand_idx_t best;
-      dist_t     best_dist;
-      found = 1'b0;
-      best = '0;
-      best_dist = '0;
-      for (int g = int'(CAND_GROUPS) - 1; g >= 0; g--) begin
-        if (group_found_r[g] && (!found || (group_dist_r[g] < best_dist))) begin
-          found = 1'b1;
-          best = group_best_r[g];
-          best_dist = group_dist_r[g];
-        end
-      end
-      if (!found && eligible[0]) begin
-        found = 1'b1;
-        best = '0;
-        best_dist = dist_r[0];
-      end
-      found_r <= found;
-      best_r <= best;
-      best_gd_r <= gd_t'(best_dist);
+      found_r <= rank_found;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_RANK) begin
+      best_r <= rank_best;
+      best_gd_r <= gd_t'(rank_dist);
     end
   end
 
@@ -824,7 +836,8 @@ module bth_sel
   assert property (p_row_count);
 
   property p_choose_stages;
-    @(posedge i_clk) disable iff (!i_rst_n) (state_r == ST_CHOOSE) |=> (state_r inside {ST_RANK, ST_DRAIN});
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == ST_CHOOSE) |=> (state_r inside {ST_RANK, ST_DRAIN});
   endproperty
   a_choose_stages :
   assert property (p_choose_stages);

@@ -269,15 +269,21 @@ module bth_sel_fix
   end
 
   // Load a pair of lanes with their locations and squares, z = 0 for the extension symbol
+  sym_t [QUEUE_BANKS-1:0] load_z;
+
+  always_comb begin
+    for (int b = 0; b < int'(QUEUE_BANKS); b++) begin
+      load_z[b] = (i_ext && (i_queue_rd_data[b].pos == EXT_POS)) ? '0 :
+          bth_gf_pkg::gf_mul(i_queue_rd_data[b].power, i_location_base);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (load_valid_r) begin
       for (int b = 0; b < int'(QUEUE_BANKS); b++) begin
-        sym_t z;
-        z = (i_ext && (i_queue_rd_data[b].pos == EXT_POS)) ? '0 :
-            bth_gf_pkg::gf_mul(i_queue_rd_data[b].power, i_location_base);
         head_pos_r[{load_lane_r, 1'(b)}] <= i_queue_rd_data[b].pos;
-        head_z_r[{load_lane_r, 1'(b)}] <= z;
-        head_z2_r[{load_lane_r, 1'(b)}] <= gf_square(z);
+        head_z_r[{load_lane_r, 1'(b)}] <= load_z[b];
+        head_z2_r[{load_lane_r, 1'(b)}] <= gf_square(load_z[b]);
         head_k_r[{load_lane_r, 1'(b)}] <= i_queue_rd_data[b].k;
         head_dlambda_r[{load_lane_r, 1'(b)}] <= i_queue_rd_data[b].dlambda;
       end
@@ -422,17 +428,22 @@ module bth_sel_fix
   end
 
   // Exponent of X^(4g) for the first lane of group g, as rotations of the exponent of X
-  always_ff @(posedge i_clk) begin
+  sym_t [CHECK_GROUPS-1:0] ahead;
+
+  always_comb begin
     for (int g = 0; g < int'(CHECK_GROUPS); g++) begin
-      sym_t ahead;
-      ahead = '0;
+      ahead[g] = '0;
       for (int bit_index = 0; bit_index < $clog2(CHECK_GROUPS); bit_index++) begin
         if (g[bit_index]) begin
-          ahead = bth_gf_pkg::gf_exp_add(ahead, exp_rotate(power_3_r, GROUP_SHIFT + bit_index));
+          ahead[g] =
+              bth_gf_pkg::gf_exp_add(ahead[g], exp_rotate(power_3_r, GROUP_SHIFT + bit_index));
         end
       end
-      ahead_4_r[g] <= ahead;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ahead_4_r <= ahead;
   end
 
   // Negated exponents: alpha^255 is 1, so the complement of 0 and of 255 both give 1
@@ -592,7 +603,8 @@ module bth_sel_fix
   assert property (p_horner_odd);
 
   property p_pairs_bounded;
-    @(posedge i_clk) disable iff (!i_rst_n) load_read |-> (load_pair_r < (PAIR_IDX_W + 1)'(PAIRS_MAX));
+    @(posedge i_clk) disable iff (!i_rst_n)
+    load_read |-> (load_pair_r < (PAIR_IDX_W + 1)'(PAIRS_MAX));
   endproperty
   a_pairs_bounded :
   assert property (p_pairs_bounded);

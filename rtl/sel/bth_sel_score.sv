@@ -407,7 +407,8 @@ module bth_sel_score
 
   property p_load_old_only;
     @(posedge i_clk) disable iff (!i_rst_n)
-    i_load_valid |-> (i_load_cand != '0) && (cp_count_t'(i_load_cand) < i_base_cps) && (root_valid_r == '0);
+    i_load_valid |-> (i_load_cand != '0) && (cp_count_t'(i_load_cand) < i_base_cps) &&
+        (root_valid_r == '0);
   endproperty
   a_load_old_only :
   assert property (p_load_old_only);

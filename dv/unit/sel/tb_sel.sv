@@ -9,7 +9,8 @@ module tb_sel;
   localparam int SLOT_COUNT = int'(WS_SLOTS);
   localparam int TAIL_VALUES = 4 * LANES;
   localparam int BODY_VALUES = 3 * LANES;
-  localparam int LATENCY_AIM = 150;
+  localparam int LATENCY_AIM = 80;
+  localparam int WRITE_AIM = 110;
   localparam int ABORT_LAG = 4;
   localparam int FREE_LAG = 8;
   localparam int BUSY_LAG = 2;
@@ -774,6 +775,14 @@ module tb_sel;
         end else if (write_latency > first_write_latency_max) begin
           first_write_latency_max = write_latency;
         end
+        if (write_latency > WRITE_AIM) begin
+          fail($sformatf(
+               "%s: %0d cycles from the end beat to the last data beat, aim %0d",
+               passes[flight[0].index].name,
+               write_latency,
+               WRITE_AIM
+               ));
+        end
       end
 
       // Keep the worst RS(255,223) words, other first passes and RESUMEs apart
@@ -1217,7 +1226,8 @@ module tb_sel;
              first_latency_max, first_latency_count);
     $display("tb_sel: RESUME end beat to first output %0d cycles over %0d passes",
              resume_latency_max, resume_latency_count);
-    $display("tb_sel: worst RS(255,223) end beat to last data beat %0d cycles", write_latency_max);
+    $display("tb_sel: worst RS(255,223) end beat to last data beat %0d cycles, aim %0d",
+             write_latency_max, WRITE_AIM);
     $display("tb_sel: other first passes end beat to last data beat %0d cycles",
              first_write_latency_max);
     $display("tb_sel: RESUME end beat to last data beat %0d cycles", resume_write_latency_max);
