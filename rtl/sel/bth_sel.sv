@@ -70,7 +70,7 @@ module bth_sel
   logic take_hdr;
   logic take_end;
 
-  assign o_hdr_ready = i_rst_n && (state_r == ST_IDLE) && !store_busy_r;
+  assign o_hdr_ready = i_rst_n && (state_r == ST_IDLE);
   assign take_hdr = i_hdr_valid && o_hdr_ready;
   assign abort_now = i_abort_tags[hdr_r.hdr.tag];
 
@@ -286,12 +286,15 @@ module bth_sel
     );
   end
 
-  // Summary of the head parts, written behind the end of a pass that holds its context. The
-  // next header waits for it.
-  logic          store_start;
-  cand_idx_t     store_cand_r;
-  summary_addr_t summary_addr;
-  head_part_t    summary_wr_data;
+  // Summary of the head parts, four candidates a word, written behind the end of a pass that
+  // holds its context. It is done before the outcome of the pass can leave.
+  logic                               store_start;
+  logic          [SUMMARY_WORD_W-1:0] store_word_r;
+  logic          [SUMMARY_WORD_W-1:0] load_word;
+  logic          [ SUMMARY_WAY_W-1:0] load_way;
+  summary_addr_t                      summary_addr;
+  summary_word_t                      summary_wr_word;
+  summary_word_t                      summary_rd_word;
 
   assign store_start = (state_r == ST_PASS) && !abort_now && i_end_valid && score_idle &&
       !i_end.aborted && holds;
@@ -301,38 +304,45 @@ module bth_sel
       store_busy_r <= 1'b0;
     end else if (store_start) begin
       store_busy_r <= 1'b1;
-    end else if (abort_now || (store_cand_r == cand_idx_t'(CAND_MAX - 1))) begin
+    end else if (abort_now || (store_word_r == '1)) begin
       store_busy_r <= 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (store_start) begin
-      store_cand_r <= cand_idx_t'(1);
+      store_word_r <= '0;
     end else if (store_busy_r) begin
-      store_cand_r <= store_cand_r + cand_idx_t'(1);
+      store_word_r <= store_word_r + SUMMARY_WORD_W'(1);
     end
   end
 
-  assign summary_wr_data = '{
-          over: score[store_cand_r].over,
-          head_roots: score[store_cand_r].head_roots,
-          head_sum: score[store_cand_r].head_sum
+  always_comb begin
+    for (int w = 0; w < int'(SUMMARY_WAYS); w++) begin
+      summary_wr_word[w] = '{
+          over: score[{store_word_r, SUMMARY_WAY_W'(w)}+1].over,
+          head_roots: score[{store_word_r, SUMMARY_WAY_W'(w)}+1].head_roots,
+          head_sum: score[{store_word_r, SUMMARY_WAY_W'(w)}+1].head_sum
       };
-  assign summary_addr = store_busy_r ?
-      summary_addr_t'({hdr_r.hdr.ctx, OLD_CAND_W'(store_cand_r - cand_idx_t'(1))}) :
-      summary_addr_t'({hdr_r.hdr.ctx, OLD_CAND_W'(load_cand_r - cand_idx_t'(1))});
+    end
+  end
+
+  assign load_word = SUMMARY_WORD_W'(OLD_CAND_W'(load_cand_r - cand_idx_t'(1)) >> SUMMARY_WAY_W);
+  assign load_way = SUMMARY_WAY_W'(load_valid_cand_r - cand_idx_t'(1));
+  assign summary_addr = store_busy_r ? summary_addr_t'({hdr_r.hdr.ctx, store_word_r}) :
+      summary_addr_t'({hdr_r.hdr.ctx, load_word});
+  assign summary_rd_data = summary_rd_word[load_way];
 
   bth_ram_sp #(
       .DEPTH(SUMMARY_DEPTH),
-      .WIDTH($bits(head_part_t))
+      .WIDTH($bits(summary_word_t))
   ) u_summary (
       .i_clk   (i_clk),
       .i_enable(store_busy_r || summary_read),
       .i_write (store_busy_r),
       .i_addr  (summary_addr),
-      .i_wdata (summary_wr_data),
-      .o_rdata (summary_rd_data)
+      .i_wdata (summary_wr_word),
+      .o_rdata (summary_rd_word)
   );
 
   // Distances and acceptance, two register stages behind the scores
@@ -810,11 +820,11 @@ module bth_sel
   a_summary_one_access :
   assert property (p_summary_one_access);
 
-  property p_store_before_next;
-    @(posedge i_clk) disable iff (!i_rst_n) store_busy_r |-> !take_hdr;
+  property p_store_before_outcome;
+    @(posedge i_clk) disable iff (!i_rst_n) store_busy_r |-> !outcome_push && !take_hdr;
   endproperty
-  a_store_before_next :
-  assert property (p_store_before_next);
+  a_store_before_outcome :
+  assert property (p_store_before_outcome);
 
   property p_old_only_resume;
     @(posedge i_clk) disable iff (!i_rst_n) take_hdr && (i_hdr.base_cps != '0) |-> (i_hdr.hdr.op == OP_RESUME);

@@ -28,7 +28,10 @@ package bth_sel_pkg;
   localparam int unsigned QUEUE_RAM_DEPTH = REGIONS * QUEUE_DEPTH;
   localparam int unsigned QUEUE_RAM_ADDR_W = $clog2(QUEUE_RAM_DEPTH);
   localparam int unsigned OLD_CAND_W = $clog2(CAND_MAX - 1);
-  localparam int unsigned SUMMARY_DEPTH = NUM_CTX * (CAND_MAX - 1);
+  localparam int unsigned SUMMARY_WAYS = 4;
+  localparam int unsigned SUMMARY_WAY_W = $clog2(SUMMARY_WAYS);
+  localparam int unsigned SUMMARY_WORD_W = OLD_CAND_W - SUMMARY_WAY_W;
+  localparam int unsigned SUMMARY_DEPTH = NUM_CTX * (CAND_MAX - 1) / SUMMARY_WAYS;
   localparam int unsigned SUMMARY_ADDR_W = $clog2(SUMMARY_DEPTH);
   localparam int unsigned FIX_MAX = CHK_MAX;
   localparam int unsigned FIX_W = $clog2(FIX_MAX + 1);
@@ -88,6 +91,8 @@ package bth_sel_pkg;
     root_count_t head_roots;
     rel_sum_t    head_sum;
   } head_part_t;
+
+  typedef head_part_t [SUMMARY_WAYS-1:0] summary_word_t;
 
   // Correction on its way to a value
   typedef struct packed {
