@@ -56,24 +56,24 @@ module tb_cover
   cover property (@(posedge clk) disable iff (!rst_n)
       tb_top.u_dut.u_syn.fire && !tb_top.u_dut.u_syn.cyclic && tb_top.u_dut.u_syn.held);
 
-  // Soft decision. Candidate 0 is the attempt with d-1 erasures.
-  logic choosing;
+  // Soft decision, taken in the rank stage. Candidate 0 is the attempt with d-1 erasures.
+  logic ranking;
 
-  assign choosing = tb_top.u_dut.u_sel.state_r == tb_top.u_dut.u_sel.ST_CHOOSE;
+  assign ranking = tb_top.u_dut.u_sel.state_r == tb_top.u_dut.u_sel.ST_RANK;
 
   cov_soft_d1_accept :
   cover property (@(posedge clk) disable iff (!rst_n)
-      choosing && tb_top.u_dut.u_sel.scan_end && tb_top.u_dut.u_sel.valid_r[0] &&
+      ranking && tb_top.u_dut.u_sel.valid_r[0] &&
       tb_top.u_dut.u_sel.accepted_r[0] && !tb_top.u_dut.u_sel.always_r);
 
   cov_soft_d1_reject :
   cover property (@(posedge clk) disable iff (!rst_n)
-      choosing && tb_top.u_dut.u_sel.scan_end && tb_top.u_dut.u_sel.valid_r[0] &&
+      ranking && tb_top.u_dut.u_sel.valid_r[0] &&
       !tb_top.u_dut.u_sel.accepted_r[0]);
 
   cov_soft_gd_tie :
   cover property (@(posedge clk) disable iff (!rst_n)
-      choosing && tb_top.u_dut.u_sel.scan_end && distance_tie(tb_top.u_dut.u_sel.accepted_r, tb_top.u_dut.u_sel.dist_r));
+      ranking && distance_tie(tb_top.u_dut.u_sel.accepted_r, tb_top.u_dut.u_sel.dist_r));
 
   // Arm on a failed syndrome check, fire when the next candidate goes to the check
   logic retry_armed_r;
