@@ -113,9 +113,12 @@ Every link between units is a valid/ready stream. A valid, once raised, holds
 with a stable payload until it is taken. Each stream carries a job header
 ahead of its data, with the job tag, queue, operation, profile copy, park
 flag, context and mask, so every stage finds the fields it needs without a
-side table. Output streams carry the job's data symbols in output order and
-then one outcome beat. A job that hits an error or an abort sends only its
-outcome beat.
+side table. Output streams carry the job's data symbols in output order, one
+to eight symbols a beat, and then one outcome beat. bth_enc and bth_hdd send
+one symbol a beat at the input rate, and bth_sel sends one word-store row a
+beat. bth_dma's packer places a beat's symbols on consecutive bytes from the
+job's current address, so a beat can complete one 64-bit AXI beat and start
+the next. A job that hits an error or an abort sends only its outcome beat.
 
 Errors and aborts ride the streams as flags. bth_cmdq also drives a level per
 job tag that is high while the tag's queue is aborting, and every place where
@@ -271,15 +274,20 @@ values, at most 16 per candidate. The reliabilities are read from the word
 store at least one body row ahead of the beats. A beat takes one cycle, and
 one more for every root after the first.
 
-After the end beat arrives, bth_sel scans the candidates from the largest m
-down and takes the accepted one with the lowest distance, so a tie goes to
-the larger m. It evaluates T(x) at the chosen candidate's head roots by
-Horner's rule on 16 lanes in parallel and forms one correction per cycle with
-one inverse and a few multipliers. The value scale z^(b+d-2) comes from the
-exponent (n'-1-t)(b+d-2) modulo 255, which a small multiplier and an
-end-around-carry fold produce. Each correction then passes a pipeline of d-1
-lanes that adds its term to every syndrome of the received word. If a
-syndrome stays nonzero, the candidate is dropped and the scan runs again.
+After the end beat arrives, bth_sel picks the accepted candidate with the
+lowest distance in two compare stages (the best of each group of four
+candidates, then the best of the groups), and a tie goes to the larger m.
+The d-1 attempt is taken only when no other candidate is left. bth_sel
+loads the chosen candidate's head roots two a cycle from two queue banks,
+evaluates T(x) at them by Horner's rule on 16 lanes, two coefficients a
+cycle, and forms one correction per cycle with one inverse and a few
+multipliers. Head corrections go out in the cycles that the tail corrections
+leave free. The value scale z^(b+d-2) comes from the exponent
+(n'-1-t)(b+d-2) modulo 255, which a small multiplier and an end-around-carry
+fold produce. Each correction then adds its term to every syndrome of the
+received word on d-1 check lanes, which start in eight groups of four so
+that the last correction is checked four cycles after it is formed. If a
+syndrome stays nonzero, the candidate is dropped and the choice runs again.
 Data is written only after a check passes, so a corrected word is always a
 codeword.
 
@@ -289,9 +297,10 @@ after that checkpoint is in.
 
 The values need the starting row, so bth_sel takes the end beat only after a
 check has passed or every candidate has failed. It then reads the data rows
-from the word store, adds the corrections on the way out and frees the slot
-with the outcome. For d-1 = 32 the first data beat leaves about 130 cycles
-after the end beat when no check fails.
+from the word store, adds every correction of a row to that row's beat and
+frees the slot with the outcome. For d-1 = 32 the first data beat leaves at
+most 57 cycles after the end beat when no check fails (``make test-sel``),
+and the 223 data symbols of RS(255,223) leave in 28 beats.
 
 Every candidate, not only the d-1 attempt, is accepted only when its
 distance is under the profile's acceptance limit, because an attempt that
@@ -564,9 +573,10 @@ Budgets
        and check 130, about 820 in all
    * - Resume with 8 more check symbols
      - <= 300 cycles
-     - planned as context load 15, sort 10, tail row 20, body 8 rows at 12
-       state accesses each about 110, values and check 70, about 230 in all.
-       Built as a full pass over the combined word, about 690 (missed)
+     - merge and new syndromes 11, starting values from the bank 9, tail row
+       run again 65, body 8 rows of the extra steps 50 to 80, values and
+       check about 45, write-out to the first full burst 20, about 250 in
+       all
    * - Soft passes at full rate
      - one word in five
      - one pass at a time, about 700 cycles per pass, and a queued word adds

@@ -98,14 +98,36 @@ under ``dv/unit``.
    * - unit_dma
      - bth_dma with the AXI memory model. Unaligned buffers, 4 KB splits,
        8 reads outstanding, ``o_rready`` high with a stalled datapath, write
-       completion after the last response, error folding.
+       completion after the last response, error folding. The soft engine's
+       port sends beats of one to eight symbols, with every count, beats
+       that cross an AXI beat and a 4 KB page, aborts in mid job and jobs
+       with only an outcome, and 8-symbol beats must be taken at one a cycle
+       (at most 1.05 cycles a beat over 100 RS(255,223) words).
    * - unit_hdd
      - bth_syn and bth_hdd from model vectors. Random errors and erasures
        inside and outside the radius, the three cases of the second review,
        n = 256 with the extension in error.
+   * - unit_newt
+     - bth_newt starting values against the model's erasure decoder. Chains
+       of a DECODE with ``PARK`` and its RESUMEs, with other passes between,
+       expect the starting values of a fresh pass in the RESUME order from
+       the context's bank, including the extension symbol held back and
+       arriving, d-1 = 2 and 32, one and all symbols arriving, and a context
+       reused after its RESUME. A RESUME with d-1 = 32 and 8 arrivals must
+       take at most 16 cycles.
+   * - unit_ctxres
+     - bth_ctx_resume against a model built on galois: the merged
+       syndromes, the RESUME tail order, the source lane and new symbol of
+       every lane, read errors and aborts
    * - unit_gmd
      - bth_gmd candidate values at every checkpoint against the model for
-       random tails, long runs of zero discrepancy and resume continuation
+       random tails and long runs of zero discrepancy. Chains of a DECODE
+       with ``PARK`` and its RESUMEs, with passes of other contexts and
+       without a context in between, expect the tail beats of a fresh pass
+       in the RESUME order and body beats only for the new checkpoints,
+       including RESUMEs with no extra step, with no new attempt and with
+       40 extra steps. The body rows of an RS(255,223) RESUME with 8 extra
+       steps must end within 60 cycles of the tail row.
    * - unit_sel
      - bth_sel decisions, corrected data and outcome fields against the
        model, whose attempts are checked against reedsolo for n up to 255.
@@ -119,8 +141,12 @@ under ``dv/unit``.
        output backpressure, the starting row replaced by garbage once the
        end beat is taken, the slot freed once after its last read, aborts
        at the header, in the input and in the write-out, aborted end beats
-       and reset in mid pass. The cycles from the end beat to the first
-       output beat must stay within 150 for RS(255,223).
+       and reset in mid pass. Chains of a pass that holds a context and its
+       RESUMEs, with body beats only for the new checkpoints, include old
+       candidates with head roots that win after a RESUME. Every data beat's
+       count must end at a word-store row boundary. For RS(255,223) the
+       cycles from the end beat must stay within 80 to the first output
+       beat and within 110 to the last data beat.
    * - unit_ctx
      - bth_ctx claims, compare-and-set, expiry and release in random cycles
        against a scoreboard of owners
