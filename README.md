@@ -58,10 +58,12 @@ These work at the top level and are covered by its tests:
 - 16 contexts with claims at acceptance, parking on a failed soft decision
   (FAILED_PARKED), RESUME by compare-and-set with the context's profile copy,
   software release, expiry by timeout with its interrupt, and timers that stop
-  while the Q-Channel has the clock stopped. A RESUME is decided by a full
-  soft pass over the combined word in the RESUME order, so its result equals
-  a fresh decode of that word. It does not meet the resume latency target
-  (see the known issues).
+  while the Q-Channel has the clock stopped. A RESUME continues its
+  context's last pass: the starting values come from a bank and take the new
+  symbols, the tail row runs again, the body rows run only the extra steps
+  from a state bank, and the old candidates are scored again from saved head
+  parts. Its result equals a fresh decode of the combined word in the RESUME
+  order.
 
 ## Running the tests
 
@@ -118,23 +120,33 @@ for the last three. A row whose line an edit moves follows its line.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Hard-path throughput, 200 back-to-back RS(255,223), 40-cycle memory | >= 0.95 symbols per cycle | 0.985 symbols per cycle | `make perf-hard` |
-| Soft decision, worst-case RS(255,223), soft engine idle, last read beat to first AWVALID | <= 1,200 cycles | 974 cycles at most over eight words of five profiles, interleaved | `make perf-soft` |
-| Queued soft decision, one pass ahead | <= 2,400 cycles | 1,393 cycles (1,255 for a pair of two profiles) | `make perf-soft` |
-| Resume with 8 more check symbols of RS(255,223), soft engine idle | <= 300 cycles | 686 and 694 cycles (missed, see the known issues) | `make perf-resume` |
+| Soft decision, worst-case RS(255,223), soft engine idle, last read beat to first AWVALID | <= 1,200 cycles | 808 cycles at most over eight words of five profiles, interleaved | `make perf-soft` |
+| Queued soft decision, one pass ahead | <= 2,400 cycles | 997 cycles (910 for a pair of two profiles) | `make perf-soft` |
+| Resume with 8 more check symbols of RS(255,223), soft engine idle, last read beat to first AWVALID | <= 300 cycles | 247 and 254 cycles | `make perf-resume` |
 | Flop toggles per symbol, 200 error-free RS(255,223) words against the same count at Es/N0 = 5.0 dB with policy 2 | <= 20% | 18.1% at seed 1 (219.5 against 1,213.1 per symbol), 18.7% at seed 2, 18.9% at seed 3; 68.9% against policy 2 on error-free words | `make perf-toggle` |
 | Soft pass of `bth_gmd` alone, worst-case RS(255,223) | part of the 1,200-cycle budget | 322 cycles from tail record to last body row | `make test-gmd` |
-| Selection alone, end of pass to first output beat, worst-case RS(255,223) | part of the 1,200-cycle budget | at most 107 cycles | `make test-sel` |
+| Selection alone, worst-case RS(255,223), end of pass to first and last data beat | part of the 1,200-cycle budget | at most 57 and 84 cycles | `make test-sel` |
+| Starting values of a RESUME from the context bank, d-1 = 32 and 8 symbols | part of the resume latency | 9 cycles | `make test-newt` |
+| Body rows of a RESUME of RS(255,223) with 8 extra steps, from the end of the tail row | part of the resume latency | 49 cycles | `make test-gmd` |
+| Output beats of 8 symbols taken by the packer, no backpressure | one a cycle | 1.000 cycles a beat | `make test-dma` |
 | Resume request from the last RESUME data beat, d-1 = 32 and 8 symbols | part of the resume latency | 11 to 28 cycles | `make test-ctxres` |
 | Line and branch coverage of the RTL, after the listed exclusions, and the test plan's 37 cover points | >= 90% each, every point hit | lines 99.2% (3,114 of 3,140), branches 99.4% (1,220 of 1,227), 37 of 37 points hit | `make coverage` |
 | Synthesis of `bth_top` at 64 MHz, slow corner (1.08 V, 125 C), before placement | no negative setup slack | +4.190 ns worst setup slack, 407,570 cells, 9 SRAM macros | `make synth` |
 
 ## Known issues
 
-- A RESUME misses its latency target. It is decided by a full soft pass over
-  the combined word, which takes 686 to 698 cycles for 8 more check symbols
-  of RS(255,223) against the target of 300 (`perf_resume`, listed as known
-  failing). The continuation of the plan, with the tail row and the body rows
-  kept in state banks and only the extra steps run, is not built.
+- A RESUME runs its tail row again rather than continuing a saved one, so
+  it takes up to 2(d-1) tail steps where the continuation of the tail row
+  would take only the extra ones. The rerun gives the old checkpoints' new
+  discrepancies that the rescoring needs, and the figure meets its target.
+- The context banks of `bth_newt`, `bth_gmd` and `bth_sel` are not reset and
+  not cleared when a context is freed. A RESUME can only name a parked
+  context, whose last pass wrote them, so stale contents are never read.
+- The context banks add about 350 kbit of SRAM (body state bank 192 kbit,
+  head-root queue regions 139 kbit, starting values 16 kbit, head-part
+  summaries 4.5 kbit), above the 240 kbit of state banks that the
+  architecture planned, and the lane select of the starting values adds
+  about 17,000 cells to `bth_newt`.
 - Back-to-back DECODE of RS(64,48) takes about 66.5 cycles per word against
   the 64 that the specification's rate rule allows (`top_short_codes`). The
   input stream carries a header beat and 64 symbols per word, and the
