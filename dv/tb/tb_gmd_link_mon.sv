@@ -453,6 +453,12 @@ module tb_gmd_link_mon
     end
   end
 
+  // Publish what is still open or unclaimed, which must be nothing once the scenario has drained
+  always @(posedge i_clk) begin
+    tb_top.link_left_open = open.size();
+    tb_top.link_left_unclaimed = early_tails.size() + early_bodies.size() + early_ends.size();
+  end
+
 endmodule
 
 bind bth_gmd tb_gmd_link_mon u_link_mon (

@@ -29,6 +29,8 @@ logic [31:0] apb_rng = 32'h2545_F491;
 int unsigned link_monitors = 0;
 int unsigned link_passes_seen = 0;
 int unsigned link_required_seen = 0;
+int unsigned link_left_open = 0;
+int unsigned link_left_unclaimed = 0;
 
 function automatic void fail(string message);
   error_count++;
@@ -359,6 +361,10 @@ function automatic void check_link(int unsigned required, int unsigned total);
   if (link_required_seen != required) begin
     fail($sformatf("the link carried %0d of the %0d soft passes the model requires", link_required_seen,
                    required));
+  end
+  if (link_left_open != 0 || link_left_unclaimed != 0) begin
+    fail($sformatf("the link ended with %0d passes open and %0d beats that no pass claimed",
+                   link_left_open, link_left_unclaimed));
   end
 endfunction
 
