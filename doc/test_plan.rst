@@ -63,7 +63,8 @@ Checks in every top-level test
   the RESUME order and is checked beat for beat in the same way, except that
   its body beats are expected only for the checkpoints that the context's
   last pass did not have. The header's count of those old checkpoints is
-  checked, and any other body beat is an error. The
+  checked, and any other body beat is an error. When the scenario ends, the
+  monitor must hold no open pass and no beat that no pass claimed. The
   generator also holds the reference model's decision of every RESUME
   against that pass.
   A self-test runs the monitor on bth_gmd alone with the passes of
