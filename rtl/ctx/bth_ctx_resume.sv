@@ -145,7 +145,7 @@ module bth_ctx_resume
   sym_t                                        exp_r;
   sym_t                                        exp_step_r;
   sym_t                                        scaled;
-  sym_t          [   CHK_MAX-1:0]              horner_r;
+  sym_t          [   CHK_MAX-1:0]              horner_synd;
 
   // New symbols by reliability, and the tail under construction
   rel_t          [   CHK_MAX-1:0]              new_rel_r;
@@ -202,7 +202,7 @@ module bth_ctx_resume
     if (load_resume) begin
       tail_req_r.hdr <= hdr_r;
       tail_req_r.slot <= ws_slot_t'(STREAM_SLOTS) + ws_slot_t'(hdr_r.ctx);
-      tail_req_r.synd <= synd_saved_r ^ horner_r;
+      tail_req_r.synd <= synd_saved_r ^ horner_synd;
       tail_r <= build_tail_r;
       tail_rel_r <= build_rel_r;
       tail_count_r <= hdr_r.profile.check;
@@ -439,7 +439,7 @@ module bth_ctx_resume
       .i_scaled  (scaled),
       .i_symbol  (upd_sym_r),
       .i_check   (hdr_r.profile.check),
-      .o_synd    (horner_r),
+      .o_synd    (horner_synd),
       .o_synd_nxt(horner_nxt)
   );
 

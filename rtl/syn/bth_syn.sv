@@ -212,7 +212,7 @@ module bth_syn
   // Run the syndrome lanes, starting from zero at the first position
   /* verilator lint_off UNUSEDSIGNAL */
   // The record and the zero flag take the next value, so the registered lanes go unread here
-  sym_t [CHK_MAX-1:0] synd_r;
+  sym_t [CHK_MAX-1:0] synd_lanes;
   /* verilator lint_on UNUSEDSIGNAL */
 
   bth_synd_lanes u_synd_lanes (
@@ -223,7 +223,7 @@ module bth_syn
       .i_scaled  (scaled),
       .i_symbol  (upd_sym_r),
       .i_check   (hdr_r.profile.check),
-      .o_synd    (synd_r),
+      .o_synd    (synd_lanes),
       .o_synd_nxt(synd_nxt)
   );
 
