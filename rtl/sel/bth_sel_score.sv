@@ -271,6 +271,7 @@ module bth_sel_score
       root_cand_r <= body_cand_r;
       for (int e = 0; e < int'(QUEUE_BANKS); e++) begin
         root_r[e].pos <= pos_t'({cur_row_r, pick_lane[e]});
+        root_r[e].power <= bth_gf_pkg::gf_alpha_pow(pos_t'({cur_row_r, pick_lane[e]}));
         root_r[e].k <= k_r[pick_lane[e]];
         root_r[e].dlambda <= body_dlambda_r[pick_lane[e]];
         root_rel_r[e] <= body_rel_r[cur_row_r[0]][pick_lane[e]];
@@ -305,7 +306,7 @@ module bth_sel_score
       o_queue_wr_addr[b] = queue_addr_t'({root_cand_r - cand_idx_t'(1), pair});
       o_queue_wr_data[b] = '{
           pos: root_r[entry].pos,
-          power: bth_gf_pkg::gf_alpha_pow(root_r[entry].pos),
+          power: root_r[entry].power,
           k: root_r[entry].k,
           dlambda: root_r[entry].dlambda
       };
