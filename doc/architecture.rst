@@ -422,8 +422,7 @@ behavioral models in simulation.
      - 8 stream slots and 16 context slots of 256 symbols with reliabilities,
        8 symbols a row, 768 rows of 96 bits
      - 72 kbit
-     - RM_IHPSG13_1P_1024x64 (symbols) and RM_IHPSG13_1P_1024x32
-       (reliabilities)
+     - three RM_IHPSG13_1P_1024x32 side by side
    * - Context records
      - bth_ctx
      - per context the syndromes, the tail order, the tail reliabilities
@@ -434,15 +433,22 @@ behavioral models in simulation.
      - bth_sel
      - head roots of every candidate with K and derivative values, 16 per
        candidate, in one region per context and one for passes without a
-       context
+       context, in two banks of even and odd places so that two roots move
+       a cycle
      - 17 x 256 x 32 bits
-     - five RM_IHPSG13_1P_1024x32
+     - ten RM_IHPSG13_1P_512x32, five a bank
    * - Head-part summaries
      - bth_sel
      - per context and candidate the head-root count, their reliability sum
-       and the overflow flag, 256 rows of 18 bits
+       and the overflow flag, four candidates a row, 64 rows of 72 bits
      - 4.5 kbit
-     - RM_IHPSG13_1P_256x32
+     - two RM_IHPSG13_1P_64x64 side by side
+   * - Starting value bank
+     - bth_newt
+     - per context T'(tau), the locations, T and sigma of the tail, four
+       rows of 256 bits
+     - 16 kbit
+     - four RM_IHPSG13_1P_64x64 side by side
    * - Body state bank
      - bth_gmd
      - per context the final Lambda, Lambda' and K of both sets in every
