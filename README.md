@@ -170,6 +170,10 @@ for the last three. A row whose line an edit moves follows its line.
   `make perf-toggle` compiles against a patched copy of its runtime header
   (see the test plan, section Performance). The toggle figures of earlier
   releases were taken without the fix.
+- `make perf-toggle` takes every signal whose name ends in `_r` for a
+  register. After the syndrome lanes became one module shared by `bth_syn`
+  and `bth_ctx_resume`, the lane outputs kept wire names ending in `_r` and
+  were counted twice (25.9% at seed 1) until they were renamed.
 - The hard-path hand-off to the soft queue carries the header and syndromes
   through the three stages of `bth_hdd`, about 1,100 flops.
 - `make pnr` has not completed a layout of the design, and no gate-level
