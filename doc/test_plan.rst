@@ -574,10 +574,17 @@ printed.
 
 ``SEED`` (1 unless you set it) seeds both the words of the three runs and
 the X initialization of the simulation. Every seed writes the same folders,
-so run one seed after another. The ratio is 18.1% at seed 1, 18.7% at seed 2
-and 18.9% at seed 3. The policy 1 count stays at 219.5 toggles per symbol,
-and the soft-always count moves from 1,160 to 1,213 toggles per symbol with
-the channel words, nearly all of it in ``u_gmd``.
+so run one seed after another. The ratio is 18.3% at seed 1, 19.0% at seed 2
+and 19.2% at seed 3. The policy 1 count stays at 222.5 to 222.7 toggles per
+symbol, and the soft-always count moves from 1,160 to 1,213 toggles per
+symbol with the channel words, nearly all of it in ``u_gmd``.
+
+The count takes a signal for a register when a part of its name ends in
+``_r``. A wire named that way is counted as well, so a wire must never take
+that suffix. Verilator merges the counts of two instances of one module
+that sit at the same depth under a name with ``*`` (the syndrome lanes of
+``u_syn`` and ``u_ctx_resume`` appear as ``u_*``), and the count takes such
+a name as one instance.
 
 Verilator 5.052 counts the toggles of a signal wider than 64 bits wrongly.
 Its counter runs the bit loop of every 32-bit word to the end of the signal,

@@ -123,7 +123,7 @@ for the last three. A row whose line an edit moves follows its line.
 | Soft decision, worst-case RS(255,223), soft engine idle, last read beat to first AWVALID | <= 1,200 cycles | 808 cycles at most over eight words of five profiles, interleaved | `make perf-soft` |
 | Queued soft decision, one pass ahead | <= 2,400 cycles | 997 cycles (910 for a pair of two profiles) | `make perf-soft` |
 | Resume with 8 more check symbols of RS(255,223), soft engine idle, last read beat to first AWVALID | <= 300 cycles | 247 and 254 cycles | `make perf-resume` |
-| Flop toggles per symbol, 200 error-free RS(255,223) words against the same count at Es/N0 = 5.0 dB with policy 2 | <= 20% | 18.1% at seed 1 (219.5 against 1,213.1 per symbol), 18.7% at seed 2, 18.9% at seed 3; 68.9% against policy 2 on error-free words | `make perf-toggle` |
+| Flop toggles per symbol, 200 error-free RS(255,223) words against the same count at Es/N0 = 5.0 dB with policy 2 | <= 20% | 18.3% at seed 1 (222.5 against 1,213.1 per symbol), 19.0% at seed 2, 19.2% at seed 3; 69.9% against policy 2 on error-free words | `make perf-toggle` |
 | Soft pass of `bth_gmd` alone, worst-case RS(255,223) | part of the 1,200-cycle budget | 322 cycles from tail record to last body row | `make test-gmd` |
 | Selection alone, worst-case RS(255,223), end of pass to first and last data beat | part of the 1,200-cycle budget | at most 57 and 84 cycles | `make test-sel` |
 | Starting values of a RESUME from the context bank, d-1 = 32 and 8 symbols | part of the resume latency | 9 cycles | `make test-newt` |
