@@ -271,8 +271,10 @@ specification and the algorithm model, and found these cases.
      - A RESUME continues its context's last pass. bth_newt takes the saved
        starting values and adds the new symbols, bth_gmd runs the tail row
        again and only the extra steps on the body rows loaded from its bank,
-       and bth_sel scores the old candidates from saved head parts.
-     - perf_resume (still above the target, listed as known failing)
+       and bth_sel scores the old candidates from saved head parts. bth_sel
+       also writes a word-store row a beat, so the first 16-beat burst is
+       ready about 20 cycles after the decision instead of 124.
+     - perf_resume (passes, 247 and 254 cycles against 300)
    * - K
      - The body rows keep only their values after the whole script, so an
        old attempt with head roots that wins after a RESUME has lost its
