@@ -46,8 +46,9 @@ is listed in ``dv/known_failing.txt``.
      - bth_cmdq completes only descriptors it never issued. Aborts are
        broadcast per tag, issued jobs return their one completion as
        aborted, and tags are freed after the status write.
-     - top_abort_hdd, top_abort_soft_queue and top_abort_soft_engine
-       (pass); top_abort_parked not yet run
+     - top_abort_hdd, top_abort_soft_queue, top_abort_soft_engine and
+       top_ctx_abort, which aborts with contexts parked and with a RESUME in
+       the soft engine (pass)
    * - 4
      - A resume is accepted one cycle before its context expires, and the
        context is freed and taken by another queue while the resume waits.
@@ -56,8 +57,10 @@ is listed in ``dv/known_failing.txt``.
        or release in the same cycle wins, a busy context cannot be released,
        and the timers live in bth_ctx.
      - ctx_owner proof and the bth_ctx unit test, which includes a resume
-       in the expiry cycle (pass); top_resume_expiry_race and
-       top_resume_release_race not yet run
+       in the expiry cycle, top_ctx_expiry_resume with RESUMEs claimed near
+       the expiry, and top_ctx_release_busy (pass). The top-level tests
+       cannot place a claim in the exact expiry cycle, so that cycle is
+       covered by the unit test only.
    * - 5
      - A status write fails while one queue holds all 16 tags, nothing
        drains, the other queues get no tag and quiescence is denied forever.
@@ -83,8 +86,10 @@ is listed in ``dv/known_failing.txt``.
      - The value scale of each position is a closed form (a power of alpha
        from the position and the code), computed as the position is used with
        nothing cached, and the body rows run two steps per cycle.
-     - perf_soft (passes, one profile); perf_soft and perf_resume with
-       interleaved profiles not yet run
+     - perf_soft with five profiles interleaved (passes). perf_resume
+       (passes) follows a pass of the same profile only. A RESUME takes its
+       starting values from its context and forms no multiplier, so the
+       profile of the pass before it does not enter its latency.
    * - 8
      - The tail row's 17 checkpoints can carry 408 erasure and error values in
        about 64 cycles, and storing them through 64-bit macros breaks the
@@ -113,8 +118,8 @@ is listed in ``dv/known_failing.txt``.
      - A context stores its job's profile copy and the resume uses it, a
        resume mask must name positions still held back, and nothing is
        cached by profile index.
-     - top_profile_rewrite between two queued soft jobs (passes); between
-       a decode and its resume not yet run
+     - top_profile_rewrite between two queued soft jobs and
+       top_ctx_profile_rewrite between a decode and its resume (pass)
    * - 11
      - A resume needs 6 reads and 6 writes per body row on single-port state
        banks, about 336 cycles when done one after another.
@@ -140,7 +145,8 @@ is listed in ``dv/known_failing.txt``.
      - The reference is the same stream at the use-case-1 channel point with
        policy soft always, and soft always on error-free traffic is reported
        beside it.
-     - perf_toggle with both references, not yet run
+     - ``make perf-toggle`` with both references (passes at seeds 1 to 3,
+       run by hand and not in CI)
    * - 14
      - For n = 256 the general position rule maps position 0 and the
        extension symbol both to x^0.
