@@ -60,28 +60,6 @@ module bth_sel_fix
   typedef logic [TABLE_LANES-1:0] slice_mask_t;
   typedef logic [TABLE_ROWS-1:0] table_mask_t;
 
-  function automatic table_row_idx_t first_row(table_mask_t mask);
-    table_row_idx_t index;
-    index = '0;
-    for (int i = TABLE_ROWS - 1; i >= 0; i--) begin
-      if (mask[i]) begin
-        index = table_row_idx_t'(i);
-      end
-    end
-    return index;
-  endfunction
-
-  function automatic logic [SLICE_LANE_W-1:0] first_set(slice_mask_t mask);
-    logic [SLICE_LANE_W-1:0] index;
-    index = '0;
-    for (int i = TABLE_LANES - 1; i >= 0; i--) begin
-      if (mask[i]) begin
-        index = SLICE_LANE_W'(i);
-      end
-    end
-    return index;
-  endfunction
-
   // Pass constants
   cand_idx_t             cand_r;
   chk_mask_t             changed_r;
@@ -135,8 +113,10 @@ module bth_sel_fix
   assign tail_row_end = tail_issue && ((tail_left_r & (tail_left_r - slice_mask_t'(1))) == '0);
   assign tail_read = ((tail_state_r == TAIL_READ) && (rows_changed != '0)) ||
       (tail_row_end && (rows_after != '0));
-  assign read_slice = (tail_state_r == TAIL_READ) ? first_row(rows_changed) : first_row(rows_after);
-  assign tail_pick = first_set(tail_left_r);
+  assign read_slice = table_row_idx_t'(first_set(
+      LANES'((tail_state_r == TAIL_READ) ? rows_changed : rows_after)
+  ));
+  assign tail_pick = SLICE_LANE_W'(first_set(LANES'(tail_left_r)));
   assign tail_lane = {tail_slice_r, tail_pick};
   assign tail_done = tail_state_r == TAIL_IDLE;
 

@@ -140,4 +140,16 @@ package bth_sel_pkg;
     return spread[SYM_W-1:0];
   endfunction
 
+  // Index of the lowest set bit of a lane mask, 0 when none is set
+  function automatic logic [LANE_W-1:0] first_set(logic [LANES-1:0] mask);
+    logic [LANE_W-1:0] index;
+    index = '0;
+    for (int i = LANES - 1; i >= 0; i--) begin
+      if (mask[i]) begin
+        index = LANE_W'(i);
+      end
+    end
+    return index;
+  endfunction
+
 endpackage

@@ -64,17 +64,6 @@ module bth_sel_score
     return count;
   endfunction
 
-  function automatic logic [LANE_W-1:0] first_set(logic [LANES-1:0] mask);
-    logic [LANE_W-1:0] index;
-    index = '0;
-    for (int i = LANES - 1; i >= 0; i--) begin
-      if (mask[i]) begin
-        index = LANE_W'(i);
-      end
-    end
-    return index;
-  endfunction
-
   score_vec_t     score_r;
 
   // Tail checkpoint, read from the held beat one slice of eight lanes a cycle
