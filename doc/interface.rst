@@ -799,7 +799,7 @@ popcount(``MASK``).
    * - RESUME
      - w received check symbols in position order
      - w bytes, one per ``SRC`` byte
-     - k data bytes, written only for CORRECTED_SOFT
+     - k data bytes, written only for OK, CORRECTED or CORRECTED_SOFT
 
 ``DST`` must not overlap any buffer that the block reads while the job is in
 flight, nor either ring. The content of ``DST`` is undefined after a job that
@@ -1017,6 +1017,16 @@ goes to the soft path. A job with policy 0 and no ``PARK`` completes FAILED.
 With policy 2 the hard decision is not used and every DECODE goes to the soft
 path.
 
+A RESUME whose profile copy has policy 0 or 1 gets the hard decision of the
+combined word, exactly as a fresh DECODE with ``PARK`` of that word would. The
+erased positions are every received symbol, from the first transmission or
+from any RESUME, whose reliability is below ``ERASE_THRESH`` of the profile
+copy, and the positions still held back after this RESUME, and h in rule 1
+is their number. When the hard decision succeeds, its result (OK or
+CORRECTED) is the job's result. When it fails, the soft decision of the
+combined word in the RESUME order decides the job. A RESUME with policy 2 is
+decided by the soft path alone.
+
 
 Soft-decision decoding
 ----------------------
@@ -1218,11 +1228,20 @@ reliabilities, the syndromes and the sum of the received reliabilities. It
 also holds the state of its last soft pass (the starting values of the tail,
 the body rows, the step and checkpoint counts, and the head roots of every
 candidate), so a RESUME runs only the steps that the new symbols add. A
-RESUME is always decided by the soft path, and it runs with this profile
-copy, whatever the profile registers hold by then. Its result is the soft
-decision for the combined word in the RESUME order given above, so it equals
-a fresh soft decode of that word in the same order. An abort leaves parked
-contexts of the queue parked.
+RESUME runs with this profile copy, whatever the profile registers hold by
+then. Its status and data equal those of a fresh DECODE with ``PARK`` of the
+combined word under that profile copy, with the soft decision taken in the
+RESUME order given above (see Hard-decision decoding for the hard decision
+of a RESUME). An abort leaves parked contexts of the queue parked.
+
+A RESUME's symbols and reliabilities are taken at the input rate into its
+context's own slot of the word store, and its request then waits for the
+soft engine as a word that failed hard does, under the same priority rule.
+The input stream therefore never waits for a RESUME's soft pass, and jobs
+behind a RESUME on any queue flow on. With policy 0 or 1 the soft pass runs
+beside the hard decision and is dropped when the hard decision succeeds, so
+a RESUME that the hard path corrects still takes one soft pass of engine
+time, which delays the soft words queued behind it.
 
 
 Queues
@@ -1524,7 +1543,9 @@ testbench. Cycles are cycles of ``i_clk``.
      - <= 300 cycles
      - RS(255,223) with the last 8 check symbols held back, DECODE with
        ``PARK`` that fails, then RESUME with those 8 symbols and the soft
-       engine idle. Measured as for the soft latency.
+       engine idle. Measured as for the soft latency, both for RESUMEs whose
+       hard decision fails, so that the soft decision stands, and for
+       RESUMEs that the hard path corrects.
    * - Toggle ratio (``make perf-toggle``)
      - <= 20%
      - Flop toggles per symbol counted in Verilator over 200 error-free
