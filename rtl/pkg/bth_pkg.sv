@@ -390,6 +390,14 @@ package bth_pkg;
     sym_t [CHK_MAX-1:0]                value;
   } resume_lanes_t;
 
+  // Hard decision of a RESUME's combined word, from bth_ctx_resume to bth_ctx_hard
+  typedef struct packed {
+    job_hdr_t           hdr;
+    ws_slot_t           slot;
+    chk_mask_t          held;
+    sym_t [CHK_MAX-1:0] synd;
+  } resume_hard_t;
+
   // Header and data views of an input beat
   function automatic in_beat_t in_hdr_beat(job_hdr_t hdr);
     in_beat_t beat;
