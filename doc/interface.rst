@@ -1197,6 +1197,10 @@ flight) or parked (owned by one queue, with its timer running).
        queue becomes busy and its timer stops. A context that expired or was
        released since it was parked by this queue, including in the same
        cycle, gives CTX_EXPIRED. Anything else gives CTX_NOT_FREE.
+   * - DECODE with ``PARK`` or RESUME accepted while its context is busy
+       and the block has started the status write of the job that owns it
+     - The claim is held until that write is answered and the context is
+       parked or freed. The claim is then decided as above on that state.
    * - RESUME ``MASK`` not a subset of the positions still held back
      - MALFORMED with ``MAL_RESUME_MASK``. The context stays parked and its
        timer keeps running.
@@ -1212,9 +1216,20 @@ flight) or parked (owned by one queue, with its timer running).
    * - ``CTX_RELEASE`` names it
      - A parked context becomes free. A free or busy context is not changed.
 
-A RESUME must be posted to the queue that parked the context, after you have
-read the FAILED_PARKED status record. A RESUME that the block accepts while
-the context is still busy completes CTX_NOT_FREE.
+A RESUME must be posted to the queue that parked the context. You can post
+it as soon as the FAILED_PARKED status record is in memory. In the same way,
+a DECODE with ``PARK`` can name a context again as soon as the status record
+of the context's last job is in memory, when that job succeeded or failed
+with no held-back position left. The block writes the record before it parks
+or frees the context, so it holds a claim that meets the context in that
+window until the write is answered. A claim that the block accepts before it
+starts the status write of the owning job completes CTX_NOT_FREE at once,
+because the record cannot be in memory yet.
+
+While a claim is held, the block accepts no further job on any queue.
+Descriptor fetches, jobs already accepted and status writes go on, so the
+wait lasts at most until the one status write response that the claim waits
+for.
 
 The timer counts core clock cycles from the cycle the context is parked. It
 expires when the count reaches the current value of ``CTX_TIMEOUT``, so a
@@ -1477,8 +1492,21 @@ job or resource in the same cycle, or states that the order is free.
      - The context becomes free once and ``CTX_EXPIRED`` is set
    * - Release of a busy context
      - Ignored
-   * - DECODE with ``PARK`` in the cycle its context is freed
+   * - DECODE with ``PARK`` in the cycle its context is freed without a
+       status write (abort or drain)
      - The claim sees the context busy and completes CTX_NOT_FREE
+   * - Held claim whose context's status write fails
+     - The context becomes free. A held DECODE with ``PARK`` gets it, and a
+       held RESUME completes CTX_NOT_FREE.
+   * - Held RESUME and ``CTX_RELEASE`` or expiry
+     - A release written while the claim is held finds the context busy and
+       is ignored, and no timer runs. The claim is decided in the first
+       cycle the context is parked, and completes CTX_EXPIRED only when the
+       context expires or is released in that cycle.
+   * - Abort of the queue of a held claim
+     - The claim stays held until the write is answered and is then decided.
+       The job completes ABORTED, or with the claim's own failure result, and
+       a context that the claim got becomes free.
    * - ``CTX_TIMEOUT`` written while contexts are parked
      - The new value applies to every parked context at once
    * - ``PROD`` written in the cycle the block accepts a quiescence request
