@@ -327,6 +327,16 @@ context's record. When such a pass fails with held-back positions left,
 bth_sel reports FAILED_PARKED, and bth_cmdq parks the context when the
 status write is answered instead of freeing it.
 
+A job's status record is in memory before its write response returns, and
+software may name the context again as soon as it reads the record. bth_cmdq
+therefore names every job whose status write starts, and bth_ctx marks a busy
+context whose owner is named. A claim on a marked context is held with its
+ready low until the owner's tag free parks or frees the context, and is then
+decided on that state. The accept stage takes one descriptor at a time, so a
+held claim stops acceptance on every queue for up to one status write
+response. Fetches, issued jobs and status writes go on meanwhile, so that
+response always arrives.
+
 A RESUME claims its context by compare-and-set, and an expiry or a release
 in the same cycle wins. bth_cmdq gives the job the context's profile copy,
 with the positions still held back after this RESUME in place of the

@@ -154,6 +154,20 @@ is listed in ``dv/known_failing.txt``.
      - The rule uses n' = min(n, 255) and position 255 is defined on its
        own.
      - top_n256 (passes)
+   * - 17
+     - The FAILED_PARKED record is in memory before its write response
+       returns, and the context parks only at that response. A RESUME
+       posted as soon as the record is read can meet the context still busy
+       and complete CTX_NOT_FREE, and a driver that takes that as final
+       loses the word at expiry. A DECODE with ``PARK`` that reuses a
+       context after a success record meets the same race.
+     - medium
+     - bth_ctx holds a claim on a busy context whose owner's status write
+       has started until that write is answered, and then decides it on the
+       parked or free state. A claim that arrives before the write starts
+       still completes CTX_NOT_FREE at once.
+     - the held claims of the ctx unit test, one behind a 200-cycle write
+       response, and the ctx_owner proof (pass)
 
 A second review of the corrected plan found three more cases in the hard
 path, and the reference model found a fourth in the soft path.

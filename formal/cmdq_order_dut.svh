@@ -9,6 +9,8 @@
   logic cpl_ready;
   logic stat_wr_valid;
   status_wr_t stat_wr;
+  logic stat_sent_valid;
+  tag_t stat_sent_tag;
   logic ctx_claim_valid;
   ctx_claim_t ctx_claim;
   logic [TAG_COUNT-1:0] abort_tags;
@@ -53,6 +55,8 @@
       .o_stat_wr_valid       (stat_wr_valid),
       .i_stat_wr_ready       (stat_wr_ready),
       .o_stat_wr             (stat_wr),
+      .o_stat_sent_valid     (stat_sent_valid),
+      .o_stat_sent_tag       (stat_sent_tag),
       .i_stat_rsp_valid      (stat_rsp_valid),
       .i_stat_rsp_err        (stat_rsp_err),
       .o_ctx_claim_valid     (ctx_claim_valid),

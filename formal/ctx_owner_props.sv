@@ -12,6 +12,8 @@ module ctx_owner_props
     input logic              i_tag_free_valid,
     input tag_t              i_tag_free,
     input logic              i_tag_free_park,
+    input logic              i_stat_sent_valid,
+    input tag_t              i_stat_sent_tag,
     input logic              i_release_valid,
     input ctx_t              i_release_ctx,
     input logic       [31:0] i_timeout
@@ -37,6 +39,8 @@ module ctx_owner_props
       .i_tag_free_valid (i_tag_free_valid),
       .i_tag_free       (i_tag_free),
       .i_tag_free_park  (i_tag_free_park),
+      .i_stat_sent_valid(i_stat_sent_valid),
+      .i_stat_sent_tag  (i_stat_sent_tag),
       .i_release_valid  (i_release_valid),
       .i_release_ctx    (i_release_ctx),
       .i_timeout        (i_timeout),
@@ -76,6 +80,24 @@ module ctx_owner_props
         end
         if (claim_fire && (i_claim.tag == tag_t'(t))) begin
           tag_live_r[t] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Track the live tags whose status write has started
+  logic [NUM_TAGS-1:0] sent_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sent_r <= '0;
+    end else begin
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        if ((i_tag_free_valid && (i_tag_free == tag_t'(t))) ||
+            (claim_fire && (i_claim.tag == tag_t'(t)))) begin
+          sent_r[t] <= 1'b0;
+        end else if (i_stat_sent_valid && (i_stat_sent_tag == tag_t'(t)) && tag_live_r[t]) begin
+          sent_r[t] <= 1'b1;
         end
       end
     end
@@ -140,6 +162,11 @@ module ctx_owner_props
 
   logic check_state;
   logic check_step;
+  logic held_q;
+
+  always_ff @(posedge i_clk) begin
+    held_q <= i_rst_n && i_claim_valid && !claim_ready;
+  end
 
   assign check_state = started_r && i_rst_n;
   assign check_step  = check_state && rst_n_q;
@@ -159,6 +186,22 @@ module ctx_owner_props
     assign grant_here   = grant && (claim_data_q.ctx == ctx_t'(c));
     assign grant_free   = grant_here && (claim_data_q.kind == CLAIM_FREE);
     assign grant_resume = grant_here && (claim_data_q.kind == CLAIM_RESUME);
+
+    // Hold a claim exactly while its busy context's owner has started its status write
+    always_comb begin
+      if (check_state && i_claim_valid && (i_claim.ctx == ctx_t'(c))) begin
+        assert (claim_ready == !((state[c] == CTX_BUSY) && sent_r[owner_tag[c]]));
+      end
+    end
+
+    // Reach a held resume that goes ahead on the parked context
+    always_comb begin
+      if (check_step) begin
+        cover (held_q && claim_fire && (i_claim.ctx == ctx_t'(c)) &&
+               (i_claim.kind == CLAIM_RESUME) && (state[c] == CTX_PARKED) &&
+               (owner[c] == i_claim.queue_id));
+      end
+    end
 
     // Exactly one state
     always_comb begin

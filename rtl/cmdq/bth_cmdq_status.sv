@@ -30,6 +30,8 @@ module bth_cmdq_status
     output logic                                            o_stat_wr_valid,
     input  logic                                            i_stat_wr_ready,
     output status_wr_t                                      o_stat_wr,
+    output logic                                            o_stat_sent_valid,
+    output tag_t                                            o_stat_sent_tag,
     input  logic                                            i_stat_rsp_valid,
     input  logic                                            i_stat_rsp_err,
     output logic                                            o_retire_valid,
@@ -196,6 +198,10 @@ module bth_cmdq_status
 
   assign write_load = !stat_valid_r && (write_ready != '0);
   assign o_read_tag = send_tag[write_queue];
+
+  // Name the job whose record starts its write, so a claim on its context can wait
+  assign o_stat_sent_valid = write_load;
+  assign o_stat_sent_tag = send_tag[write_queue];
 
   // Place the record behind those already in flight
   assign send_index = (cons_r[write_queue] + RING_INDEX_W'(flight_r[write_queue]))

@@ -15,6 +15,8 @@ module bth_ctx_table
     input  logic                              i_tag_free_valid,
     input  tag_t                              i_tag_free,
     input  logic                              i_tag_free_park,
+    input  logic                              i_stat_sent_valid,
+    input  tag_t                              i_stat_sent_tag,
     input  logic                              i_release_valid,
     input  ctx_t                              i_release_ctx,
     input  logic           [            31:0] i_timeout,
@@ -36,6 +38,7 @@ module bth_ctx_table
   chk_mask_t [NUM_CONTEXTS-1:0] held_r;
   timer_t [NUM_CONTEXTS-1:0] timer_r;
   logic [NUM_CONTEXTS-1:0] expired_r;
+  logic [NUM_CONTEXTS-1:0] writing_r;
 
   // Per-context events of this cycle
   logic [NUM_CONTEXTS-1:0] claim_hit;
@@ -49,16 +52,29 @@ module bth_ctx_table
   logic [NUM_CONTEXTS-1:0] tag_hit;
   logic [NUM_CONTEXTS-1:0] free_hit;
   logic [NUM_CONTEXTS-1:0] park_hit;
+  logic [NUM_CONTEXTS-1:0] sent_hit;
 
   // Claim response
   logic claim_fire;
   logic claim_resume;
+  logic claim_held;
   logic rsp_valid_r;
   ctx_claim_rsp_t rsp_r;
   ctx_claim_rsp_t rsp_nxt;
   logic expired_evt_r;
 
-  assign o_claim_ready = i_rst_n;
+  // Hold a claim on a busy context whose owner's status record may already be in memory, until
+  // the park or free settles
+  always_comb begin
+    claim_held = 1'b0;
+    for (int c = 0; c < NUM_CONTEXTS; c++) begin
+      if ((i_claim.ctx == ctx_t'(c)) && (state_r[c] == CTX_BUSY) && writing_r[c]) begin
+        claim_held = 1'b1;
+      end
+    end
+  end
+
+  assign o_claim_ready = i_rst_n && !claim_held;
   assign claim_fire = i_claim_valid && o_claim_ready;
   assign claim_resume = (i_claim.kind == CLAIM_RESUME);
 
@@ -75,6 +91,7 @@ module bth_ctx_table
       tag_hit[c] = i_tag_free_valid && (state_r[c] == CTX_BUSY) && (tag_r[c] == i_tag_free);
       free_hit[c] = tag_hit[c] && !i_tag_free_park;
       park_hit[c] = tag_hit[c] && i_tag_free_park;
+      sent_hit[c] = i_stat_sent_valid && (state_r[c] == CTX_BUSY) && (tag_r[c] == i_stat_sent_tag);
       take_free[c] = claim_hit[c] && !claim_resume && (state_r[c] == CTX_FREE);
       take_resume[c] = claim_hit[c] && claim_resume && (state_r[c] == CTX_PARKED) &&
           owner_match[c] && mask_held[c] && !drop[c];
@@ -116,9 +133,13 @@ module bth_ctx_table
       state_r   <= {NUM_CONTEXTS{CTX_FREE}};
       expired_r <= '0;
       timer_r   <= '0;
+      writing_r <= '0;
     end else begin
       state_r <= state_nxt;
       for (int c = 0; c < NUM_CONTEXTS; c++) begin
+        // Mark the owner's status write from its start until the context leaves busy
+        writing_r[c] <= (state_r[c] == CTX_BUSY) && (state_nxt[c] == CTX_BUSY) &&
+            (writing_r[c] || sent_hit[c]);
         // Remember a timeout or release until the next claim, so that a late resume reads as
         // expired rather than as not free
         if (drop[c]) begin
@@ -253,6 +274,28 @@ module bth_ctx_table
     endproperty
     a_claim_tag_fresh :
     assert property (p_claim_tag_fresh);
+
+    property p_writing_while_busy;
+      @(posedge i_clk) disable iff (!i_rst_n) writing_r[c] |-> (state_r[c] == CTX_BUSY);
+    endproperty
+    a_writing_while_busy :
+    assert property (p_writing_while_busy);
+
+    // A held claim goes ahead in the cycle after the owner's tag free
+    property p_held_until_settled;
+      @(posedge i_clk) disable iff (!i_rst_n)
+      (i_claim_valid && (i_claim.ctx == ctx_t'(c)) && !o_claim_ready && tag_hit[c]) |=>
+          (o_claim_ready || (i_claim.ctx != ctx_t'(c)));
+    endproperty
+    a_held_until_settled :
+    assert property (p_held_until_settled);
+
+    property p_hold_only_while_writing;
+      @(posedge i_clk) disable iff (!i_rst_n)
+      ((i_claim.ctx == ctx_t'(c)) && !o_claim_ready) |-> ((state_r[c] == CTX_BUSY) && writing_r[c]);
+    endproperty
+    a_hold_only_while_writing :
+    assert property (p_hold_only_while_writing);
 
     property p_one_state;
       @(posedge i_clk) disable iff (!i_rst_n)

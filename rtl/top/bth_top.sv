@@ -145,6 +145,8 @@ module bth_top
   logic                              stat_wr_valid;
   logic                              stat_wr_ready;
   status_wr_t                        stat_wr;
+  logic                              stat_sent_valid;
+  tag_t                              stat_sent_tag;
   logic                              stat_rsp_valid;
   logic                              stat_rsp_err;
   logic           [    NUM_TAGS-1:0] abort_tags;
@@ -331,6 +333,8 @@ module bth_top
       .o_stat_wr_valid       (stat_wr_valid),
       .i_stat_wr_ready       (stat_wr_ready),
       .o_stat_wr             (stat_wr),
+      .o_stat_sent_valid     (stat_sent_valid),
+      .o_stat_sent_tag       (stat_sent_tag),
       .i_stat_rsp_valid      (stat_rsp_valid),
       .i_stat_rsp_err        (stat_rsp_err),
       .o_ctx_claim_valid     (claim_valid),
@@ -475,6 +479,8 @@ module bth_top
       .i_tag_free_valid (tag_free_valid),
       .i_tag_free       (tag_free),
       .i_tag_free_park  (tag_free_park),
+      .i_stat_sent_valid(stat_sent_valid),
+      .i_stat_sent_tag  (stat_sent_tag),
       .i_release_valid  (ctx_release_valid),
       .i_release_ctx    (ctx_release_ctx),
       .i_timeout        (ctx_timeout),

@@ -103,6 +103,10 @@ module tb_cmdq;
   int unsigned late_count[QUEUE_COUNT];
   int unsigned stat_offered;
   bit stat_held;
+  bit stat_sent_last;
+  tag_t stat_sent_tag_last;
+  tag_t stat_offer_tag;
+  int unsigned sent_tags_checked;
   bit abort_seen[QUEUE_COUNT];
   bit abort_pending[QUEUE_COUNT];
   bit abort_done_seen[QUEUE_COUNT];
@@ -506,6 +510,11 @@ module tb_cmdq;
     rec = fetched[q].pop_front();
     expect_true(stat_wr.addr == queue_cfg[q].status_base + 32'(16 * rec.index), $sformatf(
                 "status address %08x for queue %0d index %0d", stat_wr.addr, q, rec.index));
+    if (rec.claimed || rec.issued) begin
+      expect_true(stat_offer_tag == rec.tag, $sformatf(
+                  "status write started for tag %0d, record of tag %0d", stat_offer_tag, rec.tag));
+      sent_tags_checked++;
+    end
     if (rec.issued) begin
       expect_true(rec.completed, $sformatf(
                   "status before completion, queue %0d index %0d", q, rec.index));
@@ -544,13 +553,20 @@ module tb_cmdq;
       if (!rst_n) begin
         status_writes.delete();
         stat_held = 1'b0;
+        stat_sent_last = 1'b0;
         stat_wr_ready  <= 1'b0;
         stat_rsp_valid <= 1'b0;
         stat_rsp_err   <= 1'b0;
       end else begin
+        // Every new record follows the cycle that names its tag
         if (stat_wr_valid && !stat_held) begin
           stat_offered = cycle;
+          expect_true(stat_sent_last, "status record offered without its tag named");
+          stat_offer_tag = stat_sent_tag_last;
         end
+        expect_true(!(stat_sent_valid && stat_wr_valid), "status write named while one is held");
+        stat_sent_last = stat_sent_valid;
+        stat_sent_tag_last = stat_sent_tag;
         stat_held = stat_wr_valid && !stat_wr_ready;
         if (stat_wr_valid && stat_wr_ready) begin
           accept_status();
@@ -1653,6 +1669,7 @@ module tb_cmdq;
     cycle = 0;
     errors = 0;
     checks = 0;
+    sent_tags_checked = 0;
     src_sequence = 32'h4000_0000;
     stop_traffic = 0;
     rng_state = 64'd1;
@@ -1679,6 +1696,9 @@ module tb_cmdq;
       test_random(seeds[i]);
     end
 
+    $display("tb_cmdq: %0d status writes matched to the tag named at their start",
+             sent_tags_checked);
+    expect_true(sent_tags_checked != 0, "no status write start was matched to its tag");
     if (errors != 0) begin
       $fatal(1, "FAIL: %0d errors in %0d checks", errors, checks);
     end

@@ -22,6 +22,7 @@ module tb_ctx #(
     chk_mask_t      held[NUM_CTX];
     longint         age[NUM_CTX];
     bit             gone[NUM_CTX];
+    bit             writing[NUM_CTX];
     bit             rsp_valid;
     ctx_claim_rsp_t rsp;
     bit             evt;
@@ -36,6 +37,8 @@ module tb_ctx #(
     bit          release_valid;
     ctx_t        release_ctx;
     bit          tag_free_park;
+    bit          sent_valid;
+    tag_t        sent_tag;
     logic [31:0] timeout;
   } ctx_stim_s;
 
@@ -118,6 +121,8 @@ module tb_ctx #(
   int releases;
   int parks;
   int ctx_frees;
+  int held_cycles;
+  int held_claims;
 
   bth_ctx #(
       .NUM_READERS(READERS),
@@ -146,6 +151,8 @@ module tb_ctx #(
       .i_tag_free_valid (stim.tag_free_valid),
       .i_tag_free       (stim.tag_free),
       .i_tag_free_park  (stim.tag_free_park),
+      .i_stat_sent_valid(stim.sent_valid),
+      .i_stat_sent_tag  (stim.sent_tag),
       .i_release_valid  (stim.release_valid),
       .i_release_ctx    (stim.release_ctx),
       .i_timeout        (stim.timeout),
@@ -166,6 +173,8 @@ module tb_ctx #(
       .i_tag_free_valid (stim.tag_free_valid),
       .i_tag_free       (stim.tag_free),
       .i_tag_free_park  (stim.tag_free_park),
+      .i_stat_sent_valid(stim.sent_valid),
+      .i_stat_sent_tag  (stim.sent_tag),
       .i_release_valid  (stim.release_valid),
       .i_release_ctx    (stim.release_ctx),
       .i_timeout        (stim.timeout),
@@ -197,20 +206,30 @@ module tb_ctx #(
   function automatic void model_reset(inout ctx_model_s m);
     for (int c = 0; c < NUM_CTX; c++) begin
       m.state[c] = CTX_FREE;
-      m.gone[c]  = 1'b0;
-      m.age[c]   = 0;
+      m.gone[c] = 1'b0;
+      m.age[c] = 0;
+      m.writing[c] = 1'b0;
     end
     m.rsp_valid = 1'b0;
     m.evt = 1'b0;
+  endfunction
+
+  // Hold a claim on a busy context once its owner's status write has started
+  function automatic bit model_ready(input ctx_model_s m, input ctx_stim_s s);
+    int c;
+    c = int'(s.claim.ctx);
+    return !(m.state[c] == CTX_BUSY && m.writing[c]);
   endfunction
 
   // Advance the model by one cycle of inputs
   function automatic void model_step(inout ctx_model_s m, input ctx_stim_s s);
     ctx_model_s next;
     bit leaving[NUM_CTX];
+    bit fire;
     int c;
     next = m;
-    next.rsp_valid = s.claim_valid;
+    fire = s.claim_valid && model_ready(m, s);
+    next.rsp_valid = fire;
     next.evt = 1'b0;
 
     // Find parked contexts that time out or are released now
@@ -228,7 +247,7 @@ module tb_ctx #(
     end
 
     // Decide the claim on the state it sees
-    if (s.claim_valid) begin
+    if (fire) begin
       c = int'(s.claim.ctx);
       next.rsp = '0;
       next.rsp.result = RES_CTX_NOT_FREE;
@@ -285,6 +304,8 @@ module tb_ctx #(
       end else if (m.state[i] == CTX_PARKED && next.state[i] == CTX_PARKED) begin
         next.age[i] = m.age[i] + 1;
       end
+      next.writing[i] = m.state[i] == CTX_BUSY && next.state[i] == CTX_BUSY &&
+          (m.writing[i] || (s.sent_valid && m.tag[i] == int'(s.sent_tag)));
     end
     m = next;
   endfunction
@@ -340,8 +361,22 @@ module tb_ctx #(
         if (table_evt_expired) begin
           expiries++;
         end
-        if (stim.claim_valid && !(claim_ready && table_claim_ready)) begin
-          fail("claim not accepted");
+        if (claim_ready != model_ready(
+                model_dut, stim
+            ) || table_claim_ready != model_ready(
+                model_table, stim
+            )) begin
+          fail($sformatf(
+               "claim ready %0b and %0b, expected %0b",
+               claim_ready,
+               table_claim_ready,
+               model_ready(
+                   model_table, stim
+               )
+               ));
+        end
+        if (stim.claim_valid && !model_ready(model_table, stim)) begin
+          held_cycles++;
         end
         for (int c = 0; c < NUM_CTX; c++) begin
           if (stim.release_valid && stim.release_ctx == ctx_t'(c) &&
@@ -405,6 +440,8 @@ module tb_ctx #(
     stim.release_valid = 1'b0;
     stim.release_ctx = '0;
     stim.tag_free_park = 1'b0;
+    stim.sent_valid = 1'b0;
+    stim.sent_tag = '0;
   endfunction
 
   // Build a claim, keeping tags unique among live jobs
@@ -425,10 +462,62 @@ module tb_ctx #(
     return 1'b1;
   endfunction
 
-  // Drive one cycle of context inputs and clear them after the edge
+  // Drive one cycle of context inputs and clear them after the edge, keeping a held claim
   task automatic ctx_cycle();
+    bit held;
+    ctx_claim_t claim;
+    #1;
+    held  = stim.claim_valid && !table_claim_ready;
+    claim = stim.claim;
     @(negedge clk);
     clear_stim();
+    if (held) begin
+      stim.claim_valid = 1'b1;
+      stim.claim = claim;
+    end
+  endtask
+
+  // Start the status write of a job
+  task automatic send_status(int tag);
+    stim.sent_valid = 1'b1;
+    stim.sent_tag   = tag_t'(tag);
+    ctx_cycle();
+  endtask
+
+  // Offer a claim that must be held, and check it waits for the given number of cycles
+  task automatic hold_claim(claim_kind_e kind, int ctx, int queue, chk_mask_t mask, int cycles,
+                            output int tag);
+    if (!make_claim(kind, ctx, queue, mask)) begin
+      $fatal(1, "FAIL: no free tag for a directed claim");
+    end
+    tag = int'(stim.claim.tag);
+    held_claims++;
+    for (int i = 0; i < cycles; i++) begin
+      ctx_cycle();
+      if (!stim.claim_valid || table_rsp_valid || claim_rsp_valid) begin
+        fail($sformatf("claim of context %0d not held in cycle %0d of %0d", ctx, i + 1, cycles));
+      end
+    end
+  endtask
+
+  // Let a held claim go ahead and check its response
+  task automatic settle_claim(int ctx, logic ok, result_e result);
+    if (!stim.claim_valid) begin
+      fail($sformatf("claim of context %0d already gone", ctx));
+    end
+    ctx_cycle();
+    if (stim.claim_valid || table_rsp_valid !== 1'b1 || table_rsp.ok !== ok ||
+        table_rsp.result !== result) begin
+      fail($sformatf(
+           "held claim of context %0d: pending %0b, ok %0b result %02x, expected ok %0b result %02x",
+           ctx,
+           stim.claim_valid,
+           table_rsp.ok,
+           table_rsp.result,
+           ok,
+           result
+           ));
+    end
   endtask
 
   // Free the tag of a finished job
@@ -624,18 +713,94 @@ module tb_ctx #(
     free_tag(tag);
   endtask
 
+  // Claims that meet a context whose owner's status write is in flight
+  task automatic ctx_held();
+    int tag;
+    int job;
+    chk_mask_t held;
+    $display("tb_ctx: claims held behind a status write in flight");
+    stim.timeout = 0;
+
+    // A claim before the write starts is refused at once
+    claim_and_check(CLAIM_FREE, 11, 2, '0, 1'b1, RES_OK, job);
+    held = model_table.held[11];
+    claim_and_check(CLAIM_RESUME, 11, 2, held, 1'b0, RES_CTX_NOT_FREE, tag);
+    free_tag(tag);
+
+    // RESUME while the FAILED_PARKED write waits 200 cycles for its response
+    send_status(job);
+    hold_claim(CLAIM_RESUME, 11, 2, held, 200, tag);
+    expect_state(11, CTX_BUSY);
+    park(11, job);
+    expect_state(11, CTX_PARKED);
+    settle_claim(11, 1'b1, RES_OK);
+    expect_state(11, CTX_BUSY);
+    if (table_rsp.held != held) begin
+      fail("held resume response does not carry the held-back mask");
+    end
+    job = tag;
+
+    // A release during the hold finds the context busy
+    send_status(job);
+    hold_claim(CLAIM_RESUME, 11, 2, '0, 5, tag);
+    release_ctx(11);
+    expect_state(11, CTX_BUSY);
+    park(11, job);
+    settle_claim(11, 1'b1, RES_OK);
+    job = tag;
+
+    // A failed write frees the context, and the held resume finds it free
+    send_status(job);
+    hold_claim(CLAIM_RESUME, 11, 2, '0, 30, tag);
+    free_tag(job);
+    expect_state(11, CTX_FREE);
+    settle_claim(11, 1'b0, RES_CTX_NOT_FREE);
+    free_tag(tag);
+
+    // DECODE with PARK behind a success record takes the context
+    claim_and_check(CLAIM_FREE, 12, 1, '0, 1'b1, RES_OK, job);
+    send_status(job);
+    hold_claim(CLAIM_FREE, 12, 3, '0, 40, tag);
+    free_tag(job);
+    settle_claim(12, 1'b1, RES_OK);
+    if (table_owner[12] != queue_t'(3)) begin
+      fail("held claim did not take the context for its queue");
+    end
+    job = tag;
+
+    // Expiry in the first parked cycle wins over the held resume
+    send_status(job);
+    hold_claim(CLAIM_RESUME, 12, 3, '0, 10, tag);
+    stim.timeout = 1;
+    park(12, job);
+    settle_claim(12, 1'b0, RES_CTX_EXPIRED);
+    expect_state(12, CTX_FREE);
+    stim.timeout = 0;
+    free_tag(tag);
+
+    // Only a claim on the context being written waits
+    claim_and_check(CLAIM_FREE, 13, 0, '0, 1'b1, RES_OK, job);
+    send_status(job);
+    claim_and_check(CLAIM_FREE, 14, 0, '0, 1'b1, RES_OK, tag);
+    free_tag(tag);
+    free_tag(job);
+    expect_state(13, CTX_FREE);
+    expect_state(14, CTX_FREE);
+  endtask
+
   // Random claims, frees, parks and releases
   task automatic ctx_random(int cycles);
     int tag;
     int ctx;
     int live[$];
+    int owners[$];
     int timeouts[7] = '{0, 1, 2, 5, 17, 64, 300};
     $display("tb_ctx: random context traffic for %0d cycles", cycles);
     for (int i = 0; i < cycles; i++) begin
       if (i % 400 == 0) begin
         stim.timeout = timeouts[$urandom%7];
       end
-      if ($urandom % 4 == 0) begin
+      if (!stim.claim_valid && $urandom % 4 == 0) begin
         if ($urandom % 2 == 0) begin
           ctx = ($urandom % 10 < 7) ? pick_ctx(CTX_FREE) : int'($urandom % NUM_CTX);
           void'(make_claim(CLAIM_FREE, ctx, int'($urandom % NUM_QUEUES), '0));
@@ -685,7 +850,29 @@ module tb_ctx #(
         stim.release_valid = 1'b1;
         stim.release_ctx = ctx_t'(($urandom % 2 == 0) ? pick_ctx(CTX_PARKED) : $urandom % NUM_CTX);
       end
+      // Start the status write of a job, mostly one that owns a context
+      owners.delete();
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (model_table.state[c] == CTX_BUSY && !model_table.writing[c]) begin
+          owners.push_back(model_table.tag[c]);
+        end
+      end
+      if ($urandom % 5 == 0 && (owners.size() != 0 || live.size() != 0)) begin
+        stim.sent_valid = 1'b1;
+        stim.sent_tag = tag_t'((owners.size() != 0 && $urandom % 4 != 0) ?
+                               owners[$urandom%owners.size()] : $urandom % NUM_TAGS);
+      end
       ctx_cycle();
+    end
+
+    // Let a held claim go ahead by ending its context's job
+    while (stim.claim_valid) begin
+      ctx = int'(stim.claim.ctx);
+      if (model_table.state[ctx] == CTX_BUSY && tag_live[model_table.tag[ctx]]) begin
+        free_tag(model_table.tag[ctx]);
+      end else begin
+        ctx_cycle();
+      end
     end
   endtask
 
@@ -1112,6 +1299,8 @@ module tb_ctx #(
     releases = 0;
     parks = 0;
     ctx_frees = 0;
+    held_claims = 0;
+    held_cycles = 0;
     store_run = 1'b0;
     writer_gaps = 1'b0;
     rst_n = 1'b0;
@@ -1145,6 +1334,7 @@ module tb_ctx #(
     $display("tb_ctx: %0d words written, %0d rows checked", words_written, rows_checked);
 
     ctx_directed();
+    ctx_held();
     fork
       ctx_random(30000);
       store_traffic(40, 1'b1, 1'b0);
@@ -1160,9 +1350,12 @@ module tb_ctx #(
              rsp_count[RES_MALFORMED]);
     $display("tb_ctx: %0d parks, %0d expiries, %0d releases, %0d context slot frees", parks,
              expiries, releases, ctx_frees);
+    $display("tb_ctx: %0d directed held claims, %0d cycles with a claim held", held_claims,
+             held_cycles);
     if (rows_checked == 0 || full_rate_cycles == 0 || rsp_count[RES_OK] == 0 ||
         rsp_count[RES_CTX_NOT_FREE] == 0 || rsp_count[RES_CTX_EXPIRED] == 0 ||
-        rsp_count[RES_MALFORMED] == 0 || parks == 0 || expiries == 0 || releases == 0 || ctx_frees == 0) begin
+        rsp_count[RES_MALFORMED] == 0 || parks == 0 || expiries == 0 || releases == 0 || ctx_frees == 0 ||
+        held_claims == 0 || held_cycles <= 300) begin
       fail("a test category did not run");
     end
     if (errors != 0) begin
