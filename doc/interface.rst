@@ -1493,7 +1493,7 @@ job or resource in the same cycle, or states that the order is free.
    * - Release of a busy context
      - Ignored
    * - DECODE with ``PARK`` in the cycle its context is freed without a
-       status write (abort or drain)
+       status write (its job drains from a queue in ERROR)
      - The claim sees the context busy and completes CTX_NOT_FREE
    * - Held claim whose context's status write fails
      - The context becomes free. A held DECODE with ``PARK`` gets it, and a
