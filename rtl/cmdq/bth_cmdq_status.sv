@@ -128,7 +128,6 @@ module bth_cmdq_status
     ) u_order (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
-        .i_clear     (1'b0),
         .i_push_valid(i_alloc_valid && (i_alloc_queue == queue_t'(q))),
         .o_push_ready(order_push_ready[q]),
         .i_push_data (i_alloc_tag),
@@ -145,7 +144,6 @@ module bth_cmdq_status
     ) u_send (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
-        .i_clear     (1'b0),
         .i_push_valid(i_alloc_valid && (i_alloc_queue == queue_t'(q))),
         .o_push_ready(send_push_ready[q]),
         .i_push_data (i_alloc_tag),
@@ -249,7 +247,6 @@ module bth_cmdq_status
   ) u_open (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_clear     (1'b0),
       .i_push_valid(stat_accept),
       .o_push_ready(open_push_ready),
       .i_push_data (open_push),

@@ -7,7 +7,6 @@ module bth_fifo #(
 ) (
     input  logic               i_clk,
     input  logic               i_rst_n,
-    input  logic               i_clear,
     input  logic               i_push_valid,
     output logic               o_push_ready,
     input  logic [  WIDTH-1:0] i_push_data,
@@ -29,8 +28,8 @@ module bth_fifo #(
   logic push;
   logic pop;
 
-  assign o_push_ready = (count_r != COUNT_W'(DEPTH)) && !i_clear;
-  assign o_pop_valid = (count_r != '0) && !i_clear;
+  assign o_push_ready = count_r != COUNT_W'(DEPTH);
+  assign o_pop_valid = count_r != '0;
   assign o_pop_data = mem_r[rd_ptr_r];
   assign o_count = count_r;
 
@@ -42,22 +41,16 @@ module bth_fifo #(
     wr_ptr_nxt = wr_ptr_r;
     rd_ptr_nxt = rd_ptr_r;
     count_nxt = count_r;
-    if (i_clear) begin
-      wr_ptr_nxt = '0;
-      rd_ptr_nxt = '0;
-      count_nxt = '0;
-    end else begin
-      if (push) begin
-        wr_ptr_nxt = (32'(wr_ptr_r) == DEPTH - 1) ? '0 : wr_ptr_r + PTR_W'(1);
-      end
-      if (pop) begin
-        rd_ptr_nxt = (32'(rd_ptr_r) == DEPTH - 1) ? '0 : rd_ptr_r + PTR_W'(1);
-      end
-      if (push && !pop) begin
-        count_nxt = count_r + COUNT_W'(1);
-      end else if (pop && !push) begin
-        count_nxt = count_r - COUNT_W'(1);
-      end
+    if (push) begin
+      wr_ptr_nxt = (32'(wr_ptr_r) == DEPTH - 1) ? '0 : wr_ptr_r + PTR_W'(1);
+    end
+    if (pop) begin
+      rd_ptr_nxt = (32'(rd_ptr_r) == DEPTH - 1) ? '0 : rd_ptr_r + PTR_W'(1);
+    end
+    if (push && !pop) begin
+      count_nxt = count_r + COUNT_W'(1);
+    end else if (pop && !push) begin
+      count_nxt = count_r - COUNT_W'(1);
     end
   end
 
@@ -88,7 +81,7 @@ module bth_fifo #(
   assert property (p_count_bounded);
 
   property p_pop_stable;
-    @(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    @(posedge i_clk) disable iff (!i_rst_n)
     (o_pop_valid && !i_pop_ready) |=> (o_pop_valid && $stable(o_pop_data));
   endproperty
   a_pop_stable :

@@ -214,7 +214,6 @@ module bth_dma_pack
   ) u_beat_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_clear     (1'b0),
       .i_push_valid(beat_push),
       .o_push_ready(beat_push_ready),
       .i_push_data (beat_push_data),
@@ -230,7 +229,6 @@ module bth_dma_pack
   ) u_entry_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_clear     (1'b0),
       .i_push_valid(entry_push),
       .o_push_ready(entry_push_ready),
       .i_push_data (entry_push_data),

@@ -214,7 +214,6 @@ module bth_dma_rd
   ) u_hdr_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_clear     (1'b0),
       .i_push_valid(job_advance),
       .o_push_ready(hdr_push_ready),
       .i_push_data (hdr_entry),
@@ -415,7 +414,6 @@ module bth_dma_rd
   ) u_track_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_clear     (1'b0),
       .i_push_valid(issue),
       .o_push_ready(track_push_ready),
       .i_push_data (track_push_data),
@@ -492,7 +490,6 @@ module bth_dma_rd
   ) u_desc_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_clear     (1'b0),
       .i_push_valid(desc_push),
       .o_push_ready(desc_push_ready),
       .i_push_data (desc_push_data),

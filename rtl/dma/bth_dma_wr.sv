@@ -176,7 +176,6 @@ module bth_dma_wr
   ) u_stat_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_clear     (1'b0),
       .i_push_valid(i_stat_wr_valid),
       .o_push_ready(o_stat_wr_ready),
       .i_push_data ({i_stat_wr_addr, i_stat_wr_record}),
@@ -266,7 +265,6 @@ module bth_dma_wr
   ) u_order_fifo (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_clear(1'b0),
       .i_push_valid(issue),
       .o_push_ready(order_push_ready),
       .i_push_data({
@@ -322,7 +320,6 @@ module bth_dma_wr
   ) u_owner_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_clear     (1'b0),
       .i_push_valid(issue),
       .o_push_ready(owner_push_ready),
       .i_push_data ({grant_status, issue_tag}),

@@ -334,7 +334,6 @@ module bth_enc
   ) u_out_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_clear     (1'b0),
       .i_push_valid(push_valid),
       .o_push_ready(push_ready),
       .i_push_data (push_data),

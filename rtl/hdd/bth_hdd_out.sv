@@ -113,7 +113,6 @@ module bth_hdd_out
   ) u_job_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_clear     (1'b0),
       .i_push_valid(i_read_valid),
       .o_push_ready(o_read_ready),
       .i_push_data (i_read),
@@ -195,7 +194,6 @@ module bth_hdd_out
   ) u_row_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_clear     (1'b0),
       .i_push_valid(i_rd_rsp_valid),
       .o_push_ready(row_push_ready),
       .i_push_data (i_rd_rsp_data.sym),
@@ -326,7 +324,6 @@ module bth_hdd_out
   ) u_out_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_clear     (1'b0),
       .i_push_valid(data_push || outcome_push),
       .o_push_ready(out_push_ready),
       .i_push_data (out_beat),

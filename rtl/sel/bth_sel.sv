@@ -572,7 +572,6 @@ module bth_sel
   ) u_out_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_clear     (1'b0),
       .i_push_valid(data_push || outcome_push),
       .o_push_ready(out_push_ready),
       .i_push_data (out_beat),

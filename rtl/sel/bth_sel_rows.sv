@@ -95,7 +95,6 @@ module bth_sel_rows
   ) u_row_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_clear     (1'b0),
       .i_push_valid(i_rd_rsp_valid),
       .o_push_ready(push_ready),
       .i_push_data (i_rd_rsp_data),

@@ -280,7 +280,6 @@ module bth_syn
   ) u_wr_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_clear     (1'b0),
       .i_push_valid(fire),
       .o_push_ready(wr_push_ready),
       .i_push_data (wr_push_data),
