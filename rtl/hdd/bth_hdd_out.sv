@@ -16,10 +16,7 @@ module bth_hdd_out
     input  logic                        i_rd_ready,
     output ws_rd_req_t                  o_rd,
     input  logic                        i_rd_rsp_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Reliabilities are not needed to correct the word
     input  ws_row_data_t                i_rd_rsp_data,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                        o_free_valid,
     output ws_slot_t                    o_free_slot,
     output logic                        o_soft_valid,
@@ -40,16 +37,12 @@ module bth_hdd_out
     WR_SOFT
   } write_state_e;
 
-  localparam int unsigned ROW_DEPTH = 4;
-  localparam int unsigned CREDIT_W = $clog2(ROW_DEPTH + 1);
   localparam int unsigned ROW_COUNT_W = WS_ROW_W + 1;
-  localparam int unsigned ROW_DATA_W = WS_ROW_SYMS * SYM_W;
   localparam int unsigned OUT_DEPTH = 2;
   localparam int unsigned JOB_DEPTH = 2;
   localparam int unsigned JOB_COUNT_W = $clog2(JOB_DEPTH + 1);
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
 
-  typedef sym_t [WS_ROW_SYMS-1:0] row_syms_t;
   typedef logic [ROW_COUNT_W-1:0] row_count_t;
 
   // Last row index of a word with k data symbols
@@ -58,25 +51,16 @@ module bth_hdd_out
   endfunction
 
   // Row reader
-  logic                           read_busy_r;
-  ws_slot_t                       read_slot_r;
-  ws_row_t                        read_row_r;
-  ws_row_t                        read_last_r;
-  logic                           rd_valid_r;
-  ws_rd_req_t                     rd_req_r;
-  logic         [   CREDIT_W-1:0] credits_r;
-  logic                           take;
+  logic                           reader_ready;
   logic                           job_valid;
   read_job_t                      job;
-  logic                           issue;
-  logic                           track_push_ready;
-  logic                           track_valid;
-  logic         [   CREDIT_W-1:0] in_flight_r;
   logic         [JOB_COUNT_W-1:0] job_count;
-  logic         [   CREDIT_W-1:0] row_count;
-  logic                           row_push_ready;
+  logic                           reader_idle;
   logic                           row_valid;
-  row_syms_t                      row_syms;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Reliabilities are not needed to correct the word
+  ws_row_data_t                   row;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                           row_pop;
 
   // Writer
@@ -117,90 +101,30 @@ module bth_hdd_out
       .o_push_ready(o_read_ready),
       .i_push_data (i_read),
       .o_pop_valid (job_valid),
-      .i_pop_ready (take),
+      .i_pop_ready (reader_ready),
       .o_pop_data  (job),
       .o_count     (job_count)
   );
 
-  assign take = !read_busy_r && job_valid;
-  assign issue = read_busy_r && (!rd_valid_r || i_rd_ready) &&
-      (credits_r < CREDIT_W'(ROW_DEPTH)) && track_push_ready;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      read_busy_r <= 1'b0;
-      rd_valid_r  <= 1'b0;
-    end else begin
-      if (take) begin
-        read_busy_r <= 1'b1;
-      end else if (issue && read_row_r == read_last_r) begin
-        read_busy_r <= 1'b0;
-      end
-      if (issue) begin
-        rd_valid_r <= 1'b1;
-      end else if (i_rd_ready) begin
-        rd_valid_r <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (take) begin
-      read_slot_r <= job.slot;
-      read_row_r  <= '0;
-      read_last_r <= last_row(job.k);
-    end else if (issue) begin
-      read_row_r <= read_row_r + ws_row_t'(1);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (issue) begin
-      rd_req_r <= '{slot: read_slot_r, row: read_row_r};
-    end
-  end
-
-  assign o_rd_valid = i_rst_n && rd_valid_r;
-  assign o_rd = rd_req_r;
-
-  // Reserve row buffer space for every request
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      credits_r <= '0;
-    end else if (issue && !row_pop) begin
-      credits_r <= credits_r + CREDIT_W'(1);
-    end else if (row_pop && !issue) begin
-      credits_r <= credits_r - CREDIT_W'(1);
-    end
-  end
-
-  // Count the requests in flight
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      in_flight_r <= '0;
-    end else if (issue && !i_rd_rsp_valid) begin
-      in_flight_r <= in_flight_r + CREDIT_W'(1);
-    end else if (i_rd_rsp_valid && !issue) begin
-      in_flight_r <= in_flight_r - CREDIT_W'(1);
-    end
-  end
-
-  assign track_push_ready = in_flight_r != CREDIT_W'(ROW_DEPTH);
-  assign track_valid = in_flight_r != '0;
-
-  bth_fifo #(
-      .WIDTH(ROW_DATA_W),
-      .DEPTH(ROW_DEPTH)
-  ) u_row_fifo (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_push_valid(i_rd_rsp_valid),
-      .o_push_ready(row_push_ready),
-      .i_push_data (i_rd_rsp_data.sym),
-      .o_pop_valid (row_valid),
-      .i_pop_ready (row_pop),
-      .o_pop_data  (row_syms),
-      .o_count     (row_count)
+  bth_ws_reader #(
+      .KEEP_REL(1'b0)
+  ) u_reader (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_start_valid (job_valid),
+      .o_start_ready (reader_ready),
+      .i_slot        (job.slot),
+      .i_last        (last_row(job.k)),
+      .i_stop        (1'b0),
+      .o_rd_valid    (o_rd_valid),
+      .i_rd_ready    (i_rd_ready),
+      .o_rd          (o_rd),
+      .i_rd_rsp_valid(i_rd_rsp_valid),
+      .i_rd_rsp_data (i_rd_rsp_data),
+      .o_row_valid   (row_valid),
+      .i_row_pop     (row_pop),
+      .o_row         (row),
+      .o_idle        (reader_idle)
   );
 
   // Accept the next word as the previous outcome or soft request leaves
@@ -213,7 +137,7 @@ module bth_hdd_out
   // Correct the current symbol from the list, smallest position last in the list
   assign fix_index = left_r - fix_cnt_t'(1);
   assign fix_hit = (left_r != '0) && (cur_r.fix_pos[fix_index] == pos_t'(pos_r));
-  assign data_sym = row_syms[pos_r[ROW_SYM_W-1:0]] ^ (fix_hit ? cur_r.fix_val[fix_index] : '0);
+  assign data_sym = row.sym[pos_r[ROW_SYM_W-1:0]] ^ (fix_hit ? cur_r.fix_val[fix_index] : '0);
   assign last_data = pos_r == cur_r.k - len_t'(1);
   assign row_end = (pos_r[ROW_SYM_W-1:0] == '1) || last_data;
 
@@ -354,18 +278,10 @@ module bth_hdd_out
   assign o_free_valid = i_rst_n && free_valid_r;
   assign o_free_slot = free_slot_r;
 
-  assign o_busy = (state_r != WR_IDLE) || read_busy_r || (job_count != '0) || rd_valid_r ||
-      (credits_r != '0) || (out_count != '0) || free_valid_r;
+  assign o_busy = (state_r != WR_IDLE) || !reader_idle || (job_count != '0) || (out_count != '0) ||
+      free_valid_r;
 
 `ifndef SYNTHESIS
-  property p_rd_stable;
-    @(posedge i_clk) disable iff (!i_rst_n) (o_rd_valid && !i_rd_ready) |=> (o_rd_valid && $stable(
-        o_rd
-    ));
-  endproperty
-  a_rd_stable :
-  assert property (p_rd_stable);
-
   property p_out_stable;
     @(posedge i_clk) disable iff (!i_rst_n) (o_out_valid && !i_out_ready) |=> (o_out_valid && $stable(
         o_out
@@ -373,24 +289,6 @@ module bth_hdd_out
   endproperty
   a_out_stable :
   assert property (p_out_stable);
-
-  property p_response_expected;
-    @(posedge i_clk) disable iff (!i_rst_n) i_rd_rsp_valid |-> (track_valid && row_push_ready);
-  endproperty
-  a_response_expected :
-  assert property (p_response_expected);
-
-  property p_credits_bounded;
-    @(posedge i_clk) disable iff (!i_rst_n) credits_r <= CREDIT_W'(ROW_DEPTH);
-  endproperty
-  a_credits_bounded :
-  assert property (p_credits_bounded);
-
-  property p_credits_cover_rows;
-    @(posedge i_clk) disable iff (!i_rst_n) (32'(in_flight_r) + 32'(row_count)) <= 32'(credits_r);
-  endproperty
-  a_credits_cover_rows :
-  assert property (p_credits_cover_rows);
 
   property p_fix_left_bounded;
     @(posedge i_clk) disable iff (!i_rst_n) (state_r != WR_IDLE) |-> (left_r <= cur_r.fix_count);

@@ -1,5 +1,4 @@
 rtl/sel/bth_sel_pkg.sv
-rtl/sel/bth_sel_rows.sv
 rtl/sel/bth_sel_score.sv
 rtl/sel/bth_sel_fix.sv
 rtl/sel/bth_sel.sv

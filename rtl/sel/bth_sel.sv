@@ -117,6 +117,7 @@ module bth_sel
 
   // Word store rows: reliabilities during the pass, symbols for the write-out
   logic         rows_start;
+  logic         rows_start_ready;
   ws_row_t      rows_last;
   logic         rows_stop;
   logic         row_valid;
@@ -134,10 +135,11 @@ module bth_sel
   assign row_pop = (state_r == ST_PASS) ? score_row_pop :
       (state_r == ST_WRITE) ? write_row_pop : 1'b1;
 
-  bth_sel_rows u_rows (
+  bth_ws_reader u_rows (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_start       (rows_start),
+      .i_start_valid (rows_start),
+      .o_start_ready (rows_start_ready),
       .i_slot        (take_hdr ? i_hdr.slot : hdr_r.slot),
       .i_last        (rows_last),
       .i_stop        (rows_stop && !rows_start),
@@ -744,6 +746,12 @@ module bth_sel
   endproperty
   a_data_after_check :
   assert property (p_data_after_check);
+
+  property p_rows_start_idle;
+    @(posedge i_clk) disable iff (!i_rst_n) rows_start |-> (rows_start_ready && rows_idle);
+  endproperty
+  a_rows_start_idle :
+  assert property (p_rows_start_idle);
 
   property p_one_pass;
     @(posedge i_clk) disable iff (!i_rst_n) take_hdr |-> (score_idle && fix_idle && rows_idle);

@@ -1,11 +1,15 @@
 // Word store row reader
 
-module bth_sel_rows
+module bth_ws_reader
   import bth_pkg::*;
-(
+#(
+    parameter int unsigned ROW_DEPTH = 4,
+    parameter logic        KEEP_REL  = 1'b1
+) (
     input  logic         i_clk,
     input  logic         i_rst_n,
-    input  logic         i_start,
+    input  logic         i_start_valid,
+    output logic         o_start_ready,
     input  ws_slot_t     i_slot,
     input  ws_row_t      i_last,
     input  logic         i_stop,
@@ -13,15 +17,18 @@ module bth_sel_rows
     input  logic         i_rd_ready,
     output ws_rd_req_t   o_rd,
     input  logic         i_rd_rsp_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Reliabilities are dropped when KEEP_REL is clear
     input  ws_row_data_t i_rd_rsp_data,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic         o_row_valid,
     input  logic         i_row_pop,
     output ws_row_data_t o_row,
     output logic         o_idle
 );
 
-  localparam int unsigned ROW_DEPTH = 4;
   localparam int unsigned CREDIT_W = $clog2(ROW_DEPTH + 1);
+  localparam int unsigned ROW_W = KEEP_REL ? $bits(ws_row_data_t) : WS_ROW_SYMS * SYM_W;
 
   logic                      busy_r;
   ws_slot_t                  slot_r;
@@ -30,10 +37,16 @@ module bth_sel_rows
   logic                      rd_valid_r;
   ws_rd_req_t                rd_req_r;
   logic       [CREDIT_W-1:0] credits_r;
+  logic                      start;
   logic                      issue;
   logic                      pop;
   logic                      push_ready;
   logic       [CREDIT_W-1:0] row_count;
+  logic       [   ROW_W-1:0] row_in;
+  logic       [   ROW_W-1:0] row_out;
+
+  assign o_start_ready = !busy_r;
+  assign start = i_start_valid && o_start_ready;
 
   // Issue one request a cycle while buffer space is reserved
   assign issue = busy_r && !i_stop && (!rd_valid_r || i_rd_ready) &&
@@ -44,7 +57,7 @@ module bth_sel_rows
       busy_r <= 1'b0;
       rd_valid_r <= 1'b0;
     end else begin
-      if (i_start) begin
+      if (start) begin
         busy_r <= 1'b1;
       end else if (i_stop || (issue && (row_r == last_r))) begin
         busy_r <= 1'b0;
@@ -58,7 +71,7 @@ module bth_sel_rows
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_start) begin
+    if (start) begin
       slot_r <= i_slot;
       row_r  <= '0;
       last_r <= i_last;
@@ -89,24 +102,45 @@ module bth_sel_rows
     end
   end
 
+  // Keep the reliabilities only where they are read
+  if (KEEP_REL) begin : g_rel
+    assign row_in = i_rd_rsp_data;
+    assign o_row  = row_out;
+  end else begin : g_sym
+    assign row_in = i_rd_rsp_data.sym;
+    assign o_row  = '{rel: '0, sym: row_out};
+  end
+
   bth_fifo #(
-      .WIDTH($bits(ws_row_data_t)),
+      .WIDTH(ROW_W),
       .DEPTH(ROW_DEPTH)
   ) u_row_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_push_valid(i_rd_rsp_valid),
       .o_push_ready(push_ready),
-      .i_push_data (i_rd_rsp_data),
+      .i_push_data (row_in),
       .o_pop_valid (o_row_valid),
       .i_pop_ready (i_row_pop),
-      .o_pop_data  (o_row),
+      .o_pop_data  (row_out),
       .o_count     (row_count)
   );
 
   assign o_idle = !busy_r && !rd_valid_r && (credits_r == '0);
 
 `ifndef SYNTHESIS
+  logic [CREDIT_W-1:0] in_flight_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_flight_r <= '0;
+    end else if (issue && !i_rd_rsp_valid) begin
+      in_flight_r <= in_flight_r + CREDIT_W'(1);
+    end else if (i_rd_rsp_valid && !issue) begin
+      in_flight_r <= in_flight_r - CREDIT_W'(1);
+    end
+  end
+
   property p_rd_stable;
     @(posedge i_clk) disable iff (!i_rst_n) (o_rd_valid && !i_rd_ready) |=> (o_rd_valid && $stable(
         o_rd
@@ -116,7 +150,7 @@ module bth_sel_rows
   assert property (p_rd_stable);
 
   property p_response_expected;
-    @(posedge i_clk) disable iff (!i_rst_n) i_rd_rsp_valid |-> ((credits_r != '0) && push_ready);
+    @(posedge i_clk) disable iff (!i_rst_n) i_rd_rsp_valid |-> ((in_flight_r != '0) && push_ready);
   endproperty
   a_response_expected :
   assert property (p_response_expected);
@@ -127,17 +161,11 @@ module bth_sel_rows
   a_credits_bounded :
   assert property (p_credits_bounded);
 
-  property p_rows_covered;
-    @(posedge i_clk) disable iff (!i_rst_n) row_count <= credits_r;
+  property p_credits_cover_rows;
+    @(posedge i_clk) disable iff (!i_rst_n) (32'(in_flight_r) + 32'(row_count)) <= 32'(credits_r);
   endproperty
-  a_rows_covered :
-  assert property (p_rows_covered);
-
-  property p_start_idle;
-    @(posedge i_clk) disable iff (!i_rst_n) i_start |-> o_idle;
-  endproperty
-  a_start_idle :
-  assert property (p_start_idle);
+  a_credits_cover_rows :
+  assert property (p_credits_cover_rows);
 `endif
 
 endmodule
