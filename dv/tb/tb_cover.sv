@@ -63,17 +63,18 @@ module tb_cover
 
   cov_soft_d1_accept :
   cover property (@(posedge clk) disable iff (!rst_n)
-      ranking && tb_top.u_dut.u_sel.valid_r[0] &&
-      tb_top.u_dut.u_sel.accepted_r[0] && !tb_top.u_dut.u_sel.always_r);
+      ranking && tb_top.u_dut.u_sel.u_choose.valid_r[0] &&
+      tb_top.u_dut.u_sel.u_choose.accepted_r[0] && !tb_top.u_dut.u_sel.u_choose.always_r);
 
   cov_soft_d1_reject :
   cover property (@(posedge clk) disable iff (!rst_n)
-      ranking && tb_top.u_dut.u_sel.valid_r[0] &&
-      !tb_top.u_dut.u_sel.accepted_r[0]);
+      ranking && tb_top.u_dut.u_sel.u_choose.valid_r[0] &&
+      !tb_top.u_dut.u_sel.u_choose.accepted_r[0]);
 
   cov_soft_gd_tie :
   cover property (@(posedge clk) disable iff (!rst_n)
-      ranking && distance_tie(tb_top.u_dut.u_sel.accepted_r, tb_top.u_dut.u_sel.dist_r));
+      ranking && distance_tie(tb_top.u_dut.u_sel.u_choose.accepted_r,
+                              tb_top.u_dut.u_sel.u_choose.dist_r));
 
   // Arm on a failed syndrome check, fire when the next candidate goes to the check
   logic retry_armed_r;

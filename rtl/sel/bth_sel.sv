@@ -52,8 +52,6 @@ module bth_sel
   } state_e;
 
   localparam int unsigned OUT_DEPTH = 2;
-  localparam int unsigned GROUP_CANDS = 4;
-  localparam int unsigned CAND_GROUPS = (CAND_MAX - 1) / GROUP_CANDS;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned ROW_SYM_W = $clog2(WS_ROW_SYMS);
 
@@ -65,7 +63,6 @@ module bth_sel
   /* verilator lint_on UNUSEDSIGNAL */
   logic aborted_r;
   logic end_taken_r;
-  logic store_busy_r;
   logic abort_now;
   logic take_hdr;
   logic take_end;
@@ -95,9 +92,6 @@ module bth_sel
   // Pass constants
   len_t cyclic_n;
   len_t data_n;
-  dist_t base_r;
-  dist_t limit_r;
-  logic always_r;
   sym_t location_base_r;
   ws_row_t data_last_r;
 
@@ -105,12 +99,6 @@ module bth_sel
   assign data_n   = data_len(hdr_r.hdr.profile.n, hdr_r.hdr.profile.check);
 
   always_ff @(posedge i_clk) begin
-    base_r <= (dist_t'(hdr_r.hdr.profile.n) << REL_W) - dist_t'(hdr_r.hdr.profile.n) -
-        dist_t'(hdr_r.rel_sum);
-    limit_r <= (hdr_r.hdr.profile.accept == '0) ?
-        dist_t'(REL_MAX) * (dist_t'(hdr_r.hdr.profile.check) + dist_t'(1)) :
-        dist_t'(hdr_r.hdr.profile.accept);
-    always_r <= hdr_r.hdr.profile.accept == gd_t'(GD_ALWAYS);
     location_base_r <= bth_gf_pkg::gf_alpha_pow(sym_t'(len_t'(N_MAX) - cyclic_n));
     data_last_r <= ws_row_t'((data_n - len_t'(1)) >> ROW_SYM_W);
   end
@@ -154,51 +142,16 @@ module bth_sel
       .o_idle        (rows_idle)
   );
 
-  // Head parts of the old candidates of a RESUME, one a cycle from the context summary
-  logic       load_busy_r;
-  cand_idx_t  load_cand_r;
-  cand_idx_t  load_last_r;
-  logic       load_valid_r;
-  cand_idx_t  load_valid_cand_r;
-  logic       load_pending;
-  logic       summary_read;
-  head_part_t summary_rd_data;
-
-  assign summary_read = load_busy_r;
-  assign load_pending = load_busy_r || load_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      load_busy_r  <= 1'b0;
-      load_valid_r <= 1'b0;
-    end else begin
-      if (take_hdr) begin
-        load_busy_r <= i_hdr.base_cps > cp_count_t'(1);
-      end else if (load_cand_r == load_last_r) begin
-        load_busy_r <= 1'b0;
-      end
-      load_valid_r <= summary_read;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (take_hdr) begin
-      load_cand_r <= cand_idx_t'(1);
-      load_last_r <= cand_idx_t'(i_hdr.base_cps - cp_count_t'(1));
-    end else if (summary_read) begin
-      load_cand_r <= load_cand_r + cand_idx_t'(1);
-    end
-    if (summary_read) begin
-      load_valid_cand_r <= load_cand_r;
-    end
-  end
-
   // Scoring
   logic                          score_active;
   logic                          score_tail_ready;
   logic                          score_body_ready;
   logic                          score_idle;
   score_vec_t                    score;
+  logic                          load_pending;
+  logic                          load_valid;
+  cand_idx_t                     load_cand;
+  head_part_t                    load_head;
   logic                          table_wr_enable;
   table_addr_t                   table_wr_addr;
   table_row_t                    table_wr_data;
@@ -226,9 +179,9 @@ module bth_sel
       .o_body_ready     (score_body_ready),
       .i_body           (i_body),
       .i_load_pending   (load_pending),
-      .i_load_valid     (load_valid_r),
-      .i_load_cand      (load_valid_cand_r),
-      .i_load_head      (summary_rd_data),
+      .i_load_valid     (load_valid),
+      .i_load_cand      (load_cand),
+      .i_load_head      (load_head),
       .i_row_valid      (row_valid),
       .o_row_pop        (score_row_pop),
       .i_row            (row),
@@ -288,188 +241,69 @@ module bth_sel
     );
   end
 
-  // Summary of the head parts, four candidates a word, written behind the end of a pass that
-  // holds its context. It is done before the outcome of the pass can leave.
-  logic                               store_start;
-  logic          [SUMMARY_WORD_W-1:0] store_word_r;
-  logic          [SUMMARY_WORD_W-1:0] load_word;
-  logic          [ SUMMARY_WAY_W-1:0] load_way;
-  summary_addr_t                      summary_addr;
-  summary_word_t                      summary_wr_word;
-  summary_word_t                      summary_rd_word;
+  // Head part summary of the context. A RESUME loads its old candidates from it, and a pass
+  // that holds its context stores them behind the end beat, before its outcome can leave.
+  logic store_start;
+  logic store_busy;
 
   assign store_start = (state_r == ST_PASS) && !abort_now && i_end_valid && score_idle &&
       !i_end.aborted && holds;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      store_busy_r <= 1'b0;
-    end else if (store_start) begin
-      store_busy_r <= 1'b1;
-    end else if (abort_now || (store_word_r == '1)) begin
-      store_busy_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (store_start) begin
-      store_word_r <= '0;
-    end else if (store_busy_r) begin
-      store_word_r <= store_word_r + SUMMARY_WORD_W'(1);
-    end
-  end
-
-  always_comb begin
-    for (int w = 0; w < int'(SUMMARY_WAYS); w++) begin
-      summary_wr_word[w] = '{
-          over: score[{store_word_r, SUMMARY_WAY_W'(w)}+1].over,
-          head_roots: score[{store_word_r, SUMMARY_WAY_W'(w)}+1].head_roots,
-          head_sum: score[{store_word_r, SUMMARY_WAY_W'(w)}+1].head_sum
-      };
-    end
-  end
-
-  assign load_word = SUMMARY_WORD_W'(OLD_CAND_W'(load_cand_r - cand_idx_t'(1)) >> SUMMARY_WAY_W);
-  assign load_way = SUMMARY_WAY_W'(load_valid_cand_r - cand_idx_t'(1));
-  assign summary_addr = store_busy_r ? summary_addr_t'({hdr_r.hdr.ctx, store_word_r}) :
-      summary_addr_t'({hdr_r.hdr.ctx, load_word});
-  assign summary_rd_data = summary_rd_word[load_way];
-
-  bth_ram_sp #(
-      .DEPTH(SUMMARY_DEPTH),
-      .WIDTH($bits(summary_word_t))
-  ) u_summary (
-      .i_clk   (i_clk),
-      .i_enable(store_busy_r || summary_read),
-      .i_write (store_busy_r),
-      .i_addr  (summary_addr),
-      .i_wdata (summary_wr_word),
-      .o_rdata (summary_rd_word)
+  bth_sel_summary u_summary (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_take        (take_hdr),
+      .i_base_cps    (i_hdr.base_cps),
+      .i_ctx         (hdr_r.hdr.ctx),
+      .i_store       (store_start),
+      .i_abort       (abort_now),
+      .i_score       (score),
+      .o_load_pending(load_pending),
+      .o_load_valid  (load_valid),
+      .o_load_cand   (load_cand),
+      .o_load_head   (load_head),
+      .o_store_busy  (store_busy)
   );
 
-  // Distances and acceptance, two register stages behind the scores
-  rel_sum_t [CAND_MAX-1:0] sum_r;
-  logic     [CAND_MAX-1:0] valid_r;
-  dist_t    [CAND_MAX-1:0] dist_r;
-  logic     [CAND_MAX-1:0] accepted_r;
-  tally_t   [CAND_MAX-1:0] fixes_r;
+  // Distances and choice of the next candidate
+  logic       found;
+  cand_idx_t  best;
+  gd_t        best_gd;
+  logic       pick_fits;
+  logic       fix_start;
+  logic       fix_done;
+  logic       fix_pass;
+  logic       fix_idle;
+  fix_count_t fix_count;
+  fix_list_t  fix_list;
 
-  always_ff @(posedge i_clk) begin
-    for (int c = 0; c < int'(CAND_MAX); c++) begin
-      sum_r[c] <= score[c].tail_sum + score[c].head_sum;
-      valid_r[c] <= score[c].seen && score[c].has_locator && !score[c].over &&
-          (tally_t'(score[c].tail_roots) + tally_t'(score[c].head_roots) == tally_t'(score[c].degree));
-      fixes_r[c] <= tally_t'(score[c].tail_roots) + tally_t'(score[c].erased) +
-          tally_t'(score[c].head_roots);
-      dist_r[c] <= base_r + (dist_t'(sum_r[c]) << 1);
-      accepted_r[c] <= valid_r[c] && (always_r || ((base_r + (dist_t'(sum_r[c]) << 1)) < limit_r));
-    end
-  end
+  bth_sel_choose u_choose (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_n      (hdr_r.hdr.profile.n),
+      .i_check  (hdr_r.hdr.profile.check),
+      .i_accept (hdr_r.hdr.profile.accept),
+      .i_rel_sum(hdr_r.rel_sum),
+      .i_score  (score),
+      .i_fill   (state_r == ST_SCORE),
+      .i_rank   (state_r == ST_RANK),
+      .i_pick   (state_r == ST_PICK),
+      .o_found  (found),
+      .o_best   (best),
+      .o_best_gd(best_gd),
+      .o_fits   (pick_fits)
+  );
 
-  // Choose in two compare stages: the lowest distance, the higher m on a tie, and the d-1
-  // attempt only when no other candidate is left
-  cand_mask_t                   left_r;
-  cand_mask_t                   eligible;
-  logic       [CAND_GROUPS-1:0] group_found_r;
-  cand_idx_t  [CAND_GROUPS-1:0] group_best_r;
-  dist_t      [CAND_GROUPS-1:0] group_dist_r;
-  logic                         found_r;
-  cand_idx_t                    best_r;
-  gd_t                          best_gd_r;
-  logic                         fix_start;
-  logic                         fix_done;
-  logic                         fix_pass;
-  logic                         fix_idle;
-  fix_count_t                   fix_count;
-  fix_list_t                    fix_list;
-  logic                         pick_fits;
-
-  assign eligible  = left_r & accepted_r;
-  assign pick_fits = fixes_r[best_r] <= tally_t'(FIX_MAX);
-  assign fix_start = (state_r == ST_PICK) && found_r && pick_fits && !abort_now;
-
-  // Drop every candidate once it is tried
-  always_ff @(posedge i_clk) begin
-    if (state_r == ST_SCORE) begin
-      left_r <= '1;
-    end else if ((state_r == ST_PICK) && found_r) begin
-      left_r[best_r] <= 1'b0;
-    end
-  end
-
-  // Best of each group of four, scanned from the top
-  logic      [CAND_GROUPS-1:0] group_found;
-  cand_idx_t [CAND_GROUPS-1:0] group_best;
-  dist_t     [CAND_GROUPS-1:0] group_dist;
-
-  always_comb begin
-    for (int g = 0; g < int'(CAND_GROUPS); g++) begin
-      group_found[g] = 1'b0;
-      group_best[g]  = '0;
-      group_dist[g]  = '0;
-      for (int i = int'(GROUP_CANDS) - 1; i >= 0; i--) begin
-        if (eligible[1+g*int'(GROUP_CANDS)+i] &&
-            (!group_found[g] || (dist_r[1+g*int'(GROUP_CANDS)+i] < group_dist[g]))) begin
-          group_found[g] = 1'b1;
-          group_best[g]  = cand_idx_t'(1 + g * int'(GROUP_CANDS) + i);
-          group_dist[g]  = dist_r[1+g*int'(GROUP_CANDS)+i];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    group_found_r <= group_found;
-    group_best_r  <= group_best;
-    group_dist_r  <= group_dist;
-  end
-
-  // Best of the groups, then the d-1 attempt
-  logic      rank_found;
-  cand_idx_t rank_best;
-  dist_t     rank_dist;
-
-  always_comb begin
-    rank_found = 1'b0;
-    rank_best  = '0;
-    rank_dist  = '0;
-    for (int g = int'(CAND_GROUPS) - 1; g >= 0; g--) begin
-      if (group_found_r[g] && (!rank_found || (group_dist_r[g] < rank_dist))) begin
-        rank_found = 1'b1;
-        rank_best  = group_best_r[g];
-        rank_dist  = group_dist_r[g];
-      end
-    end
-    if (!rank_found && eligible[0]) begin
-      rank_found = 1'b1;
-      rank_best  = '0;
-      rank_dist  = dist_r[0];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      found_r <= 1'b0;
-    end else if (state_r == ST_RANK) begin
-      found_r <= rank_found;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (state_r == ST_RANK) begin
-      best_r <= rank_best;
-      best_gd_r <= gd_t'(rank_dist);
-    end
-  end
+  assign fix_start = (state_r == ST_PICK) && found && pick_fits && !abort_now;
 
   // Values and check of the chosen candidate
   bth_sel_fix u_fix (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_start          (fix_start),
-      .i_cand           (best_r),
-      .i_changed        (score[best_r].changed),
-      .i_head_roots     (score[best_r].head_roots),
+      .i_cand           (best),
+      .i_changed        (score[best].changed),
+      .i_head_roots     (score[best].head_roots),
       .i_check          (hdr_r.hdr.profile.check),
       .i_ext            (hdr_r.hdr.profile.ext),
       .i_cyclic_n       (cyclic_n),
@@ -555,9 +389,9 @@ module bth_sel
       outcome.soft_path = 1'b1;
       outcome.parked = result_r == RES_FAILED_PARKED;
       if (result_r == RES_CORRECTED_SOFT) begin
-        outcome.errors = 8'(score[best_r].degree);
-        outcome.erasures = 8'(hdr_r.hdr.profile.check) - 8'({best_r, 1'b0});
-        outcome.gd = best_gd_r;
+        outcome.errors = 8'(score[best].degree);
+        outcome.erasures = 8'(hdr_r.hdr.profile.check) - 8'({best, 1'b0});
+        outcome.gd = best_gd;
       end
     end
   end
@@ -650,7 +484,7 @@ module bth_sel
           if (abort_now) begin
             aborted_r <= 1'b1;
             state_r   <= ST_DRAIN;
-          end else if (!found_r) begin
+          end else if (!found) begin
             result_r <= may_park ? RES_FAILED_PARKED : RES_FAILED;
             state_r  <= ST_RELEASE;
           end else if (pick_fits) begin
@@ -821,14 +655,8 @@ module bth_sel
   a_queue_one_access :
   assert property (p_queue_one_access);
 
-  property p_summary_one_access;
-    @(posedge i_clk) disable iff (!i_rst_n) !(store_busy_r && summary_read);
-  endproperty
-  a_summary_one_access :
-  assert property (p_summary_one_access);
-
   property p_store_before_outcome;
-    @(posedge i_clk) disable iff (!i_rst_n) store_busy_r |-> !outcome_push && !take_hdr;
+    @(posedge i_clk) disable iff (!i_rst_n) store_busy |-> !outcome_push && !take_hdr;
   endproperty
   a_store_before_outcome :
   assert property (p_store_before_outcome);
