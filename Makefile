@@ -41,6 +41,8 @@ TOP_GEN ?= dv/model/gen_scenarios.py
 TOP_TB_LIST := dv/tb/tb.f
 TESTS ?= $(TOP_TESTS)
 TOGGLE_TESTS := perf_toggle_hard perf_toggle_soft perf_toggle_soft_clean
+TOGGLE_RUNS = --hard $(TOGGLE_BUILD)/top/perf_toggle_hard --soft $(TOGGLE_BUILD)/top/perf_toggle_soft \
+	--soft-clean $(TOGGLE_BUILD)/top/perf_toggle_soft_clean
 TOGGLE_BUILD = $(BUILD)/toggle
 TOGGLE_MAX_WIDTH ?= 65536
 TOGGLE_LIMIT ?= 0.20
@@ -142,7 +144,7 @@ elab:
 
 # Tests
 test: test-models
-	@python3 scripts/run_tests.py --units $(UNITS) --top $(TOP_TESTS) --make-var PYTHON=$(PYTHON)
+	@python3 scripts/run_tests.py --units $(UNITS) --top $(TOP_TESTS) --toggle --make-var PYTHON=$(PYTHON)
 
 # Check the reference model and the soft engine's algorithm model against reedsolo
 test-models:
@@ -166,24 +168,33 @@ perf-resume:
 	@$(MAKE) test-top TESTS=perf_resume
 
 # Count flop toggles in a build of its own, compiled against a Verilator root whose toggle
-# counter of wide signals is fixed. The error-free run also checks that the soft path never
-# wakes, and it runs on past that check's errors so that its count is still printed.
+# counter of wide signals is fixed, while Yosys lists the flops. The error-free run also checks
+# that the soft path never wakes. It runs on past that check's errors so that its count is
+# still printed, and the target then fails.
+TOGGLE_FLOPS = $(TOGGLE_BUILD)/flops.il
+
 perf-toggle:
 	$(call check_python,perf-toggle)
 	@python3 scripts/toggle_root.py $(TOGGLE_BUILD)/verilator-root
-	@$(MAKE) top-build BUILD=$(TOGGLE_BUILD) COVERAGE=toggle
 	@status=0; \
-	for test in $(TOGGLE_TESTS); do \
-		rm -f $(TOGGLE_BUILD)/top/$$test/coverage.dat; \
-		args=""; \
-		if [ $$test = perf_toggle_hard ]; then args="+SOFT_IDLE_CHECK +verilator+error+limit+100"; fi; \
-		$(MAKE) top-test BUILD=$(TOGGLE_BUILD) COVERAGE=toggle TEST=$$test RUN_ARGS="$$args" || status=1; \
-	done; \
-	$(PYTHON) scripts/toggle_count.py --limit $(TOGGLE_LIMIT) --hard $(TOGGLE_BUILD)/top/perf_toggle_hard \
-		--soft $(TOGGLE_BUILD)/top/perf_toggle_soft --soft-clean $(TOGGLE_BUILD)/top/perf_toggle_soft_clean \
-		|| status=1; \
+	echo "perf-toggle: listing the flops of $(TOP) with yosys, log in $(TOGGLE_BUILD)/flops.log"; \
+	FLOP_TOP=$(TOP) FLOP_FILELIST=$(RTL_LIST) FLOP_LIST=$(TOGGLE_FLOPS) \
+		yosys -q -l $(TOGGLE_BUILD)/flops.log -c scripts/flop_list.tcl > $(TOGGLE_BUILD)/flops.out 2>&1 & \
+	flops=$$!; \
+	$(MAKE) top-build BUILD=$(TOGGLE_BUILD) COVERAGE=toggle || status=1; \
+	wait $$flops || { tail -n 20 $(TOGGLE_BUILD)/flops.log; echo "perf-toggle: flop list failed"; status=1; }; \
+	cat $(TOGGLE_BUILD)/flops.out; \
+	if [ $$status -eq 0 ]; then \
+		$(MAKE) -k -j $(words $(TOGGLE_TESTS)) --output-sync=target $(TOGGLE_TESTS:%=toggle-run-%) || status=1; \
+		$(PYTHON) scripts/toggle_count.py --limit $(TOGGLE_LIMIT) --flops $(TOGGLE_FLOPS) $(TOGGLE_RUNS) || status=1; \
+	fi; \
 	test $$status -eq 0 || { echo "perf-toggle: FAIL"; exit 1; }; \
 	echo "perf-toggle: PASS"
+
+toggle-run-%:
+	@rm -f $(TOGGLE_BUILD)/top/$*/coverage.dat
+	@$(MAKE) top-test BUILD=$(TOGGLE_BUILD) COVERAGE=toggle TEST=$* \
+		RUN_ARGS="$(if $(filter perf_toggle_hard,$*),+SOFT_IDLE_CHECK +verilator+error+limit+100)"
 
 test-%:
 	@$(MAKE) unit-test UNIT=$*

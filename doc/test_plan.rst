@@ -547,7 +547,7 @@ against the model, and the link monitor matches every soft pass.
      - ``make perf-resume``
      - findings 7 and 11
    * - perf_toggle
-     - ``make perf-toggle``
+     - ``make perf-toggle``, also run by ``make test``
      - finding 13 (both references)
    * - synth
      - ``make synth``
@@ -556,13 +556,13 @@ against the model, and the link monitor matches every soft pass.
 ``make perf-toggle`` builds tb_top a second time with Verilator toggle
 coverage and runs perf_toggle_hard (error-free words, policy 1),
 perf_toggle_soft (the use-case-1 channel point, policy 2) and
-perf_toggle_soft_clean (error-free words, policy 2) in it. Each run covers
-200 RS(255,223) words on one queue. The counting script sums the toggles of
-every register under ``u_dut``, found by its ``_r`` suffix, and divides them
-by the symbols of the run. Wires and the testbench are not counted, and
-neither are the contents of the RAMs behind bth_ram_sp and bth_ram_tp. The
-reset, the register setup and the polling are counted in every run as well. The target fails when a coverage file is missing or unreadable or a
-count is zero, and it gives no ratio while bth_top has no ``u_sel``.
+perf_toggle_soft_clean (error-free words, policy 2) in it, side by side.
+Each run covers 200 RS(255,223) words on one queue. ``make test`` runs the
+same target at seed 1 as one entry of the test stage (``perf-toggle`` in its
+summary), so the stage fails when the ratio is above 20% or when the soft
+path wakes on error-free words. The target also fails when a coverage file
+is missing or unreadable, a count is zero, or the flop list and the toggle
+points do not match, and it gives no ratio while bth_top has no ``u_sel``.
 
 The error-free run carries ``+SOFT_IDLE_CHECK``. A monitor bound into
 bth_top then fails the test when ``i_enable`` of ``u_soft_gate`` or
@@ -570,21 +570,53 @@ bth_top then fails the test when ``i_enable`` of ``u_soft_gate`` or
 reset. It finds these instances by name through probes bound into their
 modules, and it fails at the first clock after reset when one of them is
 missing. The run goes on past the monitor's errors, so its count is still
-printed.
+printed, and the target then fails.
 
-``SEED`` (1 unless you set it) seeds both the words of the three runs and
-the X initialization of the simulation. Every seed writes the same folders,
-so run one seed after another. The ratio is 18.3% at seed 1, 19.0% at seed 2
-and 19.2% at seed 3. The policy 1 count stays at 222.5 to 222.7 toggles per
-symbol, and the soft-always count moves from 1,160 to 1,213 toggles per
-symbol with the channel words, nearly all of it in ``u_gmd``.
+While the toggle build compiles, ``scripts/flop_list.tcl`` reads bth_top
+into Yosys with ``SYNTHESIS`` defined and one module per instance, runs proc,
+and writes the Q wire of every flop and every memory to
+``build/toggle/flops.il``. The counting script sums the toggles of exactly
+these bits, with the reset, the register setup and the polling, and divides
+them by the symbols of the run. The following rules decide what counts:
 
-The count takes a signal for a register when a part of its name ends in
-``_r``. A wire named that way is counted as well, so a wire must never take
-that suffix. Verilator merges the counts of two instances of one module
-that sit at the same depth under a name with ``*`` (the syndrome lanes of
-``u_syn`` and ``u_ctx_resume`` appear as ``u_*``), and the count takes such
-a name as one instance.
+- A flop whose output drives nothing is left out, because synthesis removes
+  it. These are the last lane of ``lane_x_r`` in bth_sel_fix, ``issued_r``
+  in bth_cmdq_tags, ``r_last_q`` in bth_dma_rd and a variable local to one
+  block of bth_gmd_tail.
+- Registers inside an ``ifndef SYNTHESIS`` block serve the assertions only
+  and are not counted.
+- A memory with a write port counts with all its bits, such as the storage
+  of bth_fifo and the slot arrays of bth_cmdq_fetch. The case tables that
+  proc turns into ROMs are not counted.
+- A bth_ram_sp or bth_ram_tp instance of more than 4,096 bits is an SRAM
+  macro in silicon, so neither its contents nor its read register are
+  counted. Every RAM instance in bth_top is such a macro.
+- Wires, ports that no flop drives and the testbench are never counted.
+
+Each Yosys module name carries its instance path, which is the Verilator
+scope below ``tb_top.u_dut``. Verilator writes the points of every instance
+of one module specialization once, summed, under a scope with ``*`` where
+the instance names differ (the syndrome lanes of ``u_syn`` and
+``u_ctx_resume`` appear as ``u_*.u_synd_lanes``). The script matches such a
+scope against the instance paths of that module, and the per-instance table
+shows it as one instance. A point belongs to the flop signal whose name is
+the longest prefix of its own, so struct members (``item_r.ext``), array
+bits (``mem_r[3][7]``) and generate scopes (``g_flops.rdata_r``) map to
+their flop. Every listed flop signal must have toggle points, and every
+counted signal must have exactly as many toggle bits as the signal in the
+design has bits. Where only some bits of a packed array are flops, the point
+indices are turned into bit numbers and only those bits are counted. The
+script prints the signals named like registers that hold no flop.
+
+``SEED`` (1 unless you set it) seeds the words of the three runs and the X
+initialization of the simulation. Every seed writes the same folders, so
+run one seed after another. The ratio is 18.7% at seed 1, with 225.4 toggles
+per symbol for policy 1 against 1,203.0 for policy 2, nearly all of the
+latter in ``u_gmd``. Against policy 2 on error-free words the ratio is
+73.2%. The figures before the flop list (18.3% to 19.2% at seeds 1 to 3)
+took every signal with an ``_r`` suffix, the registers of the assertions
+included, and missed the flops named otherwise, such as ports and ``_q``
+stages.
 
 Verilator 5.052 counts the toggles of a signal wider than 64 bits wrongly.
 Its counter runs the bit loop of every 32-bit word to the end of the signal,

@@ -64,6 +64,14 @@ def run_top(tests, variables, jobs):
     return results
 
 
+def run_toggle(variables):
+    name = "perf-toggle"
+    start = time.monotonic()
+    # The toggle build sets its own coverage options
+    passed = make("perf-toggle", {key: value for key, value in variables.items() if key != "COVERAGE"}, name)
+    return name, passed, time.monotonic() - start
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--units", nargs="*", default=[])
@@ -72,21 +80,27 @@ def main():
                         help="one test a line (unit/<unit> or top/<test>) followed by its reason")
     parser.add_argument("--make-var", action="append", default=[], help="NAME=VALUE passed to every make call")
     parser.add_argument("--jobs", type=int, default=4, help="tests run at the same time")
+    parser.add_argument("--toggle", action="store_true", help="also run make perf-toggle in its own build")
     args = parser.parse_args()
 
     variables = dict(item.split("=", 1) for item in args.make_var)
     # The top-level testbench reads the same list and reports XFAIL itself
     known = {name: reason for name, reason in read_known_failing(args.known_failing).items()
-             if name.startswith("unit/")}
+             if name.startswith("unit/") or name == "perf-toggle"}
     results = []
 
-    # Run the unit tests and the top-level tests side by side
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+    # Run the unit tests, the top-level tests and the toggle count side by side. The toggle count
+    # takes a worker of its own, so that it does not hold up the other tests.
+    workers = args.jobs + (1 if args.toggle else 0)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        toggle_run = pool.submit(run_toggle, variables) if args.toggle else None
         unit_runs = [pool.submit(run_unit, unit, variables) for unit in args.units]
         top_run = pool.submit(run_top, args.top, variables, args.jobs) if args.top else None
         results = [run.result() for run in unit_runs]
         if top_run is not None:
             results += top_run.result()
+        if toggle_run is not None:
+            results.append(toggle_run.result())
 
     if not results:
         sys.exit("run_tests: no tests to run")
