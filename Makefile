@@ -191,9 +191,11 @@ perf-toggle:
 	test $$status -eq 0 || { echo "perf-toggle: FAIL"; exit 1; }; \
 	echo "perf-toggle: PASS"
 
+# Generate and run one after the other, because top-test under -j would run a stale scenario
 toggle-run-%:
-	@rm -f $(TOGGLE_BUILD)/top/$*/coverage.dat
-	@$(MAKE) top-test BUILD=$(TOGGLE_BUILD) COVERAGE=toggle TEST=$* \
+	@rm -f $(TOGGLE_BUILD)/top/$*/coverage.dat $(TOGGLE_BUILD)/top/$*/scenario.txt
+	@$(MAKE) top-gen BUILD=$(TOGGLE_BUILD) TEST=$*
+	@$(MAKE) top-run BUILD=$(TOGGLE_BUILD) COVERAGE=toggle TEST=$* \
 		RUN_ARGS="$(if $(filter perf_toggle_hard,$*),+SOFT_IDLE_CHECK +verilator+error+limit+100)"
 
 test-%:

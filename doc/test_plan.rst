@@ -610,10 +610,11 @@ script prints the signals named like registers that hold no flop.
 
 ``SEED`` (1 unless you set it) seeds the words of the three runs and the X
 initialization of the simulation. Every seed writes the same folders, so
-run one seed after another. The ratio is 18.7% at seed 1, with 225.4 toggles
-per symbol for policy 1 against 1,203.0 for policy 2, nearly all of the
-latter in ``u_gmd``. Against policy 2 on error-free words the ratio is
-73.2%. The figures before the flop list (18.3% to 19.2% at seeds 1 to 3)
+run one seed after another. The ratio is 18.7% at seed 1, 19.4% at seed 2
+and 19.6% at seed 3. The policy 1 count stays at 225.4 to 225.5 toggles per
+symbol, and the soft-always count moves from 1,149.8 to 1,203.0 toggles per
+symbol with the channel words, nearly all of it in ``u_gmd``. Against policy
+2 on error-free words the ratio is 73.2% at every seed. The figures before the flop list (18.3% to 19.2% at seeds 1 to 3)
 took every signal with an ``_r`` suffix, the registers of the assertions
 included, and missed the flops named otherwise, such as ports and ``_q``
 stages.

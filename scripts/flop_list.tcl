@@ -33,10 +33,10 @@ puts "flop_list: [llength $all_flops] flop cells, [llength $dead] of them drive 
 
 # Write the live flops with their Q wires, and every memory
 if {[llength $dead] > 0} {
-  select -set dead {*}$dead
-  foreach wire [tee -q -s result.string select -list @dead %co:+\[Q\] w:* %i] {
-    puts "flop_list: left out, drives nothing: $wire"
+  foreach flop $dead {
+    puts "flop_list: left out, drives nothing: $flop"
   }
+  select -set dead {*}$dead
   select t:\$*dff* @dead %d
 } else {
   select t:\$*dff*
