@@ -178,6 +178,7 @@ perf-toggle:
 	@python3 scripts/toggle_root.py $(TOGGLE_BUILD)/verilator-root
 	@status=0; \
 	echo "perf-toggle: listing the flops of $(TOP) with yosys, log in $(TOGGLE_BUILD)/flops.log"; \
+	rm -f $(TOGGLE_FLOPS); \
 	FLOP_TOP=$(TOP) FLOP_FILELIST=$(RTL_LIST) FLOP_LIST=$(TOGGLE_FLOPS) \
 		yosys -q -l $(TOGGLE_BUILD)/flops.log -c scripts/flop_list.tcl > $(TOGGLE_BUILD)/flops.out 2>&1 & \
 	flops=$$!; \

@@ -579,10 +579,11 @@ and writes the Q wire of every flop and every memory to
 these bits, with the reset, the register setup and the polling, and divides
 them by the symbols of the run. The following rules decide what counts:
 
-- A flop whose output drives nothing is left out, because synthesis removes
-  it. These are the last lane of ``lane_x_r`` in bth_sel_fix, ``issued_r``
-  in bth_cmdq_tags, ``r_last_q`` in bth_dma_rd and a variable local to one
-  block of bth_gmd_tail.
+- A flop whose output drives nothing in its module is left out, because
+  synthesis removes it. These are the last lane of ``lane_x_r`` in
+  bth_sel_fix, ``issued_r`` in bth_cmdq_tags, ``r_last_q`` in bth_dma_rd
+  and a variable local to one block of bth_gmd_tail. A flop that drives only
+  an output port which the parent leaves open is still counted.
 - Registers inside an ``ifndef SYNTHESIS`` block serve the assertions only
   and are not counted.
 - A memory with a write port counts with all its bits, such as the storage
