@@ -615,10 +615,10 @@ run one seed after another. The ratio is 18.7% at seed 1, 19.4% at seed 2
 and 19.6% at seed 3. The policy 1 count stays at 225.4 to 225.5 toggles per
 symbol, and the soft-always count moves from 1,149.8 to 1,203.0 toggles per
 symbol with the channel words, nearly all of it in ``u_gmd``. Against policy
-2 on error-free words the ratio is 73.2% at every seed. The figures before the flop list (18.3% to 19.2% at seeds 1 to 3)
-took every signal with an ``_r`` suffix, the registers of the assertions
-included, and missed the flops named otherwise, such as ports and ``_q``
-stages.
+2 on error-free words the ratio is 73.2% at every seed. The figures before
+the flop list (18.3% to 19.2% at seeds 1 to 3) took every signal with an
+``_r`` suffix, the registers of the assertions included, and missed the
+flops named otherwise, such as ports and ``_q`` stages.
 
 Verilator 5.052 counts the toggles of a signal wider than 64 bits wrongly.
 Its counter runs the bit loop of every 32-bit word to the end of the signal,
