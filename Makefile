@@ -241,7 +241,10 @@ top-build:
 	@$(VERILATOR_SIM) --top-module tb_top --Mdir $(BUILD)/top/$(OBJ) -f $(RTL_LIST) -f $(TOP_TB_LIST) \
 		> $(BUILD)/top/build.log 2>&1 || { tail -n 40 $(BUILD)/top/build.log; echo "test-top: build failed, see $(BUILD)/top/build.log"; exit 1; }
 
-top-test: top-gen top-run
+# Generate before running, also under make -j
+top-test:
+	@$(MAKE) top-gen
+	@$(MAKE) top-run
 
 top-gen:
 	$(call check_python,test-top)
