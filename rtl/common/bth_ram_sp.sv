@@ -26,6 +26,7 @@ module bth_ram_sp #(
         .i_write(i_write),
         .i_addr (i_addr),
         .i_wdata(i_wdata),
+        .i_wmask('1),
         .o_rdata(o_rdata)
     );
   end else begin : g_flops

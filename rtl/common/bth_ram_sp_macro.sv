@@ -10,6 +10,7 @@ module bth_ram_sp_macro #(
     input  logic              i_write,
     input  logic [ADDR_W-1:0] i_addr,
     input  logic [ WIDTH-1:0] i_wdata,
+    input  logic [ WIDTH-1:0] i_wmask,
     output logic [ WIDTH-1:0] o_rdata
 );
 
@@ -29,6 +30,7 @@ module bth_ram_sp_macro #(
   logic [BANK_W-1:0] bank;
   logic [BANK_W-1:0] read_bank;
   logic [ROW_W-1:0] wdata_row;
+  logic [ROW_W-1:0] wmask_row;
   /* verilator lint_off UNUSEDSIGNAL */
   // Columns past WIDTH in the last macro are left unread
   logic [BANKS-1:0][ROW_W-1:0] rdata_row;
@@ -36,6 +38,7 @@ module bth_ram_sp_macro #(
 
   assign macro_addr = MACRO_ADDR_W'(i_addr);
   assign wdata_row = ROW_W'(i_wdata);
+  assign wmask_row = ROW_W'(i_wmask);
 
   // Select the bank and remember it for the read data
   if (BANKS > 1) begin : g_banks
@@ -69,7 +72,7 @@ module bth_ram_sp_macro #(
       .A_DOUT(macro_dout)
 
   `define BTH_RAM_SP_BIST_PORTS \
-      .A_BM       ({MACRO_WIDTH{1'b1}}), \
+      .A_BM       (macro_mask), \
       .A_BIST_CLK (1'b0), \
       .A_BIST_EN  (1'b0), \
       .A_BIST_MEN (1'b0), \
@@ -83,10 +86,12 @@ module bth_ram_sp_macro #(
     for (genvar column = 0; column < COLUMNS; column++) begin : g_column
       logic macro_enable;
       logic [MACRO_WIDTH-1:0] macro_din;
+      logic [MACRO_WIDTH-1:0] macro_mask;
       logic [MACRO_WIDTH-1:0] macro_dout;
 
       assign macro_enable = i_enable && (bank == BANK_W'(bank_index));
       assign macro_din = wdata_row[column*MACRO_WIDTH+:MACRO_WIDTH];
+      assign macro_mask = wmask_row[column*MACRO_WIDTH+:MACRO_WIDTH];
       assign rdata_row[bank_index][column*MACRO_WIDTH+:MACRO_WIDTH] = macro_dout;
 
       case (SHAPE)

@@ -4,6 +4,7 @@ rtl/common/bth_clock_gate.sv
 rtl/common/bth_fifo.sv
 rtl/common/bth_ram_sp_macro.sv
 rtl/common/bth_ram_sp.sv
+rtl/common/bth_ram_sp_masked.sv
 rtl/common/bth_ram_tp_macro.sv
 rtl/common/bth_ram_tp.sv
 rtl/common/bth_gf_mul.sv

@@ -45,6 +45,9 @@ module bth_ctx_store
   logic row_done;
   ws_row_data_t row_r;
   ws_row_data_t row_out;
+  ws_row_data_t row_mask;
+  logic [WS_ROW_SYMS-1:0] row_lanes_r;
+  logic row_partial_r;
   ws_slot_t row_slot_r;
   ws_row_t row_index_r;
   lane_t row_lane_r;
@@ -113,7 +116,7 @@ module bth_ctx_store
   assign o_wr_ready = i_rst_n;
   assign wr_fire = i_wr_valid && o_wr_ready;
   assign wr_lane = i_wr.pos[LANE_W-1:0];
-  assign row_done = wr_fire && (i_wr.last || (wr_lane == lane_t'(WS_ROW_SYMS - 1)));
+  assign row_done = wr_fire && i_wr.row_last;
 
   always_ff @(posedge i_clk) begin
     if (wr_fire) begin
@@ -122,6 +125,20 @@ module bth_ctx_store
       row_slot_r <= i_wr.slot;
       row_index_r <= ws_row_t'(i_wr.pos >> LANE_W);
       row_lane_r <= wr_lane;
+      row_partial_r <= i_wr.partial;
+    end
+  end
+
+  // Mark the lanes of a partial row as they arrive
+  always_ff @(posedge i_clk) begin
+    if (wr_fire) begin
+      for (int lane = 0; lane < WS_ROW_SYMS; lane++) begin
+        if (wr_lane == lane_t'(lane)) begin
+          row_lanes_r[lane] <= 1'b1;
+        end else if (!row_open_r) begin
+          row_lanes_r[lane] <= 1'b0;
+        end
+      end
     end
   end
 
@@ -139,7 +156,8 @@ module bth_ctx_store
     end
   end
 
-  // Zero the lanes past the end of a short last row
+  // Zero the lanes past the end of a short last row, and keep the unwritten lanes of a
+  // partial row
   always_comb begin
     row_out = row_r;
     for (int lane = 0; lane < WS_ROW_SYMS; lane++) begin
@@ -147,6 +165,8 @@ module bth_ctx_store
         row_out.sym[lane] = '0;
         row_out.rel[lane] = '0;
       end
+      row_mask.sym[lane] = (row_partial_r && !row_lanes_r[lane]) ? '0 : '1;
+      row_mask.rel[lane] = (row_partial_r && !row_lanes_r[lane]) ? '0 : '1;
     end
   end
 
@@ -205,7 +225,7 @@ module bth_ctx_store
   assign ram_enable = i_rst_n && (row_write_r || (rd_grant != '0));
   assign ram_addr   = row_write_r ? ram_addr_t'({row_slot_r, row_index_r}) : rd_addr;
 
-  bth_ram_sp #(
+  bth_ram_sp_masked #(
       .DEPTH(DEPTH),
       .WIDTH(ROW_W)
   ) u_ram (
@@ -214,6 +234,7 @@ module bth_ctx_store
       .i_write (row_write_r),
       .i_addr  (ram_addr),
       .i_wdata (row_out),
+      .i_wmask (row_mask),
       .o_rdata (ram_rdata)
   );
 
@@ -284,19 +305,47 @@ module bth_ctx_store
   a_write_slot :
   assert property (p_write_slot);
 
+  // A full row is written lane by lane, a partial row in increasing lanes of one row
   property p_write_in_order;
     @(posedge i_clk) disable iff (!i_rst_n)
-    (wr_fire && row_open_r) |->
+    (wr_fire && row_open_r && !i_wr.partial) |->
         ((i_wr.slot == row_slot_r) && (i_wr.pos == {row_index_r, row_lane_r + lane_t'(1)}));
   endproperty
   a_write_in_order :
   assert property (p_write_in_order);
 
+  property p_partial_in_order;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (wr_fire && row_open_r && i_wr.partial) |-> (row_partial_r && (i_wr.slot == row_slot_r) &&
+        (ws_row_t'(i_wr.pos >> LANE_W) == row_index_r) && (wr_lane > row_lane_r));
+  endproperty
+  a_partial_in_order :
+  assert property (p_partial_in_order);
+
   property p_write_row_start;
-    @(posedge i_clk) disable iff (!i_rst_n) (wr_fire && !row_open_r) |-> (wr_lane == '0);
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (wr_fire && !row_open_r && !i_wr.partial) |-> (wr_lane == '0);
   endproperty
   a_write_row_start :
   assert property (p_write_row_start);
+
+  // A full row ends at its last lane or at the end of the word
+  property p_full_row_end;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (wr_fire && !i_wr.partial) |-> (i_wr.row_last == (i_wr.last || (wr_lane == lane_t'(
+        WS_ROW_SYMS - 1
+    ))));
+  endproperty
+  a_full_row_end :
+  assert property (p_full_row_end);
+
+  // A partial row is written only to a context slot
+  property p_partial_context;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (wr_fire && i_wr.partial) |-> (32'(i_wr.slot) >= STREAM_SLOTS);
+  endproperty
+  a_partial_context :
+  assert property (p_partial_context);
 
   for (genvar r = 0; r < NUM_READERS; r++) begin : g_reader_sva
     property p_read_stable;

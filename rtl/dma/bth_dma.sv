@@ -77,9 +77,6 @@ module bth_dma
     output logic     o_dec_valid,
     input  logic     i_dec_ready,
     output in_beat_t o_dec,
-    output logic     o_res_valid,
-    input  logic     i_res_ready,
-    output in_beat_t o_res,
 
     // Output streams
     input  logic      i_enc_out_valid,
@@ -304,9 +301,6 @@ module bth_dma
       .o_dec_valid(o_dec_valid),
       .i_dec_ready(i_dec_ready),
       .o_dec      (o_dec),
-      .o_res_valid(o_res_valid),
-      .i_res_ready(i_res_ready),
-      .o_res      (o_res),
       .o_busy     (unpack_busy)
   );
 
@@ -418,7 +412,7 @@ module bth_dma
 
   property p_idle_in_reset;
     @(posedge i_clk) !i_rst_n |=>
-        !(o_awvalid || o_wvalid || o_arvalid || o_enc_valid || o_dec_valid || o_res_valid ||
+        !(o_awvalid || o_wvalid || o_arvalid || o_enc_valid || o_dec_valid ||
           o_desc_rsp_valid || o_cpl_valid || o_stat_rsp_valid);
   endproperty
   a_idle_in_reset :

@@ -29,58 +29,33 @@ module bth_dma_unpack
     output logic     o_dec_valid,
     input  logic     i_dec_ready,
     output in_beat_t o_dec,
-    output logic     o_res_valid,
-    input  logic     i_res_ready,
-    output in_beat_t o_res,
 
     output logic o_busy
 );
 
   // Output streams
-  localparam logic [1:0] STREAM_ENC = 2'd0;
-  localparam logic [1:0] STREAM_DEC = 2'd1;
-  localparam logic [1:0] STREAM_RES = 2'd2;
+  localparam logic STREAM_ENC = 1'b0;
+  localparam logic STREAM_DEC = 1'b1;
 
-  logic           hdr_sent_r;
-  len_t           left_r;
-  logic           err_r;
-  logic     [1:0] stream;
-  logic           has_rel;
-  logic           out_valid_r;
-  logic     [1:0] out_stream_r;
-  in_beat_t       out_beat_r;
-  logic           out_ready;
-  logic           load;
-  logic           send_hdr;
-  logic           send_data;
-  logic           last;
-  in_sym_t        data;
+  logic     hdr_sent_r;
+  len_t     left_r;
+  logic     err_r;
+  logic     stream;
+  logic     has_rel;
+  logic     out_valid_r;
+  logic     out_stream_r;
+  in_beat_t out_beat_r;
+  logic     out_ready;
+  logic     load;
+  logic     send_hdr;
+  logic     send_data;
+  logic     last;
+  in_sym_t  data;
 
-  // Pick the stream of the current job
-  always_comb begin
-    unique case (i_hdr.op)
-      OP_DECODE: begin
-        stream  = STREAM_DEC;
-        has_rel = 1'b1;
-      end
-      OP_RESUME: begin
-        stream  = STREAM_RES;
-        has_rel = 1'b1;
-      end
-      default: begin
-        stream  = STREAM_ENC;
-        has_rel = 1'b0;
-      end
-    endcase
-  end
-
-  always_comb begin
-    unique case (out_stream_r)
-      STREAM_DEC: out_ready = i_dec_ready;
-      STREAM_RES: out_ready = i_res_ready;
-      default:    out_ready = i_enc_ready;
-    endcase
-  end
+  // Pick the stream of the current job, the decode stream for DECODE and RESUME
+  assign has_rel = (i_hdr.op == OP_DECODE) || (i_hdr.op == OP_RESUME);
+  assign stream = has_rel ? STREAM_DEC : STREAM_ENC;
+  assign out_ready = (out_stream_r == STREAM_DEC) ? i_dec_ready : i_enc_ready;
 
   // Send the header, then one beat per symbol
   assign load = !out_valid_r || out_ready;
@@ -130,10 +105,8 @@ module bth_dma_unpack
 
   assign o_enc_valid = out_valid_r && (out_stream_r == STREAM_ENC);
   assign o_dec_valid = out_valid_r && (out_stream_r == STREAM_DEC);
-  assign o_res_valid = out_valid_r && (out_stream_r == STREAM_RES);
   assign o_enc = out_beat_r;
   assign o_dec = out_beat_r;
-  assign o_res = out_beat_r;
 
   assign o_busy = out_valid_r || i_hdr_valid;
 

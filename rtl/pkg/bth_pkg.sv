@@ -300,11 +300,13 @@ package bth_pkg;
     logic [15:0] drain_count;
   } queue_stat_t;
 
-  // Word store write of one symbol
+  // Word store write of one symbol. A partial row keeps the lanes it does not write.
   typedef struct packed {
     ws_slot_t slot;
     pos_t     pos;
     logic     last;
+    logic     row_last;
+    logic     partial;
     rel_t     rel;
     sym_t     sym;
   } ws_wr_t;

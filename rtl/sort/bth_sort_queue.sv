@@ -2,26 +2,30 @@
 
 module bth_sort_queue
   import bth_pkg::*;
-#(
-    parameter int unsigned DEPTH = STREAM_SLOTS
-) (
+(
     input  logic      i_clk,
     input  logic      i_rst_n,
-    input  logic      i_in_valid,
-    output logic      o_in_ready,
-    input  soft_req_t i_in,
-    output logic      o_out_valid,
-    input  logic      i_out_ready,
+    input  logic      i_word_valid,
+    output logic      o_word_ready,
+    input  soft_req_t i_word,
+    input  logic      i_res_valid,
+    output logic      o_res_ready,
+    input  soft_req_t i_res,
+    output logic      o_sort_valid,
+    input  logic      i_sort_ready,
+    output logic      o_resume_valid,
+    input  logic      i_resume_ready,
     output soft_req_t o_out,
     output logic      o_busy
 );
 
-  localparam int unsigned INDEX_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam int unsigned DEPTH = WS_SLOTS;
 
   typedef logic [DEPTH-1:0] entry_mask_t;
-  typedef logic [INDEX_W-1:0] entry_idx_t;
+  typedef logic [WS_SLOT_W-1:0] entry_idx_t;
 
-  // Entries and their arrival order, older_r[i][j] set when entry i came before entry j
+  // One entry per word-store slot, and the arrival order, older_r[i][j] set when entry i came
+  // before entry j
   soft_req_t   entry_r      [DEPTH];
   entry_mask_t valid_r;
   entry_mask_t valid_nxt;
@@ -31,30 +35,24 @@ module bth_sort_queue
   logic        lock_r;
   entry_idx_t  lock_index_r;
 
-  logic        push;
+  logic        push_word;
+  logic        push_res;
+  logic        out_valid;
+  logic        out_resume;
+  logic        out_ready;
   logic        pop;
-  entry_idx_t  free_index;
   queue_t      best_queue;
   entry_mask_t candidate;
   entry_mask_t winner;
   entry_idx_t  winner_index;
   entry_idx_t  out_index;
 
-  assign o_in_ready = i_rst_n && (valid_r != '1);
-  assign push = i_in_valid && o_in_ready;
-  assign o_out_valid = i_rst_n && (valid_r != '0);
-  assign pop = o_out_valid && i_out_ready;
+  // Every slot has its own entry, so neither input is ever refused
+  assign o_word_ready = i_rst_n;
+  assign o_res_ready = i_rst_n;
+  assign push_word = i_word_valid && o_word_ready;
+  assign push_res = i_res_valid && o_res_ready;
   assign o_busy = valid_r != '0;
-
-  // Fill the lowest free entry
-  always_comb begin
-    free_index = '0;
-    for (int e = DEPTH - 1; e >= 0; e--) begin
-      if (!valid_r[e]) begin
-        free_index = entry_idx_t'(e);
-      end
-    end
-  end
 
   // Find the highest-priority queue that has a word waiting
   always_comb begin
@@ -87,28 +85,39 @@ module bth_sort_queue
     end
   end
 
-  // Keep the offered word until it is taken, even if a more urgent one arrives
+  // Keep the offered word until it is taken, even if a more urgent one arrives. A RESUME goes
+  // to bth_ctx_resume and every other word to bth_sort.
   assign out_index = lock_r ? lock_index_r : winner_index;
   assign o_out = entry_r[out_index];
+  assign out_valid = i_rst_n && (valid_r != '0);
+  assign out_resume = o_out.hdr.op == OP_RESUME;
+  assign o_sort_valid = out_valid && !out_resume;
+  assign o_resume_valid = out_valid && out_resume;
+  assign out_ready = out_resume ? i_resume_ready : i_sort_ready;
+  assign pop = out_valid && out_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       lock_r <= 1'b0;
       lock_index_r <= '0;
     end else begin
-      lock_r <= o_out_valid && !i_out_ready;
+      lock_r <= out_valid && !out_ready;
       lock_index_r <= out_index;
     end
   end
 
-  // Update the valid bits and the arrival order
+  // Update the valid bits and the arrival order. Both inputs can push in one cycle, and the
+  // hard path's word then counts as the older one.
   always_comb begin
     valid_nxt = valid_r;
     if (pop) begin
       valid_nxt[out_index] = 1'b0;
     end
-    if (push) begin
-      valid_nxt[free_index] = 1'b1;
+    if (push_word) begin
+      valid_nxt[i_word.slot] = 1'b1;
+    end
+    if (push_res) begin
+      valid_nxt[i_res.slot] = 1'b1;
     end
   end
 
@@ -124,49 +133,72 @@ module bth_sort_queue
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         older_r[e] <= '0;
-      end else if (push && free_index == entry_idx_t'(e)) begin
+      end else if (push_word && (i_word.slot == entry_idx_t'(e))) begin
         older_r[e] <= '0;
-      end else if (push && valid_r[e]) begin
-        older_r[e][free_index] <= 1'b1;
+        if (push_res) begin
+          older_r[e][i_res.slot] <= 1'b1;
+        end
+      end else if (push_res && (i_res.slot == entry_idx_t'(e))) begin
+        older_r[e] <= '0;
+      end else if (valid_r[e]) begin
+        if (push_word) begin
+          older_r[e][i_word.slot] <= 1'b1;
+        end
+        if (push_res) begin
+          older_r[e][i_res.slot] <= 1'b1;
+        end
       end
     end
   end
 
   // Entry payloads need no reset, every use is qualified by a valid bit
   always_ff @(posedge i_clk) begin
-    if (push) begin
-      entry_r[free_index] <= i_in;
+    if (push_word) begin
+      entry_r[i_word.slot] <= i_word;
+    end
+    if (push_res) begin
+      entry_r[i_res.slot] <= i_res;
     end
   end
 
 `ifndef SYNTHESIS
   // A waiting word holds a stream slot, or the slot of the context that its job claimed
   property p_word_slot;
-    @(posedge i_clk) disable iff (!i_rst_n) i_in_valid |-> ((32'(i_in.slot) < STREAM_SLOTS) ||
-        (i_in.hdr.park && (32'(i_in.slot) == STREAM_SLOTS + 32'(i_in.hdr.ctx))));
+    @(posedge i_clk) disable iff (!i_rst_n) i_word_valid |-> (i_word.hdr.op == OP_DECODE) &&
+        ((32'(i_word.slot) < STREAM_SLOTS) ||
+        (i_word.hdr.park && (32'(i_word.slot) == STREAM_SLOTS + 32'(i_word.hdr.ctx))));
   endproperty
   a_word_slot :
   assert property (p_word_slot);
 
-  logic slot_shared;
-
-  always_comb begin
-    slot_shared = 1'b0;
-    for (int e = 0; e < DEPTH; e++) begin
-      if (valid_r[e] && i_in_valid && entry_r[e].slot == i_in.slot) begin
-        slot_shared = 1'b1;
-      end
-    end
-  end
-
-  property p_slot_unique;
-    @(posedge i_clk) disable iff (!i_rst_n) !slot_shared;
+  property p_res_slot;
+    @(posedge i_clk) disable iff (!i_rst_n) i_res_valid |-> (i_res.hdr.op == OP_RESUME) &&
+        (32'(i_res.slot) == STREAM_SLOTS + 32'(i_res.hdr.ctx));
   endproperty
-  a_slot_unique :
-  assert property (p_slot_unique);
+  a_res_slot :
+  assert property (p_res_slot);
+
+  // A slot holds one word at a time
+  property p_word_slot_free;
+    @(posedge i_clk) disable iff (!i_rst_n) push_word |-> !valid_r[i_word.slot];
+  endproperty
+  a_word_slot_free :
+  assert property (p_word_slot_free);
+
+  property p_res_slot_free;
+    @(posedge i_clk) disable iff (!i_rst_n) push_res |-> !valid_r[i_res.slot];
+  endproperty
+  a_res_slot_free :
+  assert property (p_res_slot_free);
+
+  property p_inputs_distinct;
+    @(posedge i_clk) disable iff (!i_rst_n) (push_word && push_res) |-> (i_word.slot != i_res.slot);
+  endproperty
+  a_inputs_distinct :
+  assert property (p_inputs_distinct);
 
   property p_one_winner;
-    @(posedge i_clk) disable iff (!i_rst_n) o_out_valid |-> $onehot(
+    @(posedge i_clk) disable iff (!i_rst_n) out_valid |-> $onehot(
         winner
     );
   endproperty
@@ -174,20 +206,20 @@ module bth_sort_queue
   assert property (p_one_winner);
 
   property p_out_stable;
-    @(posedge i_clk) disable iff (!i_rst_n) (o_out_valid && !i_out_ready) |=> (o_out_valid && $stable(
+    @(posedge i_clk) disable iff (!i_rst_n) (out_valid && !out_ready) |=> (out_valid && $stable(
         o_out
+    ) && $stable(
+        o_sort_valid
     ));
   endproperty
   a_out_stable :
   assert property (p_out_stable);
 
-  property p_in_held;
-    @(posedge i_clk) disable iff (!i_rst_n) (i_in_valid && !o_in_ready) |=> (i_in_valid && $stable(
-        i_in
-    ));
+  property p_offered_valid;
+    @(posedge i_clk) disable iff (!i_rst_n) out_valid |-> valid_r[out_index];
   endproperty
-  a_in_held :
-  assert property (p_in_held);
+  a_offered_valid :
+  assert property (p_offered_valid);
 `endif
 
 endmodule

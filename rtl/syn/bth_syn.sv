@@ -17,6 +17,10 @@ module bth_syn
     output logic                     o_rec_valid,
     input  logic                     i_rec_ready,
     output synd_rec_t                o_rec,
+    output logic                     o_res_valid,
+    input  logic                     i_res_ready,
+    output soft_req_t                o_res,
+    output logic      [ NUM_CTX-1:0] o_res_err,
     /* verilator lint_off UNUSEDSIGNAL */
     // Aborts are resolved by bth_hdd when the word is output
     input  logic      [NUM_TAGS-1:0] i_abort_tags,
@@ -59,8 +63,21 @@ module bth_syn
     return (sum[SYM_W-1:0] == sym_t'(FIELD_ORDER)) ? '0 : sum[SYM_W-1:0];
   endfunction
 
+  // Lowest set bit of a check-symbol mask
+  function automatic logic [CHK_IDX_W-1:0] lowest_index(chk_mask_t mask);
+    logic [CHK_IDX_W-1:0] index;
+    index = '0;
+    for (int i = CHK_MAX - 1; i >= 0; i--) begin
+      if (mask[i]) begin
+        index = CHK_IDX_W'(i);
+      end
+    end
+    return index;
+  endfunction
+
   // Job and walk state
   logic                       walking_r;
+  logic                       resume_r;
   logic                       start_r;
   job_hdr_t                   hdr_r;
   ws_slot_t                   slot_r;
@@ -120,6 +137,23 @@ module bth_syn
   logic                       park_hdr;
   logic                       wr_last_push;
   logic                       wr_last_pop;
+  logic                       ctx_hdr;
+  logic                       take_held;
+  logic                       word_last;
+  logic                       row_last;
+  pos_t                       wr_pos;
+
+  // Positions of a RESUME still to come, and its request toward the soft queue
+  chk_mask_t                  res_left_r;
+  chk_mask_t                  res_rest;
+  logic                       res_last;
+  pos_t                       res_pos;
+  pos_t                       res_next_pos;
+  logic                       res_err_r;
+  logic                       res_full_r;
+  soft_req_t                  res_req_r;
+  logic      [   NUM_CTX-1:0] res_ctx_err_r;
+  logic                       res_load;
 
   assign in_hdr = beat_hdr(i_in.payload);
   assign in_data = beat_sym(i_in.payload);
@@ -132,19 +166,25 @@ module bth_syn
   assign cyclic = !(hdr_r.profile.ext && (pos_r == pos_t'(FIELD_ORDER)));
   assign last_pos = len_t'(pos_r) == code_len - len_t'(1);
 
-  // Accept the header together with its slot. A DECODE with PARK writes its context's slot from
-  // the start and takes no stream slot.
+  // Accept the header together with its slot. A DECODE with PARK and a RESUME write their
+  // context's slot and take no stream slot.
   assign park_hdr = (in_hdr.op == OP_DECODE) && in_hdr.park;
-  assign o_alloc_valid = i_rst_n && !walking_r && i_in_valid && i_in.is_hdr && !park_hdr;
-  assign hdr_fire = i_rst_n && !walking_r && i_in_valid && i_in.is_hdr && (park_hdr || i_alloc_ready);
+  assign ctx_hdr = park_hdr || (in_hdr.op == OP_RESUME);
+  assign o_alloc_valid = i_rst_n && !walking_r && i_in_valid && i_in.is_hdr && !ctx_hdr;
+  assign hdr_fire = i_rst_n && !walking_r && i_in_valid && i_in.is_hdr && (ctx_hdr || i_alloc_ready);
 
-  // Take one position per cycle, held-back positions without a beat
-  assign step_ok = walking_r && wr_push_ready && (!last_pos || !rec_full_r);
-  assign fire = step_ok && (held || i_in_valid);
-  assign o_in_ready = i_rst_n && (walking_r ? (step_ok && !held) : (i_alloc_ready || park_hdr));
+  // Take one position per cycle, held-back positions without a beat. A RESUME takes only the
+  // positions of its MASK, one beat each.
+  assign take_held = !resume_r && held;
+  assign word_last = resume_r ? res_last : last_pos;
+  assign step_ok = walking_r && wr_push_ready &&
+      (resume_r ? (!res_last || !res_full_r || (o_res_valid && i_res_ready)) :
+      (!last_pos || !rec_full_r));
+  assign fire = step_ok && (take_held || i_in_valid);
+  assign o_in_ready = i_rst_n && (walking_r ? (step_ok && !take_held) : (i_alloc_ready || ctx_hdr));
 
-  assign sym = held ? '0 : in_data.sym;
-  assign rel = held ? '0 : in_data.rel;
+  assign sym = take_held ? '0 : in_data.sym;
+  assign rel = take_held ? '0 : in_data.rel;
   assign erased = held || (rel < hdr_r.profile.erase_thresh);
 
   always_ff @(posedge i_clk) begin
@@ -154,12 +194,27 @@ module bth_syn
       upd_valid_r <= 1'b0;
     end else begin
       start_r <= hdr_fire;
-      upd_valid_r <= fire;
+      upd_valid_r <= fire && !resume_r;
       if (hdr_fire) begin
         walking_r <= 1'b1;
-      end else if (fire && last_pos) begin
+      end else if (fire && word_last) begin
         walking_r <= 1'b0;
       end
+    end
+  end
+
+  // Place every beat of a RESUME at the next position of its MASK
+  assign res_rest = res_left_r & (res_left_r - chk_mask_t'(1));
+  assign res_last = res_rest == '0;
+  assign res_pos = pos_t'(data_count) + pos_t'(lowest_index(res_left_r));
+  assign res_next_pos = pos_t'(data_count) + pos_t'(lowest_index(res_rest));
+
+  always_ff @(posedge i_clk) begin
+    if (hdr_fire) begin
+      resume_r   <= in_hdr.op == OP_RESUME;
+      res_left_r <= in_hdr.mask;
+    end else if (fire) begin
+      res_left_r <= res_rest;
     end
   end
 
@@ -167,7 +222,7 @@ module bth_syn
   always_ff @(posedge i_clk) begin
     if (hdr_fire) begin
       hdr_r <= in_hdr;
-      slot_r <= park_hdr ? ws_slot_t'(STREAM_SLOTS) + ws_slot_t'(in_hdr.ctx) : i_alloc_slot;
+      slot_r <= ctx_hdr ? ws_slot_t'(STREAM_SLOTS) + ws_slot_t'(in_hdr.ctx) : i_alloc_slot;
       prod_r <= exp_product(
           in_hdr.profile.first_root,
           in_hdr.profile.ext ? sym_t'(FIELD_ORDER) : in_hdr.profile.n[SYM_W-1:0],
@@ -193,7 +248,7 @@ module bth_syn
       upd_last_r <= last_pos;
       upd_cyclic_r <= cyclic;
       upd_erased_r <= erased;
-      upd_err_r <= !held && in_data.err;
+      upd_err_r <= !take_held && in_data.err;
       upd_sym_r <= sym;
     end
   end
@@ -271,8 +326,19 @@ module bth_syn
     end
   end
 
-  // Write every position to the word store
-  assign wr_push_data = '{slot: slot_r, pos: pos_r, last: last_pos, rel: rel, sym: sym};
+  // Write every position to the word store, or only the new positions of a RESUME
+  assign wr_pos = resume_r ? res_pos : pos_r;
+  assign row_last = resume_r ? (res_last || ((res_next_pos >> 3) != (res_pos >> 3))) :
+      (last_pos || (pos_r[2:0] == 3'd7));
+  assign wr_push_data = '{
+          slot: slot_r,
+          pos: wr_pos,
+          last: word_last,
+          row_last: row_last,
+          partial: resume_r,
+          rel: rel,
+          sym: sym
+      };
 
   bth_fifo #(
       .WIDTH($bits(ws_wr_t)),
@@ -293,7 +359,7 @@ module bth_syn
   assign o_wr_valid   = i_rst_n && wr_pop_valid;
 
   // Track last writes still queued so the record waits for them
-  assign wr_last_push = fire && last_pos;
+  assign wr_last_push = fire && word_last;
   assign wr_last_pop  = o_wr_valid && i_wr_ready && o_wr.last;
 
   always_ff @(posedge i_clk) begin
@@ -338,7 +404,44 @@ module bth_syn
   assign o_rec_valid = i_rst_n && rec_full_r && (last_pending_r == '0);
   assign o_rec = rec_r;
 
-  assign o_busy = walking_r || start_r || upd_valid_r || rec_full_r || (wr_count != '0);
+  // Offer a RESUME to the soft queue once its last symbol is in the word store. Its read error
+  // goes by context, because the request has no field for it.
+  assign res_load = fire && resume_r && res_last;
+
+  always_ff @(posedge i_clk) begin
+    if (hdr_fire) begin
+      res_err_r <= 1'b0;
+    end else if (fire && resume_r) begin
+      res_err_r <= res_err_r || in_data.err;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      res_full_r <= 1'b0;
+      res_ctx_err_r <= '0;
+    end else begin
+      if (res_load) begin
+        res_full_r <= 1'b1;
+        res_ctx_err_r[hdr_r.ctx] <= res_err_r || in_data.err;
+      end else if (o_res_valid && i_res_ready) begin
+        res_full_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (res_load) begin
+      res_req_r <= '{hdr: hdr_r, slot: slot_r, synd: '0};
+    end
+  end
+
+  assign o_res_valid = i_rst_n && res_full_r && (last_pending_r == '0);
+  assign o_res = res_req_r;
+  assign o_res_err = res_ctx_err_r;
+
+  assign o_busy = walking_r || start_r || upd_valid_r || rec_full_r || res_full_r ||
+      (wr_count != '0);
 
 `ifndef SYNTHESIS
   // Position of the last received symbol, for the stream check
@@ -381,7 +484,8 @@ module bth_syn
 
   property p_park_slot;
     @(posedge i_clk) disable iff (!i_rst_n)
-    hdr_fire |=> (slot_r >= ws_slot_t'(STREAM_SLOTS)) == (hdr_r.op == OP_DECODE && hdr_r.park);
+    hdr_fire |=> (slot_r >= ws_slot_t'(STREAM_SLOTS)) ==
+        ((hdr_r.op == OP_DECODE && hdr_r.park) || (hdr_r.op == OP_RESUME));
   endproperty
   a_park_slot :
   assert property (p_park_slot);
@@ -399,12 +503,34 @@ module bth_syn
   assert property (p_no_header_in_word);
 
   property p_last_beat;
-    @(posedge i_clk) disable iff (!i_rst_n) (fire && !held) |-> (i_in.last == last_received(
+    @(posedge i_clk) disable iff (!i_rst_n) (fire && !resume_r && !held) |-> (i_in.last == last_received(
         hdr_r.profile.n, hdr_r.profile.check, hdr_r.profile.punct, pos_r
     ));
   endproperty
   a_last_beat :
   assert property (p_last_beat);
+
+  property p_resume_last_beat;
+    @(posedge i_clk) disable iff (!i_rst_n) (fire && resume_r) |-> (i_in.last == res_last);
+  endproperty
+  a_resume_last_beat :
+  assert property (p_resume_last_beat);
+
+  property p_resume_header;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (hdr_fire && (in_hdr.op == OP_RESUME)) |-> ((in_hdr.mask != '0) &&
+        ((in_hdr.mask >> in_hdr.profile.check) == '0));
+  endproperty
+  a_resume_header :
+  assert property (p_resume_header);
+
+  property p_res_stable;
+    @(posedge i_clk) disable iff (!i_rst_n) (o_res_valid && !i_res_ready) |=> (o_res_valid && $stable(
+        o_res
+    ));
+  endproperty
+  a_res_stable :
+  assert property (p_res_stable);
 
   property p_exponent_free_at_start;
     @(posedge i_clk) disable iff (!i_rst_n) start_r |-> !upd_valid_r;

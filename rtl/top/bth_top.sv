@@ -78,10 +78,11 @@ module bth_top
 );
 
   // Word store readers and free ports
-  localparam int unsigned READERS = 3;
+  localparam int unsigned READERS = 4;
   localparam int unsigned READER_HDD = 0;
   localparam int unsigned READER_SORT = 1;
   localparam int unsigned READER_SEL = 2;
+  localparam int unsigned READER_RESUME = 3;
   localparam int unsigned FREES = 2;
   localparam int unsigned FREE_HDD = 0;
   localparam int unsigned FREE_SEL = 1;
@@ -167,9 +168,6 @@ module bth_top
   logic                              dec_in_valid;
   logic                              dec_in_ready;
   in_beat_t                          dec_in;
-  logic                              res_in_valid;
-  logic                              res_in_ready;
-  in_beat_t                          res_in;
 
   // Output streams
   logic                              enc_out_valid;
@@ -213,9 +211,21 @@ module bth_top
   logic                              soft_valid;
   logic                              soft_ready;
   soft_req_t                         soft_word;
+  logic                              syn_res_valid;
+  logic                              syn_res_ready;
+  soft_req_t                         syn_res;
+  logic           [     NUM_CTX-1:0] syn_res_err;
   logic                              sort_req_valid;
   logic                              sort_req_ready;
+  logic                              resume_req_valid;
+  logic                              resume_req_ready;
   soft_req_t                         sort_req;
+  logic                              resume_hard_valid;
+  logic                              resume_hard_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The hard decision of a RESUME is taken and dropped until the hard side takes it
+  resume_hard_t                      resume_hard;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                              sort_tail_valid;
   logic                              sort_tail_ready;
   soft_req_t                         sort_tail_req;
@@ -260,9 +270,13 @@ module bth_top
   // Run the soft engine while a word waits or any unit of it works. The engine's own outputs
   // toward the core clock and its read responses also hold the clock open, so that a stopped
   // engine never holds a valid, a free pulse or an unanswered read.
-  assign soft_clk_enable = soft_queue_busy || res_in_valid || resume_busy || sort_busy ||
-      newt_busy || gmd_busy || sel_busy || sel_out_valid || res_out_valid || ws_free_valid[FREE_SEL] || ws_rd_valid[READER_SORT] ||
-      ws_rd_valid[READER_SEL] || ws_rd_rsp_valid[READER_SORT] || ws_rd_rsp_valid[READER_SEL];
+  assign soft_clk_enable = soft_queue_busy || resume_busy || sort_busy || newt_busy || gmd_busy ||
+      sel_busy || sel_out_valid || res_out_valid || ws_free_valid[FREE_SEL] ||
+      ws_rd_valid[READER_SORT] || ws_rd_valid[READER_SEL] || ws_rd_valid[READER_RESUME] ||
+      ws_rd_rsp_valid[READER_SORT] || ws_rd_rsp_valid[READER_SEL] ||
+      ws_rd_rsp_valid[READER_RESUME];
+
+  assign resume_hard_ready = 1'b1;
 
   // Registers and Q-Channel
   bth_regs u_regs (
@@ -406,9 +420,6 @@ module bth_top
       .o_dec_valid     (dec_in_valid),
       .i_dec_ready     (dec_in_ready),
       .o_dec           (dec_in),
-      .o_res_valid     (res_in_valid),
-      .i_res_ready     (res_in_ready),
-      .o_res           (res_in),
       .i_enc_out_valid (enc_out_valid),
       .o_enc_out_ready (enc_out_ready),
       .i_enc_out       (enc_out),
@@ -499,6 +510,10 @@ module bth_top
       .o_rec_valid  (synd_valid),
       .i_rec_ready  (synd_ready),
       .o_rec        (synd),
+      .o_res_valid  (syn_res_valid),
+      .i_res_ready  (syn_res_ready),
+      .o_res        (syn_res),
+      .o_res_err    (syn_res_err),
       .i_abort_tags (abort_tags),
       .o_busy       (syn_busy)
   );
@@ -529,15 +544,20 @@ module bth_top
 
   // Soft queue, on the core clock because it starts the soft engine
   bth_sort_queue u_soft_queue (
-      .i_clk      (core_clk),
-      .i_rst_n    (i_rst_n),
-      .i_in_valid (soft_valid),
-      .o_in_ready (soft_ready),
-      .i_in       (soft_word),
-      .o_out_valid(sort_req_valid),
-      .i_out_ready(sort_req_ready),
-      .o_out      (sort_req),
-      .o_busy     (soft_queue_busy)
+      .i_clk         (core_clk),
+      .i_rst_n       (i_rst_n),
+      .i_word_valid  (soft_valid),
+      .o_word_ready  (soft_ready),
+      .i_word        (soft_word),
+      .i_res_valid   (syn_res_valid),
+      .o_res_ready   (syn_res_ready),
+      .i_res         (syn_res),
+      .o_sort_valid  (sort_req_valid),
+      .i_sort_ready  (sort_req_ready),
+      .o_resume_valid(resume_req_valid),
+      .i_resume_ready(resume_req_ready),
+      .o_out         (sort_req),
+      .o_busy        (soft_queue_busy)
   );
 
   // Reliability sort
@@ -562,13 +582,19 @@ module bth_top
       .o_busy        (sort_busy)
   );
 
-  // Resume input, and the record of every pass that may park, on the way to bth_newt
+  // Resume requests, and the record of every pass that may park, on the way to bth_newt
   bth_ctx_resume u_ctx_resume (
       .i_clk            (soft_clk),
       .i_rst_n          (i_rst_n),
-      .i_res_valid      (res_in_valid),
-      .o_res_ready      (res_in_ready),
-      .i_res            (res_in),
+      .i_req_valid      (resume_req_valid),
+      .o_req_ready      (resume_req_ready),
+      .i_req            (sort_req),
+      .i_req_err        (syn_res_err),
+      .o_rd_valid       (ws_rd_valid[READER_RESUME]),
+      .i_rd_ready       (ws_rd_ready[READER_RESUME]),
+      .o_rd             (ws_rd[READER_RESUME]),
+      .i_rd_rsp_valid   (ws_rd_rsp_valid[READER_RESUME]),
+      .i_rd_rsp_data    (ws_rd_rsp_data),
       .i_sort_valid     (sort_tail_valid),
       .o_sort_ready     (sort_tail_ready),
       .i_sort_req       (sort_tail_req),
@@ -584,6 +610,9 @@ module bth_top
       .o_tail_count     (newt_tail_count),
       .o_rel_sum        (newt_rel_sum),
       .o_resume         (newt_resume),
+      .o_hard_valid     (resume_hard_valid),
+      .i_hard_ready     (resume_hard_ready),
+      .o_hard           (resume_hard),
       .o_out_valid      (res_out_valid),
       .i_out_ready      (res_out_ready),
       .o_out            (res_out),
@@ -680,7 +709,11 @@ module bth_top
     @(posedge core_clk) disable iff (!i_rst_n) soft_stopped_r |-> $stable(
         {
           sort_req_ready,
-          res_in_ready,
+          resume_req_ready,
+          resume_hard_valid,
+          resume_hard,
+          ws_rd_valid[READER_RESUME],
+          ws_rd[READER_RESUME],
           res_out_valid,
           res_out,
           ws_rd_valid[READER_SORT],

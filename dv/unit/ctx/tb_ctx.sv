@@ -106,6 +106,8 @@ module tb_ctx #(
   bit writer_gaps;
   bit store_run;
   int words_written;
+  int partial_words;
+  int partial_symbols;
   int rows_checked;
   int full_rate_cycles;
 
@@ -771,13 +773,16 @@ module tb_ctx #(
           end
         end
 
-        // Apply the write, zeroing the rest of a short last row
+        // Apply the write, zeroing the rest of a short last row of a full word
         if (wr_valid && wr_ready) begin
           slot = int'(wr.slot);
           mem_sym[slot][wr.pos] = wr.sym;
           mem_rel[slot][wr.pos] = wr.rel;
           mem_known[slot][wr.pos] = 1'b1;
-          if (wr.last) begin
+          if (wr.partial) begin
+            partial_symbols++;
+          end
+          if (wr.last && !wr.partial) begin
             for (int p = int'(wr.pos) + 1; p % ROW_SYMS != 0; p++) begin
               mem_sym[slot][p]   = '0;
               mem_rel[slot][p]   = '0;
@@ -824,8 +829,51 @@ module tb_ctx #(
 
   // Word store traffic
 
-  // Write one word to a stream slot or a context slot
+  // Write the new symbols of a RESUME over some check positions of a context word, leaving
+  // every other lane of their rows as it was
+  task automatic write_partial(int slot, int n, bit gaps);
+    int check;
+    int positions[$];
+    check = 2 + int'($urandom % 31);
+    if (check > n - 1) begin
+      check = n - 1;
+    end
+    for (int i = 0; i < check; i++) begin
+      if ($urandom % 3 == 0) begin
+        positions.push_back(n - check + i);
+      end
+    end
+    if (positions.size() == 0) begin
+      positions.push_back(n - 1 - int'($urandom % check));
+    end
+    foreach (positions[j]) begin
+      if (gaps && $urandom % 5 == 0) begin
+        wr_valid = 1'b0;
+        repeat (1 + $urandom % 12) @(negedge clk);
+      end
+      wr_valid = 1'b1;
+      wr.slot = ws_slot_t'(slot);
+      wr.pos = pos_t'(positions[j]);
+      wr.last = j == positions.size() - 1;
+      wr.row_last = (j == positions.size() - 1) ||
+          (positions[j+1] / ROW_SYMS != positions[j] / ROW_SYMS);
+      wr.partial = 1'b1;
+      wr.sym = sym_t'($urandom);
+      wr.rel = rel_t'($urandom);
+      @(posedge clk);
+      if (j == positions.size() - 1) begin
+        readable.push_back('{slot: slot, n: n});
+        writer_active = 1'b0;
+      end
+      @(negedge clk);
+      wr_valid = 1'b0;
+    end
+    partial_words++;
+  endtask
+
+  // Write one word to a stream slot or a context slot, and sometimes a RESUME over it
   task automatic write_word(int n, bit to_context, bit gaps);
+    bit resume;
     int slot;
     int ctx;
     if (to_context) begin
@@ -848,6 +896,7 @@ module tb_ctx #(
     writer_slot   = slot;
     writer_active = 1'b1;
     writer_gaps   = gaps;
+    resume = to_context && ($urandom % 2 == 0);
     for (int pos = 0; pos < n; pos++) begin
       if (gaps && $urandom % 5 == 0) begin
         wr_valid = 1'b0;
@@ -857,15 +906,20 @@ module tb_ctx #(
       wr.slot  = ws_slot_t'(slot);
       wr.pos   = pos_t'(pos);
       wr.last  = (pos == n - 1);
+      wr.row_last = (pos == n - 1) || (pos % ROW_SYMS == ROW_SYMS - 1);
+      wr.partial = 1'b0;
       wr.sym   = sym_t'($urandom);
       wr.rel   = rel_t'($urandom);
       @(posedge clk);
-      if (pos == n - 1) begin
+      if (pos == n - 1 && !resume) begin
         readable.push_back('{slot: slot, n: n});
         writer_active = 1'b0;
       end
       @(negedge clk);
       wr_valid = 1'b0;
+    end
+    if (resume) begin
+      write_partial(slot, n, gaps);
     end
     words_written++;
   endtask
@@ -1074,6 +1128,8 @@ module tb_ctx #(
     wr.slot = '0;
     wr.pos = '0;
     wr.last = 1'b0;
+    wr.row_last = 1'b0;
+    wr.partial = 1'b0;
     @(negedge clk);
 
     rst_n = 1'b0;
@@ -1106,6 +1162,8 @@ module tb_ctx #(
     errors = 0;
     cycle = 0;
     words_written = 0;
+    partial_words = 0;
+    partial_symbols = 0;
     rows_checked = 0;
     full_rate_cycles = 0;
     expiries = 0;
@@ -1155,6 +1213,8 @@ module tb_ctx #(
 
     $display("tb_ctx: %0d words, %0d rows, %0d full-rate cycles", words_written, rows_checked,
              full_rate_cycles);
+    $display("tb_ctx: %0d partial writes of %0d symbols over context words", partial_words,
+             partial_symbols);
     $display("tb_ctx: responses OK %0d, NOT_FREE %0d, EXPIRED %0d, MALFORMED %0d",
              rsp_count[RES_OK], rsp_count[RES_CTX_NOT_FREE], rsp_count[RES_CTX_EXPIRED],
              rsp_count[RES_MALFORMED]);
@@ -1162,7 +1222,8 @@ module tb_ctx #(
              expiries, releases, ctx_frees);
     if (rows_checked == 0 || full_rate_cycles == 0 || rsp_count[RES_OK] == 0 ||
         rsp_count[RES_CTX_NOT_FREE] == 0 || rsp_count[RES_CTX_EXPIRED] == 0 ||
-        rsp_count[RES_MALFORMED] == 0 || parks == 0 || expiries == 0 || releases == 0 || ctx_frees == 0) begin
+        rsp_count[RES_MALFORMED] == 0 || parks == 0 || expiries == 0 || releases == 0 || ctx_frees == 0 ||
+        partial_words == 0) begin
       fail("a test category did not run");
     end
     if (errors != 0) begin

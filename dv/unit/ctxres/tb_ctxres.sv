@@ -8,6 +8,7 @@ module tb_ctxres;
   localparam int unsigned RESET_CYCLES = RESET_CYCLES_MIN;
   localparam int unsigned STALL_LIMIT = 5000;
   localparam int unsigned BUSY_AFTER_MAX = 24;
+  localparam int unsigned ROW_SYMS = WS_ROW_SYMS;
 
   // Abort modes of a resume
   localparam int ABORT_NONE = 0;
@@ -53,9 +54,18 @@ module tb_ctxres;
   int errors;
 
   // Device ports
-  logic res_valid;
-  logic res_ready;
-  in_beat_t res_beat;
+  logic req_valid;
+  logic req_ready;
+  soft_req_t req;
+  logic [NUM_CTX-1:0] req_err;
+  logic rd_valid;
+  logic rd_ready;
+  ws_rd_req_t rd;
+  logic rd_rsp_valid;
+  ws_row_data_t rd_rsp_data;
+  logic hard_valid;
+  logic hard_ready;
+  resume_hard_t hard;
   logic sort_valid;
   logic sort_ready;
   tail_rec_s sort_drive;
@@ -78,6 +88,13 @@ module tb_ctxres;
   tail_rec_s resume_expect[$];
   out_beat_t out_expect[$];
   tail_rec_s sort_send[$];
+  resume_hard_t hard_expect[$];
+
+  // Context slots of the word store, and reads in flight
+  sym_t slot_sym[NUM_CTX][N_MAX];
+  rel_t slot_rel[NUM_CTX][N_MAX];
+  ws_rd_req_t rd_pipe[2];
+  logic rd_pipe_valid[2];
   int outputs_due;
   int outputs_seen;
   int last_progress;
@@ -85,9 +102,13 @@ module tb_ctxres;
   // Backpressure and figures
   int tail_ready_pct;
   int out_ready_pct;
+  int hard_ready_pct;
+  int rd_ready_pct;
+  int hard_checked;
+  int rows_read;
   int gap_pct;
   bit measuring;
-  int last_beat_cycle;
+  int request_cycle;
   logic tail_valid_q;
   int latency_min;
   int latency_max;
@@ -106,9 +127,15 @@ module tb_ctxres;
   bth_ctx_resume u_dut (
       .i_clk            (clk),
       .i_rst_n          (rst_n),
-      .i_res_valid      (res_valid),
-      .o_res_ready      (res_ready),
-      .i_res            (res_beat),
+      .i_req_valid      (req_valid),
+      .o_req_ready      (req_ready),
+      .i_req            (req),
+      .i_req_err        (req_err),
+      .o_rd_valid       (rd_valid),
+      .i_rd_ready       (rd_ready),
+      .o_rd             (rd),
+      .i_rd_rsp_valid   (rd_rsp_valid),
+      .i_rd_rsp_data    (rd_rsp_data),
       .i_sort_valid     (sort_valid),
       .o_sort_ready     (sort_ready),
       .i_sort_req       (sort_drive.req),
@@ -124,6 +151,9 @@ module tb_ctxres;
       .o_tail_count     (tail_count),
       .o_rel_sum        (rel_sum),
       .o_resume         (resume_lanes),
+      .o_hard_valid     (hard_valid),
+      .i_hard_ready     (hard_ready),
+      .o_hard           (hard),
       .o_out_valid      (out_valid),
       .i_out_ready      (out_ready),
       .o_out            (out_beat),
@@ -206,19 +236,27 @@ module tb_ctxres;
       tail_rec_s held_tail;
       out_beat_t held_out;
       out_beat_t expected_out;
+      resume_hard_t held_hard;
+      resume_hard_t expected_hard;
       bit tail_waiting;
       bit out_waiting;
+      bit hard_waiting;
+      int hard_sent;
       tail_waiting = 1'b0;
       out_waiting = 1'b0;
+      hard_waiting = 1'b0;
+      hard_sent = 0;
       forever begin
         @(posedge clk);
         cycle++;
         if (!rst_n) begin
           tail_waiting = 1'b0;
           out_waiting = 1'b0;
+          hard_waiting = 1'b0;
           tail_valid_q = 1'b0;
-          if (res_ready || sort_ready) begin
-            fail("ready during reset");
+          hard_sent = 0;
+          if (req_ready || sort_ready || rd_valid || hard_valid) begin
+            fail("ready or valid during reset");
           end
           continue;
         end
@@ -228,23 +266,52 @@ module tb_ctxres;
         if (out_waiting && (!out_valid || out_beat != held_out)) begin
           fail("outcome beat changed while it waited");
         end
+        if (hard_waiting && (!hard_valid || hard != held_hard)) begin
+          fail("hard request changed while it waited");
+        end
+
+        // A hard request leaves no later than its pass
+        if (hard_valid && !hard_waiting) begin
+          hard_sent++;
+        end
+        if (hard_valid && hard_ready) begin
+          last_progress = cycle;
+          if (hard_expect.size() == 0) begin
+            fail("hard request with none expected");
+          end else begin
+            expected_hard = hard_expect.pop_front();
+            if (hard != expected_hard) begin
+              fail($sformatf("hard request %h, expected %h", hard, expected_hard));
+            end
+            hard_checked++;
+          end
+        end
         if (sort_valid && !sort_ready && u_dut.resume_wait) begin
           both_waiting++;
         end
 
-        // Time the resume request from its last data beat
+        // Time the pass from the request
         if (tail_valid && !tail_valid_q && tail_req.hdr.op == OP_RESUME) begin
           if (measuring) begin
-            latency_min = (latency_count == 0 || cycle - last_beat_cycle < latency_min) ?
-                cycle - last_beat_cycle : latency_min;
-            latency_max = (cycle - last_beat_cycle > latency_max) ? cycle - last_beat_cycle :
+            latency_min = (latency_count == 0 || cycle - request_cycle < latency_min) ?
+                cycle - request_cycle : latency_min;
+            latency_max = (cycle - request_cycle > latency_max) ? cycle - request_cycle :
                 latency_max;
-            latency_sum += cycle - last_beat_cycle;
+            latency_sum += cycle - request_cycle;
             latency_count++;
           end
-          if (cycle - last_beat_cycle > all_latency_max) begin
-            all_latency_max = cycle - last_beat_cycle;
+          if (cycle - request_cycle > all_latency_max) begin
+            all_latency_max = cycle - request_cycle;
           end
+          if (tail_req.hdr.profile.policy != POLICY_SOFT_ALWAYS) begin
+            if (hard_sent != 1) begin
+              fail($sformatf("pass of tag %0d leaves after %0d hard requests", tail_req.hdr.tag,
+                             hard_sent));
+            end
+          end else if (hard_sent != 0) begin
+            fail("hard request for a policy 2 RESUME");
+          end
+          hard_sent = 0;
         end
         tail_valid_q = tail_valid;
 
@@ -283,6 +350,8 @@ module tb_ctxres;
         held_tail = seen_tail();
         out_waiting = out_valid && !out_ready;
         held_out = out_beat;
+        hard_waiting = hard_valid && !hard_ready;
+        held_hard = hard;
         if (cycle - last_progress > STALL_LIMIT) begin
           $fatal(1, "FAIL: no progress for %0d cycles", STALL_LIMIT);
         end
@@ -297,13 +366,46 @@ module tb_ctxres;
     end
   endfunction
 
-  // Random readiness of the two outputs
+  // Random readiness of the outputs and the word store
   initial
     forever begin
       @(negedge clk);
       tail_ready = ($urandom % 100) < tail_ready_pct;
       out_ready  = ($urandom % 100) < out_ready_pct;
+      hard_ready = ($urandom % 100) < hard_ready_pct;
+      rd_ready   = rd_valid && (($urandom % 100) < rd_ready_pct);
     end
+
+  // Answer every granted read two cycles later, as the word store does
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_pipe_valid[0] <= 1'b0;
+      rd_pipe_valid[1] <= 1'b0;
+      rd_rsp_valid <= 1'b0;
+    end else begin
+      if (rd_valid && rd_ready) begin
+        if (32'(rd.slot) < STREAM_SLOTS || 32'(rd.slot) >= WS_SLOTS) begin
+          fail($sformatf("read of slot %0d", rd.slot));
+        end
+        rows_read++;
+      end
+      rd_pipe_valid[0] <= rd_valid && rd_ready;
+      rd_pipe[0] <= rd;
+      rd_pipe_valid[1] <= rd_pipe_valid[0];
+      rd_pipe[1] <= rd_pipe[0];
+      rd_rsp_valid <= rd_pipe_valid[1];
+      if (rd_pipe_valid[1]) begin
+        for (int lane = 0; lane < int'(ROW_SYMS); lane++) begin
+          rd_rsp_data.sym[lane] <= slot_sym[int'(rd_pipe[1].slot) - int'(STREAM_SLOTS)]
+              [int'(rd_pipe[1].row) * int'(ROW_SYMS) + lane];
+          rd_rsp_data.rel[lane] <= slot_rel[int'(rd_pipe[1].slot) - int'(STREAM_SLOTS)]
+              [int'(rd_pipe[1].row) * int'(ROW_SYMS) + lane];
+        end
+      end else begin
+        rd_rsp_data <= ws_row_data_t'({$urandom, $urandom, $urandom});
+      end
+    end
+  end
 
   // Drive the sort records in order with random gaps
   initial
@@ -442,39 +544,70 @@ module tb_ctxres;
     end
   endtask
 
-  task automatic send_beat(in_beat_t beat);
-    while (($urandom % 100) < gap_pct) begin
-      @(negedge clk);
+  // Fill every position of a context slot with junk, so that a read outside the new
+  // positions shows in the result
+  task automatic scramble_slot(int ctx);
+    for (int t = 0; t < int'(N_MAX); t++) begin
+      slot_sym[ctx][t] = sym_t'($urandom);
+      slot_rel[ctx][t] = rel_t'($urandom);
     end
-    res_beat  = beat;
-    res_valid = 1'b1;
-    do begin
-      @(posedge clk);
-    end while (!res_ready);
-    @(negedge clk);
-    res_valid = 1'b0;
   endtask
 
+  // Write the new symbols to the context slot as bth_syn does, then offer the request
   task automatic run_resume(resume_s job);
-    int sent;
+    int b;
+    bit err;
+    int k;
     wait_outputs();
     if (job.expect_kind == EXPECT_REQ) begin
       resume_expect.push_back(job.expect_req);
       outputs_due++;
+      if (job.hdr.profile.policy != POLICY_SOFT_ALWAYS) begin
+        hard_expect.push_back('{
+            hdr: job.hdr,
+            slot: job.expect_req.req.slot,
+            held: job.hdr.profile.punct,
+            synd: job.expect_req.req.synd
+        });
+      end
     end else if (job.expect_kind == EXPECT_OUT) begin
       out_expect.push_back(out_outcome_beat(job.hdr.tag, outcome_of(job.expect_result, '0)));
       outputs_due++;
     end
+    scramble_slot(int'(job.hdr.ctx));
+    k = int'(job.hdr.profile.n) - int'(job.hdr.profile.check);
+    b = 0;
+    err = 1'b0;
+    for (int i = 0; i < int'(CHK_MAX); i++) begin
+      if (job.hdr.mask[i]) begin
+        slot_sym[job.hdr.ctx][k+i] = job.data[b].sym;
+        slot_rel[job.hdr.ctx][k+i] = job.data[b].rel;
+        err = err || job.data[b].err;
+        if (job.last[b] != (b == job.beats - 1)) begin
+          $fatal(1, "FAIL: last flag out of place in the vectors");
+        end
+        b++;
+      end
+    end
+    if (b != job.beats) begin
+      $fatal(1, "FAIL: %0d beats for a mask of %0d positions", job.beats, b);
+    end
+    req_err = ~req_err;
+    req_err[job.hdr.ctx] = err;
     if (job.abort_mode == ABORT_AT_HEADER) begin
       abort_tags[job.hdr.tag] = 1'b1;
     end
-    send_beat(in_hdr_beat(job.hdr));
-    sent = 0;
-    for (int b = 0; b < job.beats && !(job.reset && sent == job.reset_after); b++) begin
-      send_beat(in_data_beat(job.data[b], job.last[b]));
-      last_beat_cycle = cycle;
-      sent++;
+    while (($urandom % 100) < gap_pct) begin
+      @(negedge clk);
     end
+    req = '{hdr: job.hdr, slot: ws_slot_t'(STREAM_SLOTS + int'(job.hdr.ctx)), synd: '0};
+    req_valid = 1'b1;
+    request_cycle = cycle;
+    do begin
+      @(posedge clk);
+    end while (!(req_ready || (job.reset && cycle - request_cycle >= job.reset_after)));
+    @(negedge clk);
+    req_valid = 1'b0;
     if (job.abort_mode == ABORT_AFTER_DATA) begin
       abort_tags[job.hdr.tag] = 1'b1;
     end
@@ -488,7 +621,7 @@ module tb_ctxres;
 
     // Cut the job with a reset and check that nothing of it leaves
     if (job.reset) begin
-      repeat ($urandom % 6) @(negedge clk);
+      repeat (job.reset_after + $urandom % 6) @(negedge clk);
       rst_n = 1'b0;
       repeat (RESET_CYCLES) @(negedge clk);
       rst_n = 1'b1;
@@ -587,11 +720,19 @@ module tb_ctxres;
     resets_done = 0;
     both_waiting = 0;
     measuring = 1'b0;
-    last_beat_cycle = 0;
+    request_cycle = 0;
+    hard_checked = 0;
+    rows_read = 0;
+    req_valid = 1'b0;
+    req = '0;
+    req_err = '0;
+    hard_ready_pct = 100;
+    rd_ready_pct = 100;
+    for (int ctx = 0; ctx < int'(NUM_CTX); ctx++) begin
+      scramble_slot(ctx);
+    end
     tail_valid_q = 1'b0;
     rst_n = 1'b0;
-    res_valid = 1'b0;
-    res_beat = '0;
     sort_valid = 1'b0;
     sort_drive = '{default: '0};
     abort_tags = '0;
@@ -606,41 +747,49 @@ module tb_ctxres;
     $display("tb_ctxres: flows with backpressure and gaps");
     tail_ready_pct = 40;
     out_ready_pct = 50;
+    hard_ready_pct = 60;
+    rd_ready_pct = 50;
     gap_pct = 30;
     run_file("main");
     $display("tb_ctxres: flows with a stalled output");
     tail_ready_pct = 5;
     out_ready_pct = 10;
+    hard_ready_pct = 5;
+    rd_ready_pct = 20;
     gap_pct = 10;
     run_file("main");
     $display("tb_ctxres: resets in the middle of a resume");
     tail_ready_pct = 70;
     out_ready_pct = 70;
+    hard_ready_pct = 70;
+    rd_ready_pct = 70;
     gap_pct = 20;
     run_file("reset");
     $display("tb_ctxres: latency with d-1 = 32 and 8 new symbols");
     tail_ready_pct = 100;
     out_ready_pct = 100;
+    hard_ready_pct = 100;
+    rd_ready_pct = 100;
     gap_pct = 0;
     measuring = 1'b1;
     run_file("measure");
     measuring = 1'b0;
 
-    $display("tb_ctxres: %0d resume requests, %0d sort records, %0d outcomes checked",
-             requests_checked, sorts_checked, outcomes_checked);
+    $display("tb_ctxres: %0d resume requests, %0d hard requests, %0d sort records, %0d outcomes checked, %0d rows read",
+             requests_checked, hard_checked, sorts_checked, outcomes_checked, rows_read);
     $display("tb_ctxres: %0d aborted, %0d read errors, %0d late aborts, %0d resets", aborted_seen,
              read_errors_seen, late_aborts, resets_done);
     $display("tb_ctxres: %0d cycles with a sort record and a resume request both waiting",
              both_waiting);
     if (latency_count != 0) begin
-      $display("tb_ctxres: last data beat to request valid, d-1 = 32, 8 symbols: min %0d max %0d mean %0.1f cycles over %0d",
+      $display("tb_ctxres: request to pass valid, d-1 = 32, 8 symbols: min %0d max %0d mean %0.1f cycles over %0d",
                latency_min, latency_max, real'(latency_sum) / latency_count, latency_count);
     end
-    $display("tb_ctxres: longest last data beat to request valid with backpressure: %0d cycles",
+    $display("tb_ctxres: longest request to pass valid with backpressure: %0d cycles",
              all_latency_max);
     if (requests_checked == 0 || sorts_checked == 0 || aborted_seen == 0 ||
         read_errors_seen == 0 || late_aborts == 0 || resets_done == 0 || both_waiting == 0 ||
-        latency_count == 0) begin
+        latency_count == 0 || hard_checked == 0 || hard_expect.size() != 0) begin
       fail("a test category did not run");
     end
     if (latency_max >= 100) begin

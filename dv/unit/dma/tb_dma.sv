@@ -17,7 +17,7 @@ module tb_dma;
   localparam int PRODUCERS = 4;
   localparam int STREAM_ENC = 0;
   localparam int STREAM_DEC = 1;
-  localparam int STREAM_RES = 2;
+  localparam int STREAMS = 2;
 
   localparam int MODE_MIXED = 0;
   localparam int MODE_THROUGHPUT = 1;
@@ -129,12 +129,11 @@ module tb_dma;
   logic                          job_valid;
   logic                          job_ready;
   job_t                          job;
-  logic         [           2:0] in_valid;
-  logic         [           2:0] in_ready;
-  in_beat_t                      in_beat            [       3];
+  logic         [   STREAMS-1:0] in_valid;
+  logic         [   STREAMS-1:0] in_ready;
+  in_beat_t                      in_beat            [ STREAMS];
   in_beat_t                      enc_beat;
   in_beat_t                      dec_beat;
-  in_beat_t                      res_beat;
   logic         [ PRODUCERS-1:0] out_valid;
   logic         [ PRODUCERS-1:0] out_ready;
   out_beat_t                     out_beat           [PRODUCERS];
@@ -187,7 +186,7 @@ module tb_dma;
 
   // Scoreboard
   job_c                          job_cur;
-  job_c                          stream_q           [       3]     [$];
+  job_c                          stream_q           [ STREAMS]     [$];
   job_c                          prod_q             [PRODUCERS]     [$];
   job_c                          open_jobs          [NUM_TAGS];
   bit           [  NUM_TAGS-1:0] tag_used;
@@ -353,9 +352,6 @@ module tb_dma;
       .o_dec_valid     (in_valid[STREAM_DEC]),
       .i_dec_ready     (in_ready[STREAM_DEC]),
       .o_dec           (dec_beat),
-      .o_res_valid     (in_valid[STREAM_RES]),
-      .i_res_ready     (in_ready[STREAM_RES]),
-      .o_res           (res_beat),
       .i_enc_out_valid (out_valid[PROD_ENC]),
       .o_enc_out_ready (out_ready[PROD_ENC]),
       .i_enc_out       (out_beat[PROD_ENC]),
@@ -382,7 +378,6 @@ module tb_dma;
 
   assign in_beat[STREAM_ENC] = enc_beat;
   assign in_beat[STREAM_DEC] = dec_beat;
-  assign in_beat[STREAM_RES] = res_beat;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -594,7 +589,7 @@ module tb_dma;
         j.ctx = ctx_t'(rand32());
         j.in_len = $countones(j.mask);
         j.has_rel = 1'b1;
-        j.stream = STREAM_RES;
+        j.stream = STREAM_DEC;
 
         // A RESUME that never reaches the soft engine completes with an outcome beat alone
         j.outcome_only = chance(40);
@@ -837,7 +832,7 @@ module tb_dma;
     if (agent_reset()) begin
       in_ready <= '0;
     end else begin
-      for (int s = 0; s < 3; s++) begin
+      for (int s = 0; s < STREAMS; s++) begin
         if (in_valid[s] && in_ready[s]) begin
           check_in_beat(s, in_beat[s]);
           if (s == STREAM_DEC && !in_beat[s].is_hdr) begin
@@ -847,7 +842,7 @@ module tb_dma;
           end
         end
       end
-      for (int s = 0; s < 3; s++) begin
+      for (int s = 0; s < STREAMS; s++) begin
         in_ready[s] <= !chance(stream_stall_pct);
       end
     end
@@ -1175,7 +1170,7 @@ module tb_dma;
   // Phase control
   function automatic bit traffic_done();
     if (jobs_left != 0 || job_cur != null || tag_used != '0) return 1'b0;
-    for (int s = 0; s < 3; s++) begin
+    for (int s = 0; s < STREAMS; s++) begin
       if (stream_q[s].size() != 0) return 1'b0;
     end
     for (int p = 0; p < PRODUCERS; p++) begin
@@ -1230,8 +1225,8 @@ module tb_dma;
       waited++;
       if (waited > PHASE_CYCLES_MAX) begin
         $display(
-            "FAIL: %s hung: jobs left %0d, open tags %h, streams %0d/%0d/%0d, producers %0d/%0d/%0d/%0d, desc %0d, status %0d",
-            name, jobs_left, tag_used, stream_q[0].size(), stream_q[1].size(), stream_q[2].size(),
+            "FAIL: %s hung: jobs left %0d, open tags %h, streams %0d/%0d, producers %0d/%0d/%0d/%0d, desc %0d, status %0d",
+            name, jobs_left, tag_used, stream_q[0].size(), stream_q[1].size(),
             prod_q[0].size(), prod_q[1].size(), prod_q[2].size(), prod_q[3].size(), desc_exp.size(),
             stat_exp.size());
         $fatal(1, "FAIL: %s did not finish", name);
@@ -1315,7 +1310,7 @@ module tb_dma;
     tag_accepted = '0;
     abort_tags = '0;
     job_cur = null;
-    for (int s = 0; s < 3; s++) begin
+    for (int s = 0; s < STREAMS; s++) begin
       stream_q[s].delete();
     end
     for (int p = 0; p < PRODUCERS; p++) begin

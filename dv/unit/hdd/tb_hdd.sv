@@ -60,6 +60,9 @@ module tb_hdd;
   logic rec_valid;
   logic rec_ready;
   synd_rec_t rec;
+  logic syn_res_valid;
+  soft_req_t syn_res;
+  logic [NUM_CTX-1:0] syn_res_err;
   logic rd_valid;
   logic rd_ready;
   ws_rd_req_t rd;
@@ -133,9 +136,20 @@ module tb_hdd;
       .o_rec_valid  (rec_valid),
       .i_rec_ready  (rec_ready),
       .o_rec        (rec),
+      .o_res_valid  (syn_res_valid),
+      .i_res_ready  (1'b1),
+      .o_res        (syn_res),
+      .o_res_err    (syn_res_err),
       .i_abort_tags (abort_tags),
       .o_busy       (syn_busy)
   );
+
+  // The vectors hold no RESUME, so bth_syn never offers one
+  always @(posedge clk) begin
+    if (rst_n && syn_res_valid) begin
+      $fatal(1, "FAIL: RESUME request %h with errors %h and no RESUME sent", syn_res, syn_res_err);
+    end
+  end
 
   bth_hdd u_hdd (
       .i_clk         (clk),

@@ -21,11 +21,16 @@ module tb_sort_queue
   } entry_s;
 
   logic rst_n;
-  logic in_valid;
-  logic in_ready;
-  soft_req_t in_word;
-  logic out_valid;
-  logic out_ready;
+  logic word_valid;
+  logic word_ready;
+  soft_req_t word_in;
+  logic res_valid;
+  logic res_ready;
+  soft_req_t res_in;
+  logic sort_valid;
+  logic sort_ready;
+  logic resume_valid;
+  logic resume_ready;
   soft_req_t out_word;
   logic busy;
 
@@ -34,23 +39,31 @@ module tb_sort_queue
   int offered;
   int arrivals;
   int served;
+  int served_resumes;
+  int both_pushed;
+  int max_waiting;
   int cycle;
   int last_progress;
   int push_pct;
   int pop_pct;
-  bit slot_free[STREAM_SLOTS];
-  soft_req_t sent[STREAM_SLOTS];
+  bit slot_free[WS_SLOTS];
+  soft_req_t sent[WS_SLOTS];
 
   bth_sort_queue u_queue (
-      .i_clk      (clk),
-      .i_rst_n    (rst_n),
-      .i_in_valid (in_valid),
-      .o_in_ready (in_ready),
-      .i_in       (in_word),
-      .o_out_valid(out_valid),
-      .i_out_ready(out_ready),
-      .o_out      (out_word),
-      .o_busy     (busy)
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_word_valid  (word_valid),
+      .o_word_ready  (word_ready),
+      .i_word        (word_in),
+      .i_res_valid   (res_valid),
+      .o_res_ready   (res_ready),
+      .i_res         (res_in),
+      .o_sort_valid  (sort_valid),
+      .i_sort_ready  (sort_ready),
+      .o_resume_valid(resume_valid),
+      .i_resume_ready(resume_ready),
+      .o_out         (out_word),
+      .o_busy        (busy)
   );
 
   function automatic void fail(string message);
@@ -74,31 +87,49 @@ module tb_sort_queue
     return best;
   endfunction
 
-  function automatic soft_req_t random_word(ws_slot_t slot);
+  // A word of the hard path in a stream slot or a context slot, or a RESUME in a context slot
+  function automatic soft_req_t random_word(ws_slot_t slot, bit resume);
     soft_req_t word;
     word = '0;
     word.hdr.tag = tag_t'($urandom);
     word.hdr.queue_id = queue_t'($urandom_range(NUM_QUEUES - 1, 0));
-    word.hdr.op = OP_DECODE;
+    word.hdr.op = resume ? OP_RESUME : OP_DECODE;
     word.hdr.profile.n = len_t'($urandom_range(255, 16));
     word.hdr.profile.check = chk_t'($urandom_range(32, 2));
+    word.hdr.park = resume ? 1'(($urandom)) : (32'(slot) >= STREAM_SLOTS);
+    word.hdr.ctx = (32'(slot) >= STREAM_SLOTS) ? ctx_t'(32'(slot) - STREAM_SLOTS) : ctx_t'($urandom);
     word.slot = slot;
-    for (int j = 0; j < int'(CHK_MAX); j++) begin
-      word.synd[j] = sym_t'($urandom);
+    if (!resume) begin
+      for (int j = 0; j < int'(CHK_MAX); j++) begin
+        word.synd[j] = sym_t'($urandom);
+      end
     end
     return word;
+  endfunction
+
+  function automatic void arrive(soft_req_t word);
+    entry_s entry;
+    entry.slot  = int'(word.slot);
+    entry.queue = int'(word.hdr.queue_id);
+    entry.order = arrivals++;
+    waiting.push_back(entry);
   endfunction
 
   // Check the offered word, then move the reference with the handshakes of this edge
   task automatic step();
     int expect_index;
-    if (busy != (waiting.size() != 0) || out_valid != (waiting.size() != 0)) begin
-      fail($sformatf("valid %0d busy %0d with %0d words waiting", out_valid, busy, waiting.size()));
+    bit taken;
+    if (busy != (waiting.size() != 0) || (sort_valid || resume_valid) != (waiting.size() != 0)) begin
+      fail($sformatf("valid %0d/%0d busy %0d with %0d words waiting", sort_valid, resume_valid, busy,
+                     waiting.size()));
     end
-    if (in_valid && !in_ready) begin
+    if (sort_valid && resume_valid) begin
+      fail("word offered on both outputs");
+    end
+    if ((word_valid && !word_ready) || (res_valid && !res_ready)) begin
       fail("a word with its own slot is refused");
     end
-    if (out_valid) begin
+    if (sort_valid || resume_valid) begin
       expect_index = -1;
       if (offered >= 0) begin
         foreach (waiting[i]) begin
@@ -117,62 +148,105 @@ module tb_sort_queue
                        waiting[expect_index].queue));
       end else if (out_word != sent[waiting[expect_index].slot]) begin
         fail($sformatf("slot %0d payload changed in the queue", out_word.slot));
+      end else if (resume_valid != (out_word.hdr.op == OP_RESUME)) begin
+        fail($sformatf("slot %0d offered on the wrong output", out_word.slot));
       end
-      if (out_ready) begin
+      taken = resume_valid ? resume_ready : sort_ready;
+      if (taken) begin
         if (expect_index >= 0) begin
           slot_free[waiting[expect_index].slot] = 1'b1;
           waiting.delete(expect_index);
         end
         offered = -1;
         served++;
+        if (resume_valid) begin
+          served_resumes++;
+        end
         last_progress = cycle;
       end else begin
         offered = int'(out_word.slot);
       end
     end
-    if (in_valid && in_ready) begin
-      entry_s entry;
-      entry.slot  = int'(in_word.slot);
-      entry.queue = int'(in_word.hdr.queue_id);
-      entry.order = arrivals++;
-      waiting.push_back(entry);
+
+    // Both inputs in one cycle take the hard path's word as the older one
+    if (word_valid && word_ready) begin
+      arrive(word_in);
+    end
+    if (res_valid && res_ready) begin
+      arrive(res_in);
+    end
+    if (word_valid && res_valid) begin
+      both_pushed++;
+    end
+    if (waiting.size() > max_waiting) begin
+      max_waiting = waiting.size();
     end
   endtask
 
-  // Drive one new word into a free slot, and the ready, for the next edge
-  task automatic drive();
+  function automatic int pick_free(int first, int last);
     int free_slots[$];
-    for (int s = 0; s < int'(STREAM_SLOTS); s++) begin
+    for (int s = first; s <= last; s++) begin
       if (slot_free[s]) begin
         free_slots.push_back(s);
       end
     end
-    if (arrivals < WORDS && free_slots.size() != 0 && ($urandom % 100) < push_pct) begin
-      int slot;
-      slot = free_slots[$urandom%free_slots.size()];
-      slot_free[slot] = 1'b0;
-      sent[slot] = random_word(ws_slot_t'(slot));
-      in_valid <= 1'b1;
-      in_word <= sent[slot];
-    end else begin
-      in_valid <= 1'b0;
-      in_word  <= '0;
+    if (free_slots.size() == 0) begin
+      return -1;
     end
-    out_ready <= ($urandom % 100) < pop_pct;
+    return free_slots[$urandom%free_slots.size()];
+  endfunction
+
+  // Drive new words into free slots, and the readies, for the next edge
+  task automatic drive();
+    int slot;
+    slot = -1;
+    if (arrivals < WORDS && ($urandom % 100) < push_pct) begin
+      slot = pick_free(0, int'(WS_SLOTS) - 1);
+    end
+    if (slot >= 0) begin
+      slot_free[slot] = 1'b0;
+      sent[slot] = random_word(ws_slot_t'(slot), 1'b0);
+      word_valid <= 1'b1;
+      word_in <= sent[slot];
+    end else begin
+      word_valid <= 1'b0;
+      word_in <= '0;
+    end
+    slot = -1;
+    if (arrivals < WORDS && ($urandom % 100) < push_pct) begin
+      slot = pick_free(int'(STREAM_SLOTS), int'(WS_SLOTS) - 1);
+    end
+    if (slot >= 0) begin
+      slot_free[slot] = 1'b0;
+      sent[slot] = random_word(ws_slot_t'(slot), 1'b1);
+      res_valid <= 1'b1;
+      res_in <= sent[slot];
+    end else begin
+      res_valid <= 1'b0;
+      res_in <= '0;
+    end
+    sort_ready <= ($urandom % 100) < pop_pct;
+    resume_ready <= ($urandom % 100) < pop_pct;
   endtask
 
   initial begin
     done = 1'b0;
     mismatches = 0;
     rst_n = 1'b0;
-    in_valid = 1'b0;
-    in_word = '0;
-    out_ready = 1'b0;
+    word_valid = 1'b0;
+    word_in = '0;
+    res_valid = 1'b0;
+    res_in = '0;
+    sort_ready = 1'b0;
+    resume_ready = 1'b0;
     offered = -1;
     arrivals = 0;
     served = 0;
+    served_resumes = 0;
+    both_pushed = 0;
+    max_waiting = 0;
     cycle = 0;
-    for (int s = 0; s < int'(STREAM_SLOTS); s++) begin
+    for (int s = 0; s < int'(WS_SLOTS); s++) begin
       slot_free[s] = 1'b1;
     end
     wait (start);
@@ -193,9 +267,17 @@ module tb_sort_queue
         $fatal(1, "FAIL: [queue] no word served for %0d cycles", WATCHDOG_CYCLES);
       end
     end
-    in_valid  <= 1'b0;
-    out_ready <= 1'b0;
-    $display("tb_sort_queue: %0d words served in %0d cycles", served, cycle);
+    word_valid <= 1'b0;
+    res_valid <= 1'b0;
+    sort_ready <= 1'b0;
+    resume_ready <= 1'b0;
+    $display("tb_sort_queue: %0d words served in %0d cycles, %0d of them RESUMEs", served, cycle,
+             served_resumes);
+    $display("tb_sort_queue: %0d cycles with both inputs, at most %0d words waiting", both_pushed,
+             max_waiting);
+    if (served_resumes == 0 || both_pushed == 0 || max_waiting != int'(WS_SLOTS)) begin
+      fail("a queue case did not run: RESUMEs, both inputs at once, or every slot waiting");
+    end
     done = 1'b1;
   end
 

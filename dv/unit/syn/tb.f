@@ -1,0 +1,1 @@
+dv/unit/syn/tb_syn.sv

@@ -1,0 +1,633 @@
+// Resume tail and syndromes
+
+module bth_ctx_resume_build
+  import bth_pkg::*;
+  import bth_ctx_pkg::*;
+(
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_req_valid,
+    output logic                         o_req_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // A RESUME's syndromes are formed here, so the request carries none
+    input  soft_req_t                    i_req,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic          [ NUM_CTX-1:0] i_req_err,
+    output logic                         o_rd_valid,
+    input  logic                         i_rd_ready,
+    output ws_rd_req_t                   o_rd,
+    input  logic                         i_rd_rsp_valid,
+    input  ws_row_data_t                 i_rd_rsp_data,
+    output logic                         o_load_valid,
+    input  logic                         i_load_grant,
+    output record_addr_t                 o_load_addr,
+    input  record_row_t                  i_load_data,
+    output logic                         o_done,
+    input  logic                         i_release,
+    output job_hdr_t                     o_hdr,
+    output logic                         o_err,
+    output logic                         o_aborted,
+    output sym_t          [ CHK_MAX-1:0] o_synd,
+    output pos_t          [ CHK_MAX-1:0] o_tail,
+    output rel_t          [ CHK_MAX-1:0] o_tail_rel,
+    output rel_sum_t                     o_rel_sum,
+    output resume_lanes_t                o_lanes,
+    input  logic          [NUM_TAGS-1:0] i_abort_tags,
+    output logic                         o_busy
+);
+
+  import bth_gf_pkg::gf_mul;
+  import bth_gf_pkg::gf_alpha_pow;
+  import bth_gf_pkg::gf_exp_add;
+
+  localparam int unsigned ROW_COUNT_W = RECORD_ROW_IDX_W + 1;
+  localparam int unsigned BINS = REL_MAX + 1;
+  localparam int unsigned PROD_W = SYM_W + CHK_W;
+  localparam int unsigned LANE_W = $clog2(WS_ROW_SYMS);
+
+  typedef logic [ROW_COUNT_W-1:0] row_count_t;
+  typedef logic [CHK_IDX_W-1:0] idx_t;
+  typedef logic [LANE_W-1:0] lane_t;
+
+  typedef enum logic [1:0] {
+    ST_IDLE,
+    ST_RUN,
+    ST_DONE
+  } state_e;
+
+  // Exponent b*m modulo 255 of the scale at the first check position
+  function automatic sym_t exp_scale(sym_t root, chk_t steps);
+    logic [PROD_W-1:0] product;
+    logic [SYM_W:0] sum;
+    product = PROD_W'(root) * PROD_W'(steps);
+    sum = {1'b0, product[SYM_W-1:0]} + (SYM_W + 1)'(product[PROD_W-1:SYM_W]);
+    sum = {1'b0, sum[SYM_W-1:0]} + (SYM_W + 1)'(sum[SYM_W]);
+    return (sum[SYM_W-1:0] == sym_t'(FIELD_ORDER)) ? '0 : sum[SYM_W-1:0];
+  endfunction
+
+  // Lowest and highest set bit of a check-symbol mask
+  function automatic idx_t lowest_index(chk_mask_t mask);
+    idx_t index;
+    index = '0;
+    for (int i = CHK_MAX - 1; i >= 0; i--) begin
+      if (mask[i]) begin
+        index = idx_t'(i);
+      end
+    end
+    return index;
+  endfunction
+
+  function automatic idx_t highest_index(chk_mask_t mask);
+    idx_t index;
+    index = '0;
+    for (int i = 0; i < CHK_MAX; i++) begin
+      if (mask[i]) begin
+        index = idx_t'(i);
+      end
+    end
+    return index;
+  endfunction
+
+  // Resume job
+  state_e                                     state_r;
+  job_hdr_t                                   hdr_r;
+  logic                                       take;
+  pos_t                                       first_pos_r;
+  len_t                                       first_len;
+  chk_t                                       kept_r;
+  logic                                       err_r;
+  logic                                       aborted_r;
+  logic                                       abort_now;
+
+  // Rows of the slot that hold the new symbols
+  logic                                       rd_busy_r;
+  ws_slot_t                                   rd_slot_r;
+  ws_row_t                                    rd_row_r;
+  ws_row_t                                    rd_last_r;
+  ws_row_t                                    rsp_row_r;
+  logic            [CHK_MAX-1:0]              captured_r;
+  logic            [CHK_MAX-1:0]              sourced_r;
+  logic                                       all_captured;
+  logic                                       all_sourced;
+
+  // Record load
+  row_count_t                                 load_next_r;
+  logic                                       load_issue;
+  logic                                       load_rsp_r;
+  record_row_idx_t                            load_row_r;
+  logic                                       load_done;
+  record_t                                    load_place;
+  record_t                                    load_enable;
+  logic            [CHK_MAX-1:0]              keep;
+  sym_t            [CHK_MAX-1:0]              synd_saved_r;
+  rel_sum_t                                   rel_sum_saved_r;
+
+  // Walk over the check positions
+  logic                                       walking_r;
+  idx_t                                       walk_idx_r;
+  pos_t                                       walk_pos;
+  logic                                       walk_new;
+  logic                                       walk_held;
+  logic                                       walk_old_held;
+  logic                                       walk_last;
+  logic                                       walk_fire;
+  logic                                       upd_valid_r;
+  logic                                       upd_cyclic_r;
+  sym_t                                       upd_sym_r;
+  sym_t                                       exp_r;
+  sym_t                                       exp_step_r;
+  sym_t                                       scaled;
+  sym_t            [CHK_MAX-1:0]              horner_synd;
+
+  // New symbols by reliability, and the tail under construction
+  rel_t            [CHK_MAX-1:0]              new_rel_r;
+  logic            [CHK_MAX-1:0]              new_left_r;
+  logic            [   BINS-1:0][CHK_MAX-1:0] bin;
+  rel_sum_t                                   new_sum_r;
+  logic                                       extract;
+  rel_t                                       pick_rel;
+  idx_t                                       pick_idx;
+  chk_t                                       new_ptr_r;
+  chk_t                                       held_ptr_r;
+  pos_t            [CHK_MAX-1:0]              build_tail_r;
+  rel_t            [CHK_MAX-1:0]              build_rel_r;
+  pos_t            [CHK_MAX-1:0]              build_tail_nxt;
+  rel_t            [CHK_MAX-1:0]              build_rel_nxt;
+
+  // Lane of the last pass and value of every new symbol, and the lanes under construction
+  idx_t                                       old_lane_r;
+  idx_t            [CHK_MAX-1:0]              new_source_r;
+  sym_t            [CHK_MAX-1:0]              new_sym_r;
+  idx_t            [CHK_MAX-1:0]              build_source_r;
+  logic            [CHK_MAX-1:0]              build_arrived_r;
+  sym_t            [CHK_MAX-1:0]              build_value_r;
+  idx_t            [CHK_MAX-1:0]              build_source_nxt;
+  logic            [CHK_MAX-1:0]              build_arrived_nxt;
+  sym_t            [CHK_MAX-1:0]              build_value_nxt;
+
+  // Take a request when idle and hand the result back when released
+  assign o_req_ready = i_rst_n && (state_r == ST_IDLE);
+  assign take = i_req_valid && o_req_ready;
+  assign first_len = data_len(i_req.hdr.profile.n, i_req.hdr.profile.check);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= ST_IDLE;
+    end else begin
+      case (state_r)
+        ST_IDLE: begin
+          if (take) begin
+            state_r <= ST_RUN;
+          end
+        end
+        ST_RUN: begin
+          if (!walking_r && !upd_valid_r && load_done && all_captured && (new_left_r == '0)) begin
+            state_r <= ST_DONE;
+          end
+        end
+        ST_DONE: begin
+          if (i_release) begin
+            state_r <= ST_IDLE;
+          end
+        end
+        default: state_r <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // Latch the header with the tail split: kept entries, new symbols, then the held positions
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      hdr_r <= i_req.hdr;
+      first_pos_r <= pos_t'(first_len);
+      kept_r <= i_req.hdr.profile.check - mask_count(i_req.hdr.profile.punct | i_req.hdr.mask);
+      exp_step_r <= (i_req.hdr.profile.first_root == '0 || i_req.hdr.profile.first_root == '1) ?
+          '0 : sym_t'(FIELD_ORDER) - i_req.hdr.profile.first_root;
+    end
+  end
+
+  // Track the read error and aborts of the job
+  assign abort_now = i_abort_tags[hdr_r.tag];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_r <= 1'b0;
+      aborted_r <= 1'b0;
+    end else if (take) begin
+      err_r <= i_req_err[i_req.hdr.ctx];
+      aborted_r <= i_abort_tags[i_req.hdr.tag];
+    end else if (state_r != ST_IDLE) begin
+      aborted_r <= aborted_r || abort_now;
+    end
+  end
+
+  // Read the rows from the first to the last new position
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_busy_r <= 1'b0;
+    end else if (take) begin
+      rd_busy_r <= 1'b1;
+    end else if (i_rd_ready && (rd_row_r == rd_last_r)) begin
+      rd_busy_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      rd_slot_r <= i_req.slot;
+      rd_row_r  <= ws_row_t'((first_len + len_t'(lowest_index(i_req.hdr.mask))) >> LANE_W);
+      rd_last_r <= ws_row_t'((first_len + len_t'(highest_index(i_req.hdr.mask))) >> LANE_W);
+      rsp_row_r <= ws_row_t'((first_len + len_t'(lowest_index(i_req.hdr.mask))) >> LANE_W);
+    end else begin
+      if (o_rd_valid && i_rd_ready) begin
+        rd_row_r <= rd_row_r + ws_row_t'(1);
+      end
+      if (i_rd_rsp_valid) begin
+        rsp_row_r <= rsp_row_r + ws_row_t'(1);
+      end
+    end
+  end
+
+  assign o_rd_valid = rd_busy_r;
+  assign o_rd = '{slot: rd_slot_r, row: rd_row_r};
+
+  // Keep every new symbol and its reliability from its row
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      captured_r <= '0;
+    end else if (take) begin
+      captured_r <= '0;
+    end else if (i_rd_rsp_valid) begin
+      for (int i = 0; i < CHK_MAX; i++) begin
+        if (hdr_r.mask[i] && (ws_row_t'((first_pos_r + pos_t'(i)) >> LANE_W) == rsp_row_r)) begin
+          captured_r[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rd_rsp_valid) begin
+      for (int i = 0; i < CHK_MAX; i++) begin
+        if (hdr_r.mask[i] && (ws_row_t'((first_pos_r + pos_t'(i)) >> LANE_W) == rsp_row_r)) begin
+          new_sym_r[i] <= i_rd_rsp_data.sym[lane_t'(first_pos_r+pos_t'(i))];
+          new_rel_r[i] <= i_rd_rsp_data.rel[lane_t'(first_pos_r+pos_t'(i))];
+        end
+      end
+    end
+  end
+
+  assign all_captured = captured_r == hdr_r.mask;
+
+  // Read the record rows of the context
+  assign o_load_valid = (state_r == ST_RUN) && (load_next_r != row_count_t'(RECORD_ROWS));
+  assign load_issue   = o_load_valid && i_load_grant;
+  assign o_load_addr  = {hdr_r.ctx, record_row_idx_t'(load_next_r)};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_next_r <= '0;
+      load_rsp_r  <= 1'b0;
+    end else begin
+      load_rsp_r <= load_issue;
+      if (take) begin
+        load_next_r <= '0;
+      end else if (load_issue) begin
+        load_next_r <= load_next_r + row_count_t'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load_issue) begin
+      load_row_r <= record_row_idx_t'(load_next_r);
+    end
+  end
+
+  assign load_done = (load_next_r == row_count_t'(RECORD_ROWS)) && !load_rsp_r;
+  assign load_place = record_t'(RECORD_W'(record_padded_t'(i_load_data) <<
+      (32'(load_row_r) * RECORD_ROW_W)));
+  assign load_enable = record_t'(RECORD_W'(record_padded_t'({RECORD_ROW_W{1'b1}}) <<
+      (32'(load_row_r) * RECORD_ROW_W)));
+
+  always_ff @(posedge i_clk) begin
+    if (load_rsp_r) begin
+      synd_saved_r <= (synd_saved_r & ~load_enable.synd) | (load_place.synd & load_enable.synd);
+      rel_sum_saved_r <= (rel_sum_saved_r & ~load_enable.rel_sum) |
+          (load_place.rel_sum & load_enable.rel_sum);
+    end
+  end
+
+  // Step through positions k to n-1, waiting at every new one for its row
+  assign walk_pos = first_pos_r + pos_t'(walk_idx_r);
+  assign walk_new = hdr_r.mask[walk_idx_r];
+  assign walk_held = hdr_r.profile.punct[walk_idx_r];
+  assign walk_old_held = walk_new || walk_held;
+  assign walk_last = chk_t'(walk_idx_r) == hdr_r.profile.check - chk_t'(1);
+  assign walk_fire = walking_r && (!walk_new || captured_r[walk_idx_r]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walking_r   <= 1'b0;
+      upd_valid_r <= 1'b0;
+    end else begin
+      upd_valid_r <= walk_fire;
+      if (take) begin
+        walking_r <= 1'b1;
+      end else if (walk_fire && walk_last) begin
+        walking_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      walk_idx_r <= '0;
+    end else if (walk_fire) begin
+      walk_idx_r <= walk_idx_r + idx_t'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (walk_fire) begin
+      upd_cyclic_r <= !(hdr_r.profile.ext && (walk_pos == pos_t'(FIELD_ORDER)));
+      upd_sym_r <= walk_new ? new_sym_r[walk_idx_r] : '0;
+    end
+  end
+
+  // Scale by alpha^(b(n'-1-t)), so every lane multiplies by its constant alpha^j
+  assign scaled = gf_mul(upd_sym_r, gf_alpha_pow(exp_r));
+
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      exp_r <= exp_scale(
+          (i_req.hdr.profile.first_root == '1) ? '0 : i_req.hdr.profile.first_root,
+          i_req.hdr.profile.check - chk_t'(1) - chk_t'(i_req.hdr.profile.ext)
+      );
+    end else if (upd_valid_r && upd_cyclic_r) begin
+      exp_r <= gf_exp_add(exp_r, exp_step_r);
+    end
+  end
+
+  // Run the syndrome lanes of the new symbols, cleared at the request
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The merge register reads the lanes after the walk, so the next value goes unread here
+  sym_t [CHK_MAX-1:0] horner_nxt;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bth_synd_lanes u_synd_lanes (
+      .i_clk     (i_clk),
+      .i_clear   (take),
+      .i_update  (upd_valid_r),
+      .i_cyclic  (upd_cyclic_r),
+      .i_scaled  (scaled),
+      .i_symbol  (upd_sym_r),
+      .i_check   (hdr_r.profile.check),
+      .o_synd    (horner_synd),
+      .o_synd_nxt(horner_nxt)
+  );
+
+  // Name the lane of the last pass of every new symbol as the walk passes it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sourced_r <= '0;
+    end else if (take) begin
+      sourced_r <= '0;
+    end else if (walk_fire && walk_new) begin
+      sourced_r[walk_idx_r] <= 1'b1;
+    end
+  end
+
+  assign all_sourced = sourced_r == hdr_r.mask;
+
+  always_ff @(posedge i_clk) begin
+    if (walk_fire && walk_new) begin
+      new_source_r[walk_idx_r] <= old_lane_r;
+    end
+  end
+
+  // Count the lanes of the last pass's held positions, which sat last in increasing position
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      old_lane_r <=
+          idx_t'(i_req.hdr.profile.check - mask_count(i_req.hdr.profile.punct | i_req.hdr.mask));
+    end else if (walk_fire && walk_old_held) begin
+      old_lane_r <= old_lane_r + idx_t'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      new_sum_r <= '0;
+    end else if (walk_fire && walk_new) begin
+      new_sum_r <= new_sum_r + rel_sum_t'(new_rel_r[walk_idx_r]);
+    end
+  end
+
+  // Keep every new symbol until it is placed
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      new_left_r <= '0;
+    end else if (take) begin
+      new_left_r <= i_req.hdr.mask;
+    end else if (extract) begin
+      new_left_r[pick_idx] <= 1'b0;
+    end
+  end
+
+  // Place one new symbol a cycle once all have been passed: the most reliable, then the lowest
+  always_comb begin
+    for (int r = 0; r < BINS; r++) begin
+      for (int i = 0; i < CHK_MAX; i++) begin
+        bin[r][i] = new_left_r[i] && (new_rel_r[i] == rel_t'(r));
+      end
+    end
+  end
+
+  always_comb begin
+    pick_rel = '0;
+    for (int r = 0; r < BINS; r++) begin
+      if (bin[r] != '0) begin
+        pick_rel = rel_t'(r);
+      end
+    end
+  end
+
+  always_comb begin
+    pick_idx = '0;
+    for (int i = CHK_MAX - 1; i >= 0; i--) begin
+      if (bin[pick_rel][i]) begin
+        pick_idx = idx_t'(i);
+      end
+    end
+  end
+
+  assign extract = (state_r == ST_RUN) && all_captured && all_sourced && (new_left_r != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      new_ptr_r  <= i_req.hdr.profile.check - mask_count(i_req.hdr.profile.punct | i_req.hdr.mask);
+      held_ptr_r <= i_req.hdr.profile.check - mask_count(i_req.hdr.profile.punct);
+    end else begin
+      if (extract) begin
+        new_ptr_r <= new_ptr_r + chk_t'(1);
+      end
+      if (walk_fire && walk_held) begin
+        held_ptr_r <= held_ptr_r + chk_t'(1);
+      end
+    end
+  end
+
+  // Fill the tail from the record, the placed symbols and the held positions, which never
+  // write the same entry
+  always_comb begin
+    for (int e = 0; e < CHK_MAX; e++) begin
+      keep[e] = chk_t'(e) < kept_r;
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < CHK_MAX; e++) begin
+      build_tail_nxt[e] = build_tail_r[e];
+      build_rel_nxt[e]  = build_rel_r[e];
+      if (load_rsp_r && keep[e]) begin
+        build_tail_nxt[e] = (build_tail_r[e] & ~load_enable.tail[e]) |
+            (load_place.tail[e] & load_enable.tail[e]);
+        build_rel_nxt[e] = (build_rel_r[e] & ~load_enable.tail_rel[e]) |
+            (load_place.tail_rel[e] & load_enable.tail_rel[e]);
+      end
+      if (extract && (new_ptr_r == chk_t'(e))) begin
+        build_tail_nxt[e] = first_pos_r + pos_t'(pick_idx);
+        build_rel_nxt[e]  = pick_rel;
+      end
+      if (walk_fire && walk_held && (held_ptr_r == chk_t'(e))) begin
+        build_tail_nxt[e] = walk_pos;
+        build_rel_nxt[e]  = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      build_tail_r <= '0;
+      build_rel_r  <= '0;
+    end else begin
+      build_tail_r <= build_tail_nxt;
+      build_rel_r  <= build_rel_nxt;
+    end
+  end
+
+  // Name the source lane of every place, and the value of every placed symbol
+  always_comb begin
+    for (int e = 0; e < CHK_MAX; e++) begin
+      build_source_nxt[e]  = build_source_r[e];
+      build_arrived_nxt[e] = build_arrived_r[e];
+      build_value_nxt[e]   = build_value_r[e];
+      if (extract && (new_ptr_r == chk_t'(e))) begin
+        build_source_nxt[e]  = new_source_r[pick_idx];
+        build_arrived_nxt[e] = 1'b1;
+        build_value_nxt[e]   = new_sym_r[pick_idx];
+      end
+      if (walk_fire && walk_held && (held_ptr_r == chk_t'(e))) begin
+        build_source_nxt[e] = old_lane_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      for (int e = 0; e < CHK_MAX; e++) begin
+        build_source_r[e] <= idx_t'(e);
+      end
+      build_arrived_r <= '0;
+      build_value_r   <= '0;
+    end else begin
+      build_source_r  <= build_source_nxt;
+      build_arrived_r <= build_arrived_nxt;
+      build_value_r   <= build_value_nxt;
+    end
+  end
+
+  // Results of the finished job
+  assign o_done = state_r == ST_DONE;
+  assign o_hdr = hdr_r;
+  assign o_err = err_r;
+  assign o_aborted = aborted_r || abort_now;
+  assign o_synd = synd_saved_r ^ horner_synd;
+  assign o_tail = build_tail_r;
+  assign o_tail_rel = build_rel_r;
+  assign o_rel_sum = rel_sum_saved_r + new_sum_r;
+  assign o_lanes = '{source: build_source_r, arrived: build_arrived_r, value: build_value_r};
+  assign o_busy = (state_r != ST_IDLE) || rd_busy_r;
+
+`ifndef SYNTHESIS
+  property p_resume_request;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    take |-> ((i_req.hdr.op == OP_RESUME) && (i_req.hdr.mask != '0) &&
+        ((i_req.hdr.mask & i_req.hdr.profile.punct) == '0) &&
+        (((i_req.hdr.mask | i_req.hdr.profile.punct) >> i_req.hdr.profile.check) == '0) &&
+        (32'(i_req.slot) == STREAM_SLOTS + 32'(i_req.hdr.ctx)));
+  endproperty
+  a_resume_request :
+  assert property (p_resume_request);
+
+  property p_rows_in_job;
+    @(posedge i_clk) disable iff (!i_rst_n) i_rd_rsp_valid |-> ((state_r == ST_RUN) &&
+        (rsp_row_r <= rd_last_r));
+  endproperty
+  a_rows_in_job :
+  assert property (p_rows_in_job);
+
+  property p_read_stable;
+    @(posedge i_clk) disable iff (!i_rst_n) (o_rd_valid && !i_rd_ready) |=> (o_rd_valid && $stable(
+        o_rd
+    ));
+  endproperty
+  a_read_stable :
+  assert property (p_read_stable);
+
+  // The lanes take a clear with an update as the first update of a word, so the request must
+  // never meet a pending update
+  property p_clear_without_update;
+    @(posedge i_clk) disable iff (!i_rst_n) take |-> !upd_valid_r;
+  endproperty
+  a_clear_without_update :
+  assert property (p_clear_without_update);
+
+  // Every tail place is filled exactly when the job is done
+  property p_tail_complete;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    o_done |-> ((new_ptr_r == hdr_r.profile.check - mask_count(
+        hdr_r.profile.punct
+    )) && (held_ptr_r == hdr_r.profile.check) && all_captured && !rd_busy_r);
+  endproperty
+  a_tail_complete :
+  assert property (p_tail_complete);
+
+  property p_lanes_placed;
+    @(posedge i_clk) disable iff (!i_rst_n) o_done |-> (mask_count(
+        build_arrived_r
+    ) == mask_count(
+        hdr_r.mask
+    ));
+  endproperty
+  a_lanes_placed :
+  assert property (p_lanes_placed);
+
+  property p_extract_in_range;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    extract |-> (new_ptr_r < hdr_r.profile.check - mask_count(
+        hdr_r.profile.punct
+    ));
+  endproperty
+  a_extract_in_range :
+  assert property (p_extract_in_range);
+
+  property p_release_when_done;
+    @(posedge i_clk) disable iff (!i_rst_n) i_release |-> o_done;
+  endproperty
+  a_release_when_done :
+  assert property (p_release_when_done);
+`endif
+
+endmodule
