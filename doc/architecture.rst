@@ -80,8 +80,9 @@ Units
      - codeword stream
    * - bth_syn
      - syndromes at one symbol per cycle, erasures from held-back positions
-       and the erase threshold, erasure locator, zero-syndrome early exit
-     - syndrome record
+       and the erase threshold, erasure locator, zero-syndrome early exit,
+       the new symbols of a RESUME into its context's slot
+     - syndrome record, or a RESUME request to the soft queue
    * - bth_hdd
      - errors-and-erasures Berlekamp-Massey, Chien search and Forney at four
        or more positions per cycle, correction of the stored word
@@ -132,8 +133,8 @@ bth_cmdq prefetches up to two descriptors per queue, picks the next job by
 strict priority (queue 0 first), checks it, copies its profile, claims its
 context if it has one and gives it one of 16 tags. One queue holds at most 13
 tags, so the other queues can always get one. bth_dma takes the job and
-streams its input to bth_enc (ENCODE and RELEASE), to bth_syn and the word
-store (DECODE) or to the resume path (RESUME).
+streams its input to bth_enc (ENCODE and RELEASE) or to bth_syn and the word
+store (DECODE and RESUME).
 
 Jobs enter the datapath in issue order and leave it out of order, because a
 soft pass takes longer than a hard decode. Every issued job returns exactly
@@ -183,6 +184,15 @@ A failed word goes to the soft queue when its policy is soft on failure or
 the job may park, and otherwise completes FAILED. With policy soft always
 every word goes to the soft queue.
 
+A RESUME takes the same input stream. bth_syn writes each new symbol and its
+reliability into the context's slot at the position that the descriptor
+``MASK`` names, one beat a cycle, and forms no syndromes and no record for
+bth_hdd. When the last write has reached the word store, bth_syn offers the
+RESUME request (header and slot) to the soft queue. A read error of the
+RESUME is kept in a flag per context beside the request, because the request
+has no field for it, and bth_ctx_resume reads the flag when it takes the
+request. The input stream therefore never waits for the soft engine.
+
 
 Soft engine
 -----------
@@ -195,14 +205,20 @@ a queue.
 bth_hdd hands a word to the soft queue with its header, its word store slot
 and its syndromes, and keeps no outcome for it. The hand-off leaves from the
 output stage after the word's rows have drained, so no read of the slot is
-still in flight. The queue sits on the core clock and holds up to eight
-words, one for every stream slot. Words of jobs that may park sit in context
-slots, so more than eight words can wait. The queue then refuses the next
-one and bth_hdd's output stage stalls until the engine takes a word. This
-cannot deadlock, because the soft engine waits on nothing behind bth_hdd.
+still in flight. bth_syn hands over RESUME requests on a second input. The
+queue sits on the core clock and holds one entry for every word store slot
+(8 stream slots and 16 context slots), indexed by the slot. A slot holds at
+most one waiting word, so the queue never refuses one, and bth_hdd's output
+stage never waits for the soft engine. The hard decision of a RESUME relies
+on this, because bth_sel waits for that decision. Both inputs can push in
+the same cycle, and the word from bth_hdd then counts as the older one. The
+queue offers a RESUME to bth_ctx_resume and every other word to bth_sort,
+so a RESUME is never sorted again.
+
 bth_sort, bth_ctx_resume, bth_newt, bth_gmd and bth_sel run on the soft
-engine's clock, whose gate is enabled while the queue holds a word, while a
-RESUME is offered or held, while any of these units is busy and while
+engine's clock, whose gate is enabled while the queue holds a word (which
+covers a RESUME that is offered), while any of these units is busy or holds
+a request (bth_ctx_resume's hard decision request included) and while
 bth_sel or bth_ctx_resume still has an output, a slot free or a word store
 access pending. An aborted word still flows through bth_sort and bth_newt, whose
 times are bounded, and bth_gmd ends its pass at once.
@@ -330,13 +346,33 @@ status write is answered instead of freeing it.
 A RESUME claims its context by compare-and-set, and an expiry or a release
 in the same cycle wins. bth_cmdq gives the job the context's profile copy,
 with the positions still held back after this RESUME in place of the
-puncture mask. bth_ctx_resume adds the syndromes of the new check symbols to
-the recorded ones by a Horner run over the check positions and builds the
-tail: the recorded tail's received places, then the new symbols sorted among
-themselves, then the positions still held back. Only held-back positions
+puncture mask. bth_syn writes the new symbols into the context's slot (see
+Hard path), and the request waits in the soft queue like any failed word.
+The rows of a RESUME are partial, so the word store writes them through
+bth_ram_sp_masked with a write mask of the lanes the RESUME filled (the bit
+mask ``A_BM`` of the IHP SG13G2 macro). A read-modify-write would take the
+store's single port for two cycles a row and stall the input stream.
+
+bth_ctx_resume takes the request from the queue, and bth_ctx_resume_build
+does the work of the RESUME while bth_ctx_resume keeps the records, the
+merge with bth_sort's output and the outgoing registers. bth_ctx_resume_build
+reads the rows of the slot that hold new symbols on a word store reader port
+of its own, and loads the context's record. It adds the syndromes of the new
+symbols to the recorded ones by a Horner run from the first new position to
+the end of the word (the positions before it would leave the lanes at zero),
+and builds the tail: the recorded tail's received places, then the new
+symbols sorted among themselves, then the positions still held back. A pass
+over the check positions, four a cycle, places the held positions and names
+the lane of the last pass of every new symbol. Only held-back positions
 receive symbols, so the tail of a RESUME holds the same positions as the
-first pass's tail. The soft pass reads no tail symbol from the word store,
-so the new symbols are never written there.
+first pass's tail.
+
+For a RESUME whose profile copy has policy 0 or 1, bth_ctx_resume sends the
+hard decision request (``resume_hard_t``: header, slot, the positions still
+held back and the syndromes of the combined word, held positions as symbol
+0) in the same cycle that it loads the pass toward bth_newt, and never for
+a RESUME that it completes itself. A policy 2 RESUME sends none. The soft
+pass thus runs beside the hard decision.
 
 The request then continues the context's last pass instead of starting a new
 one. The last pass never processed its held-back lanes, so every value that
@@ -395,7 +431,8 @@ checks beat for beat.
 
 A RESUME with a read error, or one aborted before its request leaves
 bth_ctx_resume, completes from bth_ctx_resume with an outcome beat of its
-own. A pass that holds a context and is aborted leaves its banks partly
+own. Its new symbols are already in the slot by then, which does no harm
+because such a job frees its context. A pass that holds a context and is aborted leaves its banks partly
 written, which does no harm because an aborted job frees its context. The
 banks are not reset, because a context is free after reset and a RESUME can
 only name a context whose last pass wrote them.
@@ -404,9 +441,9 @@ only name a context whose last pass wrote them.
 Memories
 --------
 
-Every RAM sits behind bth_ram_sp or bth_ram_tp. Arrays of 4,096 bits or less
-are flops, and larger ones map to IHP SG13G2 SRAM macros in synthesis and to
-behavioral models in simulation.
+Every RAM sits behind bth_ram_sp, bth_ram_sp_masked or bth_ram_tp. Arrays of
+4,096 bits or less are flops, and larger ones map to IHP SG13G2 SRAM macros
+in synthesis and to behavioral models in simulation.
 
 .. list-table::
    :header-rows: 1
@@ -420,7 +457,8 @@ behavioral models in simulation.
    * - Word store
      - bth_ctx
      - 8 stream slots and 16 context slots of 256 symbols with reliabilities,
-       8 symbols a row, 768 rows of 96 bits
+       8 symbols a row, 768 rows of 96 bits, written with a bit mask so that
+       a RESUME writes only its own lanes
      - 72 kbit
      - three RM_IHPSG13_1P_1024x32 side by side
    * - Context records

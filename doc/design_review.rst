@@ -154,6 +154,22 @@ is listed in ``dv/known_failing.txt``.
      - The rule uses n' = min(n, 255) and position 255 is defined on its
        own.
      - top_n256 (passes)
+   * - 16
+     - The soft engine is in a pass and the soft queue holds words of queues
+       0 to 2. Queue 3 issues RESUMEs R1 and R2 of two contexts.
+       bth_ctx_resume holds R1 until bth_newt takes it, so R2's beats are
+       not taken, and queue 0's jobs behind R2 on the input stream wait for
+       every queued pass although stream slots are free.
+     - medium
+     - A RESUME's beats go down the decode stream. bth_syn writes the new
+       symbols into the context's slot at input rate, with a bit write mask
+       for the partial rows, and offers the request to the soft queue, which
+       holds one entry for every word store slot and never refuses a word.
+       bth_ctx_resume takes the request from the queue, reads the new
+       symbols back from the slot, and sends the hard decision request of a
+       policy 0 or 1 RESUME with its pass.
+     - top_resume_no_stall, top_resume_hard_first, top_resume_policies and
+       perf_resume; the syn, sort and ctxres unit tests (pass)
 
 A second review of the corrected plan found three more cases in the hard
 path, and the reference model found a fourth in the soft path.
@@ -265,9 +281,9 @@ specification and the algorithm model, and found these cases.
        words can wait for the soft engine, and the soft queue of eight
        entries fills.
      - medium
-     - The queue refuses the next word and bth_hdd's output stage waits. The
-       soft engine waits on nothing behind bth_hdd, so this cannot
-       deadlock.
+     - The queue refused the next word and bth_hdd's output stage waited.
+       Since finding 16 the queue holds one entry for every word store slot
+       and never refuses a word.
      - top_ctx_claims and top_ctx_all_parked
    * - J
      - A RESUME decided by a full pass over the combined word takes about as

@@ -205,7 +205,7 @@ module bth_ctx_resume
     end
   end
 
-  assign o_hard_valid = hard_valid_r;
+  assign o_hard_valid = i_rst_n && hard_valid_r;
   assign o_hard = hard_r;
 
   // Write the record of a context job row by row from the merge register, which holds still

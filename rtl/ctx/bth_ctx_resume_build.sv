@@ -44,10 +44,14 @@ module bth_ctx_resume_build
   localparam int unsigned BINS = REL_MAX + 1;
   localparam int unsigned PROD_W = SYM_W + CHK_W;
   localparam int unsigned LANE_W = $clog2(WS_ROW_SYMS);
+  localparam int unsigned GROUP = 4;
+  localparam int unsigned GROUPS = CHK_MAX / GROUP;
+  localparam int unsigned GROUP_W = $clog2(GROUPS);
 
   typedef logic [ROW_COUNT_W-1:0] row_count_t;
   typedef logic [CHK_IDX_W-1:0] idx_t;
   typedef logic [LANE_W-1:0] lane_t;
+  typedef logic [GROUP_W-1:0] group_t;
 
   typedef enum logic [1:0] {
     ST_IDLE,
@@ -106,9 +110,7 @@ module bth_ctx_resume_build
   ws_row_t                                    rd_last_r;
   ws_row_t                                    rsp_row_r;
   logic            [CHK_MAX-1:0]              captured_r;
-  logic            [CHK_MAX-1:0]              sourced_r;
   logic                                       all_captured;
-  logic                                       all_sourced;
 
   // Record load
   row_count_t                                 load_next_r;
@@ -127,8 +129,6 @@ module bth_ctx_resume_build
   idx_t                                       walk_idx_r;
   pos_t                                       walk_pos;
   logic                                       walk_new;
-  logic                                       walk_held;
-  logic                                       walk_old_held;
   logic                                       walk_last;
   logic                                       walk_fire;
   logic                                       upd_valid_r;
@@ -156,6 +156,16 @@ module bth_ctx_resume_build
 
   // Lane of the last pass and value of every new symbol, and the lanes under construction
   idx_t                                       old_lane_r;
+
+  // Pass over the check positions that places the held ones and names the old lanes
+  logic                                       placing_r;
+  group_t                                     group_r;
+  logic            [  GROUP-1:0]              group_new;
+  logic            [  GROUP-1:0]              group_held;
+  idx_t            [  GROUP-1:0]              group_source;
+  chk_t            [  GROUP-1:0]              group_entry;
+  idx_t                                       group_source_nxt;
+  chk_t                                       group_entry_nxt;
   idx_t            [CHK_MAX-1:0]              new_source_r;
   sym_t            [CHK_MAX-1:0]              new_sym_r;
   idx_t            [CHK_MAX-1:0]              build_source_r;
@@ -181,7 +191,8 @@ module bth_ctx_resume_build
           end
         end
         ST_RUN: begin
-          if (!walking_r && !upd_valid_r && load_done && all_captured && (new_left_r == '0)) begin
+          if (!walking_r && !upd_valid_r && !placing_r && load_done && all_captured &&
+              (new_left_r == '0)) begin
             state_r <= ST_DONE;
           end
         end
@@ -248,7 +259,7 @@ module bth_ctx_resume_build
     end
   end
 
-  assign o_rd_valid = rd_busy_r;
+  assign o_rd_valid = i_rst_n && rd_busy_r;
   assign o_rd = '{slot: rd_slot_r, row: rd_row_r};
 
   // Keep every new symbol and its reliability from its row
@@ -318,11 +329,10 @@ module bth_ctx_resume_build
     end
   end
 
-  // Step through positions k to n-1, waiting at every new one for its row
-  assign walk_pos = first_pos_r + pos_t'(walk_idx_r);
-  assign walk_new = hdr_r.mask[walk_idx_r];
-  assign walk_held = hdr_r.profile.punct[walk_idx_r];
-  assign walk_old_held = walk_new || walk_held;
+  // Run Horner from the first new position to n-1, waiting at every new one for its row. The
+  // lanes start at zero, as the positions before the first new one would leave them.
+  assign walk_pos  = first_pos_r + pos_t'(walk_idx_r);
+  assign walk_new  = hdr_r.mask[walk_idx_r];
   assign walk_last = chk_t'(walk_idx_r) == hdr_r.profile.check - chk_t'(1);
   assign walk_fire = walking_r && (!walk_new || captured_r[walk_idx_r]);
 
@@ -342,7 +352,7 @@ module bth_ctx_resume_build
 
   always_ff @(posedge i_clk) begin
     if (take) begin
-      walk_idx_r <= '0;
+      walk_idx_r <= lowest_index(i_req.hdr.mask);
     end else if (walk_fire) begin
       walk_idx_r <= walk_idx_r + idx_t'(1);
     end
@@ -362,7 +372,8 @@ module bth_ctx_resume_build
     if (take) begin
       exp_r <= exp_scale(
           (i_req.hdr.profile.first_root == '1) ? '0 : i_req.hdr.profile.first_root,
-          i_req.hdr.profile.check - chk_t'(1) - chk_t'(i_req.hdr.profile.ext)
+          i_req.hdr.profile.check - chk_t'(1) - chk_t'(i_req.hdr.profile.ext) - chk_t'(lowest_index(
+              i_req.hdr.mask))
       );
     end else if (upd_valid_r && upd_cyclic_r) begin
       exp_r <= gf_exp_add(exp_r, exp_step_r);
@@ -387,40 +398,65 @@ module bth_ctx_resume_build
       .o_synd_nxt(horner_nxt)
   );
 
-  // Name the lane of the last pass of every new symbol as the walk passes it
+  // Pass the check positions four a cycle. Every position held back before this RESUME had a
+  // lane of the last pass, after the kept ones in increasing position, and every position
+  // still held back takes the next held place of the tail.
+  always_comb begin
+    idx_t source;
+    chk_t entry;
+    source = old_lane_r;
+    entry  = held_ptr_r;
+    for (int j = 0; j < GROUP; j++) begin
+      group_new[j] = hdr_r.mask[idx_t'(32'(group_r)*GROUP+j)];
+      group_held[j] = hdr_r.profile.punct[idx_t'(32'(group_r)*GROUP+j)];
+      group_source[j] = source;
+      group_entry[j] = entry;
+      source = source + idx_t'(group_new[j] || group_held[j]);
+      entry = entry + chk_t'(group_held[j]);
+    end
+    group_source_nxt = source;
+    group_entry_nxt  = entry;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sourced_r <= '0;
+      placing_r <= 1'b0;
     end else if (take) begin
-      sourced_r <= '0;
-    end else if (walk_fire && walk_new) begin
-      sourced_r[walk_idx_r] <= 1'b1;
+      placing_r <= 1'b1;
+    end else if (group_r == group_t'(GROUPS - 1)) begin
+      placing_r <= 1'b0;
     end
   end
 
-  assign all_sourced = sourced_r == hdr_r.mask;
-
-  always_ff @(posedge i_clk) begin
-    if (walk_fire && walk_new) begin
-      new_source_r[walk_idx_r] <= old_lane_r;
-    end
-  end
-
-  // Count the lanes of the last pass's held positions, which sat last in increasing position
   always_ff @(posedge i_clk) begin
     if (take) begin
-      old_lane_r <=
-          idx_t'(i_req.hdr.profile.check - mask_count(i_req.hdr.profile.punct | i_req.hdr.mask));
-    end else if (walk_fire && walk_old_held) begin
-      old_lane_r <= old_lane_r + idx_t'(1);
+      group_r <= '0;
+      old_lane_r <= idx_t'(i_req.hdr.profile.check - mask_count(
+          i_req.hdr.profile.punct | i_req.hdr.mask
+      ));
+      held_ptr_r <= i_req.hdr.profile.check - mask_count(i_req.hdr.profile.punct);
+    end else if (placing_r) begin
+      group_r <= group_r + group_t'(1);
+      old_lane_r <= group_source_nxt;
+      held_ptr_r <= group_entry_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (placing_r) begin
+      for (int j = 0; j < GROUP; j++) begin
+        if (group_new[j]) begin
+          new_source_r[idx_t'(32'(group_r)*GROUP+j)] <= group_source[j];
+        end
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (take) begin
       new_sum_r <= '0;
-    end else if (walk_fire && walk_new) begin
-      new_sum_r <= new_sum_r + rel_sum_t'(new_rel_r[walk_idx_r]);
+    end else if (extract) begin
+      new_sum_r <= new_sum_r + rel_sum_t'(pick_rel);
     end
   end
 
@@ -462,19 +498,13 @@ module bth_ctx_resume_build
     end
   end
 
-  assign extract = (state_r == ST_RUN) && all_captured && all_sourced && (new_left_r != '0);
+  assign extract = (state_r == ST_RUN) && all_captured && !placing_r && (new_left_r != '0);
 
   always_ff @(posedge i_clk) begin
     if (take) begin
-      new_ptr_r  <= i_req.hdr.profile.check - mask_count(i_req.hdr.profile.punct | i_req.hdr.mask);
-      held_ptr_r <= i_req.hdr.profile.check - mask_count(i_req.hdr.profile.punct);
-    end else begin
-      if (extract) begin
-        new_ptr_r <= new_ptr_r + chk_t'(1);
-      end
-      if (walk_fire && walk_held) begin
-        held_ptr_r <= held_ptr_r + chk_t'(1);
-      end
+      new_ptr_r <= i_req.hdr.profile.check - mask_count(i_req.hdr.profile.punct | i_req.hdr.mask);
+    end else if (extract) begin
+      new_ptr_r <= new_ptr_r + chk_t'(1);
     end
   end
 
@@ -500,9 +530,11 @@ module bth_ctx_resume_build
         build_tail_nxt[e] = first_pos_r + pos_t'(pick_idx);
         build_rel_nxt[e]  = pick_rel;
       end
-      if (walk_fire && walk_held && (held_ptr_r == chk_t'(e))) begin
-        build_tail_nxt[e] = walk_pos;
-        build_rel_nxt[e]  = '0;
+      for (int j = 0; j < GROUP; j++) begin
+        if (placing_r && group_held[j] && (group_entry[j] == chk_t'(e))) begin
+          build_tail_nxt[e] = first_pos_r + pos_t'(32'(group_r) * GROUP + j);
+          build_rel_nxt[e]  = '0;
+        end
       end
     end
   end
@@ -528,8 +560,10 @@ module bth_ctx_resume_build
         build_arrived_nxt[e] = 1'b1;
         build_value_nxt[e]   = new_sym_r[pick_idx];
       end
-      if (walk_fire && walk_held && (held_ptr_r == chk_t'(e))) begin
-        build_source_nxt[e] = old_lane_r;
+      for (int j = 0; j < GROUP; j++) begin
+        if (placing_r && group_held[j] && (group_entry[j] == chk_t'(e))) begin
+          build_source_nxt[e] = group_source[j];
+        end
       end
     end
   end

@@ -387,7 +387,7 @@ module tb_ctxres;
         if (32'(rd.slot) < STREAM_SLOTS || 32'(rd.slot) >= WS_SLOTS) begin
           fail($sformatf("read of slot %0d", rd.slot));
         end
-        rows_read++;
+        rows_read <= rows_read + 1;
       end
       rd_pipe_valid[0] <= rd_valid && rd_ready;
       rd_pipe[0] <= rd;

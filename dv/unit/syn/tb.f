@@ -1,1 +1,2 @@
+dv/unit/syn/tb_syn.vlt
 dv/unit/syn/tb_syn.sv

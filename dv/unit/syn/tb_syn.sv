@@ -27,7 +27,10 @@ module tb_syn;
   ws_wr_t wr;
   logic rec_valid;
   logic rec_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the header of a record is checked here, the syndromes in the hard path testbench
   synd_rec_t rec;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic res_valid;
   logic res_ready;
   soft_req_t res;
@@ -180,7 +183,6 @@ module tb_syn;
     job_hdr_t hdr;
     int k;
     int count;
-    int sent;
     int first_bad;
     int positions[$];
     ws_wr_t expect_wr;
@@ -189,7 +191,7 @@ module tb_syn;
     hdr.park = 1'b0;
     hdr.mask = random_mask(int'(hdr.profile.check));
     if (hdr.mask == '0) begin
-      hdr.mask[$urandom%hdr.profile.check] = 1'b1;
+      hdr.mask[$urandom%int'(hdr.profile.check)] = 1'b1;
     end
     hdr.profile.punct = random_mask(int'(hdr.profile.check)) & ~hdr.mask;
     k = int'(hdr.profile.n) - int'(hdr.profile.check);
@@ -201,7 +203,6 @@ module tb_syn;
     count = positions.size();
     first_bad = ($urandom % 8 == 0) ? int'($urandom % count) : count;
     beats.push_back(in_hdr_beat(hdr));
-    sent = 0;
     err = 1'b0;
     foreach (positions[j]) begin
       expect_wr = '0;
@@ -277,7 +278,7 @@ module tb_syn;
           expect_wr = wr_expect.pop_front();
           if (expect_wr.slot == ALLOCATED) begin
             if (expect_wr.pos == '0) begin
-              if (allocations == 0 || alloc_given.size() != 0) begin
+              if (alloc_given.size() == 0) begin
                 fail("stream slot written before its allocation");
               end else begin
                 alloc_current = alloc_given.pop_front();
@@ -409,8 +410,8 @@ module tb_syn;
     gap_pct = 5;
     run_phase("stalled outputs", 150, 70);
 
-    if (alloc_given.size() == 0) begin
-      fail("no stream slot was allocated");
+    if (allocations == 0 || alloc_given.size() != 0) begin
+      fail("no stream slot was allocated, or one was never written");
     end
     $display("tb_syn: %0d DECODEs, %0d RESUMEs, %0d writes (%0d partial), %0d records",
              decodes, resumes, writes_checked, partial_checked, records_checked);
