@@ -168,8 +168,9 @@ is listed in ``dv/known_failing.txt``.
        bth_ctx_resume takes the request from the queue, reads the new
        symbols back from the slot, and sends the hard decision request of a
        policy 0 or 1 RESUME with its pass.
-     - top_resume_no_stall, top_resume_hard_first, top_resume_policies and
-       perf_resume; the syn, sort and ctxres unit tests (pass)
+     - perf_resume (passes, 259 and 266 cycles), the syn, sort, ctx and
+       ctxres unit tests (pass); top_resume_no_stall, top_resume_hard_first
+       and top_resume_policies (not yet run)
 
 A second review of the corrected plan found three more cases in the hard
 path, and the reference model found a fourth in the soft path.
@@ -296,7 +297,7 @@ specification and the algorithm model, and found these cases.
        and bth_sel scores the old candidates from saved head parts. bth_sel
        also writes a word-store row a beat, so the first 16-beat burst is
        ready about 20 cycles after the decision instead of 124.
-     - perf_resume (passes, 247 and 254 cycles against 300)
+     - perf_resume (passes, 259 and 266 cycles against 300 since finding 16)
    * - K
      - The body rows keep only their values after the whole script, so an
        old attempt with head roots that wins after a RESUME has lost its

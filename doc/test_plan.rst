@@ -97,7 +97,8 @@ under ``dv/unit``.
        per queue, abort, descriptor read errors, status write errors with
        drain and restart, records already sent when an error returns.
    * - unit_dma
-     - bth_dma with the AXI memory model. Unaligned buffers, 4 KB splits,
+     - bth_dma with the AXI memory model. DECODE and RESUME input on the
+       decode stream. Unaligned buffers, 4 KB splits,
        8 reads outstanding, ``o_rready`` high with a stalled datapath, write
        completion after the last response, error folding. The soft engine's
        port sends beats of one to eight symbols, with every count, beats
@@ -108,6 +109,18 @@ under ``dv/unit``.
      - bth_syn and bth_hdd from model vectors. Random errors and erasures
        inside and outside the radius, the three cases of the second review,
        n = 256 with the extension in error.
+   * - unit_syn
+     - bth_syn's word store writes and RESUME requests. DECODE and RESUME
+       jobs of random codes and masks, every write's slot, position, flags
+       and row end against the job, the RESUME request only after its last
+       write, the read error flag of every context, and at full rate no
+       RESUME beat may wait.
+   * - unit_sort
+     - bth_sort's tail order against the model, and beside it the soft
+       queue: words of the hard path and RESUME requests on both inputs,
+       in the same cycle as well, every slot waiting at once, priority and
+       age order, a RESUME offered only to bth_ctx_resume, and no word ever
+       refused.
    * - unit_newt
      - bth_newt starting values against the model's erasure decoder. Chains
        of a DECODE with ``PARK`` and its RESUMEs, with other passes between,
@@ -119,7 +132,11 @@ under ``dv/unit``.
    * - unit_ctxres
      - bth_ctx_resume against a model built on galois: the merged
        syndromes, the RESUME tail order, the source lane and new symbol of
-       every lane, read errors and aborts
+       every lane, read errors and aborts. The new symbols are read from a
+       word store model whose other positions hold junk, the read error
+       comes by context with every other context's flag inverted, and a
+       policy 0 or 1 RESUME must send exactly one hard decision request, with
+       the merged syndromes and the held positions, no later than its pass.
    * - unit_gmd
      - bth_gmd candidate values at every checkpoint against the model for
        random tails and long runs of zero discrepancy. Chains of a DECODE
@@ -150,7 +167,8 @@ under ``dv/unit``.
        beat and within 110 to the last data beat.
    * - unit_ctx
      - bth_ctx claims, compare-and-set, expiry and release in random cycles
-       against a scoreboard of owners
+       against a scoreboard of owners, and word store rows against a model,
+       including the partial rows of a RESUME over a context word
 
 
 Top-level tests

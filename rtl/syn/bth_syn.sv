@@ -112,6 +112,7 @@ module bth_syn
   logic                       rec_full_r;
   synd_rec_t                  rec_r;
   logic      [           1:0] last_pending_r;
+  logic      [           1:0] res_pending_r;
 
   // Write FIFO
   logic                       wr_push_ready;
@@ -137,6 +138,8 @@ module bth_syn
   logic                       park_hdr;
   logic                       wr_last_push;
   logic                       wr_last_pop;
+  logic                       res_last_push;
+  logic                       res_last_pop;
   logic                       ctx_hdr;
   logic                       take_held;
   logic                       word_last;
@@ -356,11 +359,13 @@ module bth_syn
       .o_count     (wr_count)
   );
 
-  assign o_wr_valid   = i_rst_n && wr_pop_valid;
+  assign o_wr_valid = i_rst_n && wr_pop_valid;
 
   // Track last writes still queued so the record waits for them
-  assign wr_last_push = fire && word_last;
-  assign wr_last_pop  = o_wr_valid && i_wr_ready && o_wr.last;
+  assign wr_last_push = fire && last_pos && !resume_r;
+  assign wr_last_pop = o_wr_valid && i_wr_ready && o_wr.last && !o_wr.partial;
+  assign res_last_push = fire && res_last && resume_r;
+  assign res_last_pop = o_wr_valid && i_wr_ready && o_wr.last && o_wr.partial;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -369,6 +374,17 @@ module bth_syn
       last_pending_r <= last_pending_r + 2'd1;
     end else if (wr_last_pop && !wr_last_push) begin
       last_pending_r <= last_pending_r - 2'd1;
+    end
+  end
+
+  // Count a RESUME's last write apart, so that neither register's valid drops while it waits
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      res_pending_r <= '0;
+    end else if (res_last_push && !res_last_pop) begin
+      res_pending_r <= res_pending_r + 2'd1;
+    end else if (res_last_pop && !res_last_push) begin
+      res_pending_r <= res_pending_r - 2'd1;
     end
   end
 
@@ -436,7 +452,7 @@ module bth_syn
     end
   end
 
-  assign o_res_valid = i_rst_n && res_full_r && (last_pending_r == '0);
+  assign o_res_valid = i_rst_n && res_full_r && (res_pending_r == '0);
   assign o_res = res_req_r;
   assign o_res_err = res_ctx_err_r;
 
@@ -539,7 +555,7 @@ module bth_syn
   assert property (p_exponent_free_at_start);
 
   property p_last_pending_bounded;
-    @(posedge i_clk) disable iff (!i_rst_n) last_pending_r <= 2'd1;
+    @(posedge i_clk) disable iff (!i_rst_n) (last_pending_r <= 2'd1) && (res_pending_r <= 2'd1);
   endproperty
   a_last_pending_bounded :
   assert property (p_last_pending_bounded);

@@ -424,6 +424,9 @@ module tb_hdd;
         if (wr.last != (pos == words[index].n - 1)) begin
           fail($sformatf("last flag wrong at position %0d", pos));
         end
+        if (wr.partial || wr.row_last != (wr.last || pos % 8 == 7)) begin
+          fail($sformatf("row flags wrong at position %0d", pos));
+        end
         slot_sym[slot][pos] = wr.sym;
         slot_rel[slot][pos] = 8'(wr.rel);
         slot_written[slot]++;

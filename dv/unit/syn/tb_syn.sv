@@ -109,6 +109,23 @@ module tb_syn;
     return mask;
   endfunction
 
+  // A context holds one job at a time, so no new job names a context whose RESUME request is
+  // still expected
+  function automatic ctx_t free_ctx();
+    ctx_t ctx;
+    bit busy_ctx;
+    do begin
+      ctx = ctx_t'($urandom);
+      busy_ctx = 1'b0;
+      foreach (res_expect[i]) begin
+        if (res_expect[i].hdr.ctx == ctx) begin
+          busy_ctx = 1'b1;
+        end
+      end
+    end while (busy_ctx);
+    return ctx;
+  endfunction
+
   function automatic job_hdr_t random_hdr(op_e op);
     job_hdr_t hdr;
     int n;
@@ -128,7 +145,7 @@ module tb_syn;
     hdr.profile.first_root = sym_t'($urandom);
     hdr.profile.policy = policy_e'($urandom % 3);
     hdr.profile.erase_thresh = rel_t'($urandom);
-    hdr.ctx = ctx_t'($urandom);
+    hdr.ctx = free_ctx();
     hdr.park = 1'($urandom);
     return hdr;
   endfunction
@@ -356,7 +373,7 @@ module tb_syn;
       end else begin
         add_decode();
       end
-      while (beats.size() > 600) begin
+      while (beats.size() > 600 || res_expect.size() >= int'(NUM_CTX) / 2) begin
         @(negedge clk);
       end
     end

@@ -122,14 +122,14 @@ for the last three. A row whose line an edit moves follows its line.
 | Hard-path throughput, 200 back-to-back RS(255,223), 40-cycle memory | >= 0.95 symbols per cycle | 0.985 symbols per cycle | `make perf-hard` |
 | Soft decision, worst-case RS(255,223), soft engine idle, last read beat to first AWVALID | <= 1,200 cycles | 808 cycles at most over eight words of five profiles, interleaved | `make perf-soft` |
 | Queued soft decision, one pass ahead | <= 2,400 cycles | 997 cycles (910 for a pair of two profiles) | `make perf-soft` |
-| Resume with 8 more check symbols of RS(255,223), soft engine idle, last read beat to first AWVALID | <= 300 cycles | 247 and 254 cycles | `make perf-resume` |
+| Resume with 8 more check symbols of RS(255,223), soft engine idle, last read beat to first AWVALID | <= 300 cycles | 259 and 266 cycles, RESUMEs decided by the soft path (policy 1, no hard decision in this build) | `make perf-resume` |
 | Flop toggles per symbol, 200 error-free RS(255,223) words against the same count at Es/N0 = 5.0 dB with policy 2 | <= 20% | 18.3% at seed 1 (222.5 against 1,213.1 per symbol), 19.0% at seed 2, 19.2% at seed 3; 69.9% against policy 2 on error-free words | `make perf-toggle` |
 | Soft pass of `bth_gmd` alone, worst-case RS(255,223) | part of the 1,200-cycle budget | 322 cycles from tail record to last body row | `make test-gmd` |
 | Selection alone, worst-case RS(255,223), end of pass to first and last data beat | part of the 1,200-cycle budget | at most 57 and 84 cycles | `make test-sel` |
 | Starting values of a RESUME from the context bank, d-1 = 32 and 8 symbols | part of the resume latency | 9 cycles | `make test-newt` |
 | Body rows of a RESUME of RS(255,223) with 8 extra steps, from the end of the tail row | part of the resume latency | 49 cycles | `make test-gmd` |
 | Output beats of 8 symbols taken by the packer, no backpressure | one a cycle | 1.000 cycles a beat | `make test-dma` |
-| Resume request from the last RESUME data beat, d-1 = 32 and 8 symbols | part of the resume latency | 11 to 28 cycles | `make test-ctxres` |
+| Resume pass from the RESUME request, d-1 = 32 and 8 symbols anywhere in the check positions | part of the resume latency | 36 to 41 cycles | `make test-ctxres` |
 | Line and branch coverage of the RTL, after the listed exclusions, and the test plan's 37 cover points | >= 90% each, every point hit | lines 99.2% (3,425 of 3,453), branches 99.2% (1,354 of 1,365), 37 of 37 points hit | `make coverage` |
 | Synthesis of `bth_top` at 64 MHz, slow corner (1.08 V, 125 C), before placement | no negative setup slack | +4.188 ns worst setup slack, 457,193 cells, 36 SRAM macros | `make synth` |
 
@@ -159,9 +159,14 @@ for the last three. A row whose line an edit moves follows its line.
   distance. The tests check every attempt's candidate against reedsolo and
   the decision against the model. A reference-model test of the stronger
   claim runs as an expected failure.
-- Words of jobs that may park sit in context slots, so more than eight words
-  can wait for the soft engine. The soft queue then refuses a word, and
-  `bth_hdd` waits until the engine takes one.
+- The soft queue holds one entry for every word store slot (24), each with
+  the word's header and syndromes in flops, about 9,800 flops against 3,100
+  for the eight entries before. A RESUME's entry carries no syndromes, which
+  `bth_ctx_resume` forms later, so most of the context entries' flops hold
+  the syndromes of DECODE words with `PARK`.
+- A RESUME's Horner run starts at its first new position, so a RESUME whose
+  MASK names the first check position takes 32 steps before its pass leaves
+  `bth_ctx_resume`, against 8 for the last 8 positions of RS(255,223).
 - The cover point of a failed syndrome check in `bth_sel`
   (`cov_soft_retry`) is hit only by the unit bench's tampered vectors. A
   search of the algorithm model over 9,260 words found no candidate that
