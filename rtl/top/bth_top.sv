@@ -219,7 +219,7 @@ module bth_top
   logic                              sort_req_ready;
   logic                              resume_req_valid;
   logic                              resume_req_ready;
-  soft_req_t                         sort_req;
+  soft_req_t                         queue_head;
   logic                              resume_hard_valid;
   logic                              resume_hard_ready;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -556,7 +556,7 @@ module bth_top
       .i_sort_ready  (sort_req_ready),
       .o_resume_valid(resume_req_valid),
       .i_resume_ready(resume_req_ready),
-      .o_out         (sort_req),
+      .o_out         (queue_head),
       .o_busy        (soft_queue_busy)
   );
 
@@ -566,7 +566,7 @@ module bth_top
       .i_rst_n       (i_rst_n),
       .i_req_valid   (sort_req_valid),
       .o_req_ready   (sort_req_ready),
-      .i_req         (sort_req),
+      .i_req         (queue_head),
       .o_rd_valid    (ws_rd_valid[READER_SORT]),
       .i_rd_ready    (ws_rd_ready[READER_SORT]),
       .o_rd          (ws_rd[READER_SORT]),
@@ -588,7 +588,7 @@ module bth_top
       .i_rst_n          (i_rst_n),
       .i_req_valid      (resume_req_valid),
       .o_req_ready      (resume_req_ready),
-      .i_req            (sort_req),
+      .i_req            (queue_head),
       .i_req_err        (syn_res_err),
       .o_rd_valid       (ws_rd_valid[READER_RESUME]),
       .i_rd_ready       (ws_rd_ready[READER_RESUME]),
