@@ -431,11 +431,12 @@ checks beat for beat.
 
 A RESUME with a read error, or one aborted before its request leaves
 bth_ctx_resume, completes from bth_ctx_resume with an outcome beat of its
-own. Its new symbols are already in the slot by then, which does no harm
-because such a job frees its context. A pass that holds a context and is aborted leaves its banks partly
-written, which does no harm because an aborted job frees its context. The
-banks are not reset, because a context is free after reset and a RESUME can
-only name a context whose last pass wrote them.
+own. Its new symbols are already in the slot by then, but the job frees its
+context, so they are never read. A pass that holds a context and is aborted
+leaves its banks partly written, which does no harm because an aborted job
+frees its context. The banks are not reset, because a context is
+free after reset and a RESUME can only name a context whose last pass wrote
+them.
 
 
 Memories
