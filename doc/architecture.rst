@@ -370,9 +370,13 @@ first pass's tail.
 For a RESUME whose profile copy has policy 0 or 1, bth_ctx_resume sends the
 hard decision request (``resume_hard_t``: header, slot, the positions still
 held back and the syndromes of the combined word, held positions as symbol
-0) in the same cycle that it loads the pass toward bth_newt, and never for
-a RESUME that it completes itself. A policy 2 RESUME sends none. The soft
-pass thus runs beside the hard decision.
+0) as soon as the syndromes are formed, which is before its pass leaves. The
+record rows are loaded from the top, where the syndromes sit, so the request
+does not wait for the whole record. A RESUME that has sent its request always
+goes on to bth_newt, even when it is aborted, because bth_sel waits for the
+verdict of its pass. A RESUME that bth_ctx_resume completes itself sends
+none, and so does a policy 2 RESUME. The soft pass thus runs beside the hard
+decision.
 
 The request then continues the context's last pass instead of starting a new
 one. The last pass never processed its held-back lanes, so every value that

@@ -60,7 +60,8 @@ module bth_ctx_resume
   logic                          hard_valid_r;
   resume_hard_t                  hard_r;
   logic                          hard_needed;
-  logic                          hard_free;
+  logic                          hard_load;
+  logic                          hard_sent_r;
 
   // Capture of the record after a context job leaves
   logic                          capture_r;
@@ -78,6 +79,7 @@ module bth_ctx_resume
   logic                          build_load_valid;
   logic                          build_load_grant;
   record_addr_t                  build_load_addr;
+  logic                          build_synd_valid;
   logic                          build_done;
   job_hdr_t                      build_hdr;
   logic                          build_err;
@@ -112,6 +114,7 @@ module bth_ctx_resume
       .i_load_grant  (build_load_grant),
       .o_load_addr   (build_load_addr),
       .i_load_data   (ram_rdata),
+      .o_synd_valid  (build_synd_valid),
       .o_done        (build_done),
       .i_release     (load_resume || load_outcome),
       .o_hdr         (build_hdr),
@@ -126,16 +129,29 @@ module bth_ctx_resume
       .o_busy        (build_busy)
   );
 
-  // Serve a finished resume ahead of the sort, and only into an empty register. A RESUME that
-  // the hard path also decides leaves together with its hard request.
-  assign give_up = build_err || build_aborted;
-  assign resume_wait = build_done && !give_up;
-  assign load_outcome = build_done && give_up && !out_valid_r;
+  // Ask for the hard decision as soon as the syndromes of the combined word are formed. From
+  // then on the RESUME must reach bth_sel even when it is aborted, because bth_sel waits for the
+  // verdict of every such pass, so only a RESUME without a hard request can give up here.
   assign hard_needed = build_hdr.profile.policy != POLICY_SOFT_ALWAYS;
-  assign hard_free = !hard_valid_r || !hard_needed;
+  assign give_up = (build_err || build_aborted) && !hard_sent_r;
+  assign hard_load = build_synd_valid && hard_needed && !hard_sent_r && !give_up && !hard_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hard_sent_r <= 1'b0;
+    end else if (load_resume || load_outcome) begin
+      hard_sent_r <= 1'b0;
+    end else if (hard_load) begin
+      hard_sent_r <= 1'b1;
+    end
+  end
+
+  // Serve a finished resume ahead of the sort, and only into an empty register
+  assign resume_wait = build_done && !give_up && (hard_sent_r || !hard_needed);
+  assign load_outcome = build_done && give_up && !out_valid_r;
 
   assign merge_free = !tail_valid_r && !capture_r;
-  assign load_resume = merge_free && resume_wait && hard_free;
+  assign load_resume = merge_free && resume_wait;
   assign o_sort_ready = i_rst_n && merge_free && !resume_wait;
   assign load_sort = o_sort_ready && i_sort_valid;
   assign tail_fire = tail_valid_r && i_tail_ready;
@@ -187,7 +203,7 @@ module bth_ctx_resume
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       hard_valid_r <= 1'b0;
-    end else if (load_resume && hard_needed) begin
+    end else if (hard_load) begin
       hard_valid_r <= 1'b1;
     end else if (i_hard_ready) begin
       hard_valid_r <= 1'b0;
@@ -195,7 +211,7 @@ module bth_ctx_resume
   end
 
   always_ff @(posedge i_clk) begin
-    if (load_resume && hard_needed) begin
+    if (hard_load) begin
       hard_r <= '{
           hdr: build_hdr,
           slot: ws_slot_t'(STREAM_SLOTS) + ws_slot_t'(build_hdr.ctx),
@@ -370,21 +386,22 @@ module bth_ctx_resume
   a_no_request_after_failure :
   assert property (p_no_request_after_failure);
 
-  // The hard request goes out with its pass, never for a policy 2 RESUME or a failed one
-  property p_hard_with_pass;
-    @(posedge i_clk) disable iff (!i_rst_n)
-    (load_resume && hard_needed) |=> (o_hard_valid && o_tail_valid &&
-        (o_hard.hdr.tag == o_tail_req.hdr.tag));
+  // A RESUME that sent its hard request leaves as a pass, and one that did not sent none
+  property p_hard_before_pass;
+    @(posedge i_clk) disable iff (!i_rst_n) load_resume |-> (hard_sent_r == hard_needed);
   endproperty
-  a_hard_with_pass :
-  assert property (p_hard_with_pass);
+  a_hard_before_pass :
+  assert property (p_hard_before_pass);
+
+  property p_no_outcome_after_hard;
+    @(posedge i_clk) disable iff (!i_rst_n) load_outcome |-> !hard_sent_r;
+  endproperty
+  a_no_outcome_after_hard :
+  assert property (p_no_outcome_after_hard);
 
   property p_hard_only_resume;
-    @(posedge i_clk) disable iff (!i_rst_n) (o_hard_valid && !$past(
-        o_hard_valid
-    )) |-> ($past(
-        load_resume
-    ) && (o_hard.hdr.profile.policy != POLICY_SOFT_ALWAYS));
+    @(posedge i_clk) disable iff (!i_rst_n)
+    hard_load |-> ((build_hdr.op == OP_RESUME) && (build_hdr.profile.policy != POLICY_SOFT_ALWAYS));
   endproperty
   a_hard_only_resume :
   assert property (p_hard_only_resume);

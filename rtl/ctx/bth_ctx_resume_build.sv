@@ -22,6 +22,7 @@ module bth_ctx_resume_build
     input  logic                         i_load_grant,
     output record_addr_t                 o_load_addr,
     input  record_row_t                  i_load_data,
+    output logic                         o_synd_valid,
     output logic                         o_done,
     input  logic                         i_release,
     output job_hdr_t                     o_hdr,
@@ -44,6 +45,9 @@ module bth_ctx_resume_build
   localparam int unsigned BINS = REL_MAX + 1;
   localparam int unsigned PROD_W = SYM_W + CHK_W;
   localparam int unsigned LANE_W = $clog2(WS_ROW_SYMS);
+  // The syndromes sit in the top rows of a record, which are loaded first
+  localparam int unsigned SYND_FIRST_ROW = (RECORD_W - CHK_MAX * SYM_W) / RECORD_ROW_W;
+  localparam int unsigned SYND_ROWS = RECORD_ROWS - SYND_FIRST_ROW;
   localparam int unsigned GROUP = 4;
   localparam int unsigned GROUPS = CHK_MAX / GROUP;
   localparam int unsigned GROUP_W = $clog2(GROUPS);
@@ -118,6 +122,8 @@ module bth_ctx_resume_build
   logic                                       load_rsp_r;
   record_row_idx_t                            load_row_r;
   logic                                       load_done;
+  logic                                       synd_loaded;
+  record_row_idx_t                            load_index;
   record_t                                    load_place;
   record_t                                    load_enable;
   logic            [CHK_MAX-1:0]              keep;
@@ -293,7 +299,8 @@ module bth_ctx_resume_build
   // Read the record rows of the context
   assign o_load_valid = (state_r == ST_RUN) && (load_next_r != row_count_t'(RECORD_ROWS));
   assign load_issue   = o_load_valid && i_load_grant;
-  assign o_load_addr  = {hdr_r.ctx, record_row_idx_t'(load_next_r)};
+  assign load_index   = record_row_idx_t'(RECORD_ROWS - 1) - record_row_idx_t'(load_next_r);
+  assign o_load_addr  = {hdr_r.ctx, load_index};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -311,11 +318,13 @@ module bth_ctx_resume_build
 
   always_ff @(posedge i_clk) begin
     if (load_issue) begin
-      load_row_r <= record_row_idx_t'(load_next_r);
+      load_row_r <= load_index;
     end
   end
 
   assign load_done = (load_next_r == row_count_t'(RECORD_ROWS)) && !load_rsp_r;
+  assign synd_loaded = (load_next_r >= row_count_t'(SYND_ROWS)) &&
+      !(load_rsp_r && (load_row_r >= record_row_idx_t'(SYND_FIRST_ROW)));
   assign load_place = record_t'(RECORD_W'(record_padded_t'(i_load_data) <<
       (32'(load_row_r) * RECORD_ROW_W)));
   assign load_enable = record_t'(RECORD_W'(record_padded_t'({RECORD_ROW_W{1'b1}}) <<
@@ -583,6 +592,7 @@ module bth_ctx_resume_build
   end
 
   // Results of the finished job
+  assign o_synd_valid = (state_r != ST_IDLE) && !walking_r && !upd_valid_r && synd_loaded;
   assign o_done = state_r == ST_DONE;
   assign o_hdr = hdr_r;
   assign o_err = err_r;
@@ -656,6 +666,16 @@ module bth_ctx_resume_build
   endproperty
   a_extract_in_range :
   assert property (p_extract_in_range);
+
+  // The syndromes hold from the hard decision request until the pass leaves
+  property p_synd_stable;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (o_synd_valid && !i_release) |=> (o_synd_valid && $stable(
+        o_synd
+    ));
+  endproperty
+  a_synd_stable :
+  assert property (p_synd_stable);
 
   property p_release_when_done;
     @(posedge i_clk) disable iff (!i_rst_n) i_release |-> o_done;

@@ -105,6 +105,10 @@ module tb_ctxres;
   int hard_ready_pct;
   int rd_ready_pct;
   int hard_checked;
+  int hard_before_reset;
+  int hard_latency_min;
+  int hard_latency_max;
+  int cut_tag;
   int rows_read;
   int gap_pct;
   bit measuring;
@@ -273,10 +277,21 @@ module tb_ctxres;
         // A hard request leaves no later than its pass
         if (hard_valid && !hard_waiting) begin
           hard_sent++;
+          if (measuring) begin
+            if (hard_latency_max == 0 || cycle - request_cycle < hard_latency_min) begin
+              hard_latency_min = cycle - request_cycle;
+            end
+            if (cycle - request_cycle > hard_latency_max) begin
+              hard_latency_max = cycle - request_cycle;
+            end
+          end
         end
         if (hard_valid && hard_ready) begin
           last_progress = cycle;
-          if (hard_expect.size() == 0) begin
+          if (hard_expect.size() == 0 && int'(hard.hdr.tag) == cut_tag) begin
+            // A RESUME cut by a reset may send its hard request before the reset
+            hard_before_reset++;
+          end else if (hard_expect.size() == 0) begin
             fail("hard request with none expected");
           end else begin
             expected_hard = hard_expect.pop_front();
@@ -621,6 +636,7 @@ module tb_ctxres;
 
     // Cut the job with a reset and check that nothing of it leaves
     if (job.reset) begin
+      cut_tag = int'(job.hdr.tag);
       repeat (job.reset_after + $urandom % 6) @(negedge clk);
       rst_n = 1'b0;
       repeat (RESET_CYCLES) @(negedge clk);
@@ -630,6 +646,7 @@ module tb_ctxres;
         fail("busy or output valid after reset");
       end
       resets_done++;
+      cut_tag = -1;
     end
 
     // Hold an abort until its job has answered, and let later sort records overlap otherwise
@@ -722,6 +739,10 @@ module tb_ctxres;
     measuring = 1'b0;
     request_cycle = 0;
     hard_checked = 0;
+    hard_before_reset = 0;
+    hard_latency_min = 0;
+    hard_latency_max = 0;
+    cut_tag = -1;
     rows_read = 0;
     req_valid = 1'b0;
     req = '0;
@@ -779,12 +800,16 @@ module tb_ctxres;
              requests_checked, hard_checked, sorts_checked, outcomes_checked, rows_read);
     $display("tb_ctxres: %0d aborted, %0d read errors, %0d late aborts, %0d resets", aborted_seen,
              read_errors_seen, late_aborts, resets_done);
+    $display("tb_ctxres: %0d hard requests sent before a reset cut their RESUME",
+             hard_before_reset);
     $display("tb_ctxres: %0d cycles with a sort record and a resume request both waiting",
              both_waiting);
     if (latency_count != 0) begin
       $display("tb_ctxres: request to pass valid, d-1 = 32, 8 symbols: min %0d max %0d mean %0.1f cycles over %0d",
                latency_min, latency_max, real'(latency_sum) / latency_count, latency_count);
     end
+    $display("tb_ctxres: request to hard request valid, d-1 = 32, 8 symbols: min %0d max %0d cycles",
+             hard_latency_min, hard_latency_max);
     $display("tb_ctxres: longest request to pass valid with backpressure: %0d cycles",
              all_latency_max);
     if (requests_checked == 0 || sorts_checked == 0 || aborted_seen == 0 ||
