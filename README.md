@@ -130,6 +130,7 @@ for the last three. A row whose line an edit moves follows its line.
 | Body rows of a RESUME of RS(255,223) with 8 extra steps, from the end of the tail row | part of the resume latency | 49 cycles | `make test-gmd` |
 | Output beats of 8 symbols taken by the packer, no backpressure | one a cycle | 1.000 cycles a beat | `make test-dma` |
 | Resume pass from the RESUME request, d-1 = 32 and 8 symbols anywhere in the check positions | part of the resume latency | 36 to 41 cycles | `make test-ctxres` |
+| Hard decision request of such a RESUME from its request, policy 0 or 1 | part of the resume latency | 26 to 40 cycles | `make test-ctxres` |
 | Line and branch coverage of the RTL, after the listed exclusions, and the test plan's 37 cover points | >= 90% each, every point hit | lines 99.2% (3,425 of 3,453), branches 99.2% (1,354 of 1,365), 37 of 37 points hit | `make coverage` |
 | Synthesis of `bth_top` at 64 MHz, slow corner (1.08 V, 125 C), before placement | no negative setup slack | +4.188 ns worst setup slack, 457,193 cells, 36 SRAM macros | `make synth` |
 
