@@ -1,0 +1,2 @@
+dv/unit/syn/tb_syn.vlt
+dv/unit/syn/tb_syn.sv
