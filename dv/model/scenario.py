@@ -164,6 +164,7 @@ class Scenario:
         self.link_passes = []
         self.attempt_words = 0
         self.attempt_corrected = 0
+        self.resume_counts = {}
         self.emit("name", name)
 
     # Raw commands
@@ -290,6 +291,7 @@ class Scenario:
         src_data = []
         rel_data = []
         soft_input = None
+        link_outcome = None
 
         if op_name in ("encode", "release"):
             data = [self.rng.randrange(256) for _ in range(profile.k)] if profile.valid else [0] * 16
@@ -320,6 +322,7 @@ class Scenario:
             outcome = soft.decode(profile, word, rel, desc.park)
             job.needs_soft = soft.needs_soft(profile, hard, desc.park)
             self.check_expectation(label, profile, spec, outcome, word, rel)
+            self.check_hard(label, spec, hard)
             soft_input = (profile, word, rel)
             job.dst_len = profile.k
             job.dst_data = outcome.data(profile)
@@ -374,16 +377,21 @@ class Scenario:
             before = self.contexts.contexts[desc.ctx].parked
 
             # The soft pass of a RESUME sees the positions still held back as the profile's puncture mask
-            held_after = before.held_mask() & ~desc.mask
-            outcome, parked = soft.resume(before, desc.mask, src_data, rel_data)
+            decided = soft.resume_decision(before, desc.mask, src_data, rel_data)
+            outcome, parked = decided.outcome, decided.follow
+            still = soft.resume_profile(before, decided.combined)
+            if decided.hard is not None:
+                self.cross_check(still, decided.combined.word, decided.combined.rel, decided.hard)
             codeword = self.contexts.contexts[desc.ctx].codeword
-            self.check_resume(label, spec, outcome, codeword)
+            self.check_resume(label, spec, decided, codeword)
+            self.check_hard(label, spec, decided.hard)
+            self.count_resume(decided)
             job.status = self.status_for(desc, ring_index, outcome.result, outcome=outcome)
             job.writes_data = outcome.writes_data
             job.dst_data = outcome.data(parked_profile)
             job.needs_soft = True
-            soft_input = (dataclasses.replace(parked_profile, punct=held_after), None, None,
-                          soft.combine(before, desc.mask, src_data, rel_data))
+            soft_input = (still, None, None, decided.combined)
+            link_outcome = decided.soft
             if spec.get("race_expiry"):
                 # Both outcomes must leave the context free, so later steps need not know which one came
                 if parked is not None:
@@ -413,7 +421,11 @@ class Scenario:
         if job.needs_soft and job.status.result in (rec.RES_OK, rec.RES_CORRECTED, rec.RES_CORRECTED_SOFT,
                                                     rec.RES_FAILED, rec.RES_FAILED_PARKED):
             self.soft_jobs += 1
-            self.expect_pass(job, outcome, soft_input)
+            self.expect_pass(job, outcome if link_outcome is None else link_outcome, soft_input)
+            if "expect_gd_min" in spec:
+                self.check_gd_floor(job, spec["expect_gd_min"])
+        elif "expect_gd_min" in spec:
+            raise GenerationError(f"{label}: the case names a GD floor, but the job has no soft pass")
         else:
             job.needs_soft = False
 
@@ -472,17 +484,64 @@ class Scenario:
             raise GenerationError(f"{label}: model takes the attempt with {outcome.erasures} erasures, "
                                   f"the case wants {spec['expect_erasures']}")
 
-    def check_resume(self, label, spec, outcome, codeword):
+    def check_resume(self, label, spec, decided, codeword):
         """Hold a RESUME to the result its case was built for."""
+        outcome = decided.outcome
         wanted = spec.get("expect")
+        if wanted is not None:
+            names = {"corrected": rec.RES_CORRECTED_SOFT, "hard": rec.RES_CORRECTED, "ok": rec.RES_OK,
+                     "failed": rec.RES_FAILED, "parked": rec.RES_FAILED_PARKED}
+            if outcome.result != names[wanted]:
+                raise GenerationError(f"{label}: model gives {rec.RESULT_NAMES.get(outcome.result, outcome.result)} "
+                                      f"({outcome.reason}), the case wants {wanted}")
+            if wanted in ("corrected", "hard", "ok") and outcome.word != codeword:
+                raise GenerationError(f"{label}: RESUME corrects to a word other than the one sent ({outcome.reason})")
+        wanted_soft = spec.get("expect_soft")
+        if wanted_soft is not None:
+            # The soft pass that runs beside a hard success must still come out as the case was built
+            names = {"corrected": rec.RES_CORRECTED_SOFT, "failed": rec.RES_FAILED}
+            if decided.soft.result != names[wanted_soft]:
+                raise GenerationError(f"{label}: the soft pass gives "
+                                      f"{rec.RESULT_NAMES.get(decided.soft.result, decided.soft.result)} "
+                                      f"({decided.soft.reason}), the case wants {wanted_soft}")
+
+    def check_hard(self, label, spec, hard):
+        """Hold the hard decision of a job to the one its case was built on."""
+        wanted = spec.get("expect_hard")
         if wanted is None:
             return
-        names = {"corrected": rec.RES_CORRECTED_SOFT, "failed": rec.RES_FAILED, "parked": rec.RES_FAILED_PARKED}
-        if outcome.result != names[wanted]:
-            raise GenerationError(f"{label}: model gives {rec.RESULT_NAMES.get(outcome.result, outcome.result)} "
-                                  f"({outcome.reason}), the case wants {wanted}")
-        if wanted == "corrected" and outcome.word != codeword:
-            raise GenerationError(f"{label}: RESUME corrects to a word other than the one sent ({outcome.reason})")
+        names = {"ok": rec.RES_OK, "corrected": rec.RES_CORRECTED, "failed": rec.RES_FAILED}
+        if hard is None:
+            raise GenerationError(f"{label}: the case wants a hard decision '{wanted}', but the job has none")
+        if hard.result != names[wanted]:
+            raise GenerationError(f"{label}: the hard decision gives "
+                                  f"{rec.RESULT_NAMES.get(hard.result, hard.result)} ({hard.reason}), "
+                                  f"the case wants {wanted}")
+        self.note(f"{label}: hard decision {rec.RESULT_NAMES.get(hard.result, hard.result)} ({hard.reason})")
+
+    def check_gd_floor(self, job, floor):
+        """Every valid candidate of the job's soft pass must lie at the floor or above."""
+        candidates = [c for c in job.link_pass.result.candidates if c.valid]
+        low = min((c.gd for c in candidates), default=None)
+        if low is not None and low < floor:
+            raise GenerationError(f"{job.label}: a candidate of the soft pass has GD {low}, the case wants "
+                                  f"{floor} or more")
+        self.note(f"{job.label}: {len(candidates)} valid soft candidates, lowest GD {low}, floor {floor}")
+
+    def count_resume(self, decided):
+        """Count the RESUME outcomes by the path that decided them."""
+        outcome = decided.outcome
+        if outcome.result in (rec.RES_OK, rec.RES_CORRECTED):
+            key = "hard"
+        elif outcome.result == rec.RES_CORRECTED_SOFT:
+            key = "soft"
+        elif outcome.result == rec.RES_FAILED_PARKED:
+            key = "parked"
+        else:
+            key = "failed"
+        self.resume_counts[key] = self.resume_counts.get(key, 0) + 1
+        if decided.hard is not None and decided.hard.result not in (rec.RES_OK, rec.RES_CORRECTED):
+            self.resume_counts["hard_failed"] = self.resume_counts.get("hard_failed", 0) + 1
 
     def expect_pass(self, job, outcome, soft_input):
         """Add the soft pass of a job to the list the link monitor matches against."""

@@ -1,5 +1,6 @@
 """GMD soft decision, parking and the decode policy."""
 
+import dataclasses
 from dataclasses import dataclass, field as dataclass_field
 
 import records
@@ -153,13 +154,45 @@ def combine(parked, mask, symbols, reliabilities):
     return Combined(word, rel, parked.received_order + sort_received(carried, rel), held)
 
 
-def resume(parked, mask, symbols, reliabilities):
-    """Soft decision of a RESUME, and the parked state that follows a second failure."""
+def resume_profile(parked, combined):
+    """The profile copy with only the positions still held back punctured."""
+    profile = parked.profile
+    still = sum(1 << (position - profile.k) for position in combined.held)
+    return dataclasses.replace(profile, punct=still)
+
+
+@dataclass
+class Resumed:
+    """Decision of a RESUME, with the soft pass that runs for it whatever decides."""
+    outcome: Outcome
+    follow: Parked
+    soft: Outcome
+    hard: Outcome
+    combined: Combined
+
+
+def resume_decision(parked, mask, symbols, reliabilities):
+    """Decide a RESUME as a fresh DECODE with PARK of the combined word, soft part in the RESUME order."""
     profile = parked.profile
     combined = combine(parked, mask, symbols, reliabilities)
     word, rel, received_order, held = combined.word, combined.rel, combined.received_order, combined.held
-    order = combined.order
 
-    outcome = park_if_failed(gmd_decode(profile, word, rel, order, held), 1, held)
+    # Run the soft pass in the RESUME order, which the engine does for every RESUME
+    soft_outcome = gmd_decode(profile, word, rel, combined.order, held)
+
+    # Take the hard decision first under policy 0 or 1, with the threshold and the positions still held
+    hard = None
+    if profile.policy != rscode.POLICY_SOFT_ALWAYS:
+        hard = hard_decode(resume_profile(parked, combined), word, rel)
+        if hard.result in (records.RES_OK, records.RES_CORRECTED):
+            return Resumed(hard, None, soft_outcome, hard, combined)
+
+    outcome = park_if_failed(dataclasses.replace(soft_outcome), 1, held)
     follow = Parked(profile, word, rel, received_order, held) if outcome.result == records.RES_FAILED_PARKED else None
-    return outcome, follow
+    return Resumed(outcome, follow, soft_outcome, hard, combined)
+
+
+def resume(parked, mask, symbols, reliabilities):
+    """Result of a RESUME, and the parked state that follows another failure."""
+    decided = resume_decision(parked, mask, symbols, reliabilities)
+    return decided.outcome, decided.follow

@@ -1,5 +1,6 @@
 """GMD model checks against reedsolo and the specification's examples."""
 
+import dataclasses
 import unittest
 
 import decoder
@@ -226,7 +227,8 @@ class ParkTest(unittest.TestCase):
             carried = [profile.k + i for i in range(32) if (mask >> i) & 1]
             symbols = [codeword[position] for position in carried]
             reliabilities = [trial % 16] * len(carried)
-            outcome, follow = soft.resume(parked, mask, symbols, reliabilities)
+            decided = soft.resume_decision(parked, mask, symbols, reliabilities)
+            outcome, follow = decided.soft, decided.follow
 
             combined = list(word)
             combined_rel = list(rel)
@@ -240,10 +242,56 @@ class ParkTest(unittest.TestCase):
                              (fresh.result == rec.RES_FAILED, fresh.word, fresh.gd))
             if outcome.writes_data:
                 self.assertEqual(outcome.gd, distance(outcome.word, combined, combined_rel, set(held)))
-            self.assertEqual(outcome.result == rec.RES_FAILED_PARKED, bool(held) and not outcome.writes_data)
-            self.assertEqual(follow is not None, outcome.result == rec.RES_FAILED_PARKED)
+            self.assertEqual(decided.outcome.result == rec.RES_FAILED_PARKED,
+                             bool(held) and not decided.outcome.writes_data)
+            self.assertEqual(follow is not None, decided.outcome.result == rec.RES_FAILED_PARKED)
             if follow is not None:
                 self.assertEqual(follow.held, held)
+
+    def test_resume_takes_the_hard_decision_first_under_policy_0_and_1(self):
+        print("soft: resumes under each policy against a fresh DECODE with PARK of the combined word")
+        scenario = Scenario("resume_policies", 29)
+        rng = scenario.rng
+        counts = {}
+        for trial in range(36):
+            policy = trial % 3
+            profile = Profile(n=255, check=32, punct=0xFF000000, policy=policy, erase_thresh=rng.choice([0, 4, 8]),
+                              accept=rng.choice([0, 0x1FFF]))
+            word, rel = scenario.make_word(profile, {"errors": [10, 17], "high_rel": [9, 15], "low": [0, 4],
+                                                     "low_rel": [0, 7], "low_wrong": [0, 2]})
+            codeword = scenario.last_codeword
+            parked = soft.parked_state(profile, word, rel)
+            mask = rng.choice([0x01000000, 0x0F000000, 0xFF000000])
+            carried = [profile.k + i for i in range(32) if (mask >> i) & 1]
+            symbols = [codeword[position] for position in carried]
+            reliabilities = [rng.randrange(16) for _ in carried]
+            decided = soft.resume_decision(parked, mask, symbols, reliabilities)
+
+            # The hard decision of a fresh DECODE with PARK sees only the positions still held back
+            held = [position for position in profile.held_positions() if position not in carried]
+            still = sum(1 << (position - profile.k) for position in held)
+            fresh_profile = dataclasses.replace(profile, punct=still)
+            combined, combined_rel = decided.combined.word, decided.combined.rel
+            hard = decoder.hard_decode(fresh_profile, combined, combined_rel)
+            order = parked.received_order + soft.sort_received(carried, combined_rel) + held
+            fresh_soft = soft.gmd_decode(profile, combined, combined_rel, order, held)
+            hard_wins = policy != 2 and hard.result in (rec.RES_OK, rec.RES_CORRECTED)
+            expected = hard if hard_wins else soft.park_if_failed(fresh_soft, 1, held)
+            self.assertEqual((decided.outcome.result, decided.outcome.word, decided.outcome.errors,
+                              decided.outcome.erasures, decided.outcome.gd, decided.outcome.soft),
+                             (expected.result, expected.word, expected.errors, expected.erasures, expected.gd,
+                              expected.soft))
+            self.assertEqual(decided.soft.word, fresh_soft.word)
+            if hard_wins:
+                self.assertIsNone(decided.follow)
+                self.assertEqual(decided.outcome.word, xcheck.reedsolo_decode(
+                    fresh_profile, combined, decoder.threshold_erasures(fresh_profile, combined_rel)))
+            key = "hard" if hard_wins else rec.RESULT_NAMES[decided.outcome.result]
+            counts[key] = counts.get(key, 0) + 1
+        print(f"soft: resume outcomes {sorted(counts.items())}")
+        self.assertGreater(counts.get("hard", 0), 3)
+        self.assertGreater(counts.get("CORRECTED_SOFT", 0), 3)
+        self.assertGreater(counts.get("FAILED_PARKED", 0), 3)
 
     def test_resume_batches_agree_with_the_algorithm_model(self):
         print("soft: resumes in batches against fresh passes of the algorithm model")
@@ -267,7 +315,8 @@ class ParkTest(unittest.TestCase):
                            for position in carried]
                 reliabilities = [rng.randrange(256) for _ in carried]
                 combined = soft.combine(parked, mask, symbols, reliabilities)
-                outcome, parked = soft.resume(parked, mask, symbols, reliabilities)
+                decided = soft.resume_decision(parked, mask, symbols, reliabilities)
+                outcome, parked = decided.soft, decided.follow
                 fresh = link.Expected("r", 0, Descriptor(op=rec.OP_RESUME), profile, combined=combined)
                 decision = fresh.result.decision
                 self.assertEqual(outcome.writes_data, decision.accepted)
