@@ -238,6 +238,33 @@ Normal operation
    * - top_resume_reuse
      - Contexts resumed to a decision, claimed again by a DECODE with
        ``PARK`` of another code, and resumed twice more
+   * - top_resume_hard_first
+     - RS(255,223) with policy 1, ``ACCEPT`` = 0 and check symbols 24 to 31
+       held back. A DECODE with ``PARK`` of 247 symbols at reliability 12
+       with 13 errors fails hard and soft and parks. The RESUME brings the 8
+       check symbols right and must complete CORRECTED from the hard path,
+       with the data written and the context free. The generator checks
+       from the model that the DECODE fails hard, that every candidate of
+       its soft pass has a GD of at least 861, that the combined word is
+       hard-correctable and that no candidate of the RESUME's soft pass is
+       under the limit, and refuses to write the scenario otherwise. The
+       word is parked and resumed twice in the same context.
+   * - top_resume_policies
+     - Words parked under policies 0, 1 and 2 (RS(255,223) with 8 and 16
+       held back, n = 256, RS(48,37), RS(64,48) and RS(40,32)), with
+       threshold erasures among the first symbols, resumed round after
+       round in random batches of 1 to 8 symbols, some of them under the
+       threshold or wrong. Every status record and ``DST`` byte is compared
+       with the model's fresh DECODE with ``PARK`` of the combined word. The
+       generator prints the mix and refuses one with fewer than 3 hard
+       successes, 2 soft successes, 2 FAILED and 5 FAILED_PARKED.
+   * - top_resume_chain_full
+     - RS(255,223) with all 32 check symbols held back, resumed with 1, 1, 3
+       and 27 symbols under policy 2 and under policy 1. The policy 1 word
+       has 5 symbols under the threshold, so its hard decision cannot
+       succeed before the last RESUME. Three more words are resumed with 31
+       symbols, so that one check symbol stays held back, and one of them,
+       which parks again, with the last symbol.
    * - top_ctx_all_parked
      - All 16 contexts parked from queues 1 and 2 while hard and soft DECODE
        traffic runs on queues 0 and 3, claims and RESUMEs that must fail,
@@ -245,8 +272,10 @@ Normal operation
        after each step
    * - top_ctx_profile_rewrite
      - The profile of parked words rewritten in every field (n, ``CHECK``,
-       ``FIRST_ROOT``, ``PUNCT``, ``ACCEPT``) before their RESUMEs, which must
-       decode with the stored copy. A RESUME mask that only the new
+       ``FIRST_ROOT``, ``PUNCT``, ``ACCEPT``, the policy) before their
+       RESUMEs, which must decode with the stored copy. The copy has policy
+       2 and the last rewrite policy 1, so a RESUME that took the register's
+       policy would be decided by the hard path. A RESUME mask that only the new
        ``PUNCT`` holds back gives ``MAL_RESUME_MASK``.
    * - top_qchannel
      - Accept when quiescent, deny with work, wake on a ``PROD`` write while
@@ -390,6 +419,23 @@ The last column names the finding of the design review that the test covers.
    * - top_resume_release_race
      - ``CTX_RELEASE`` in the cycle of a RESUME, and during it
      - 4
+   * - top_resume_no_stall
+     - Queue 3 posts RESUMEs of four parked contexts back to back while the
+       soft queue holds eight words of queues 1 and 2 that fail hard and
+       soft. Queue 0 then posts three hard DECODEs one at a time, and each
+       must reach its first ``o_awvalid`` within 900 cycles of its
+       doorbell (see below).
+     - 16
+   * - top_park_race
+     - Write responses 200 cycles late. A RESUME rung as soon as the
+       FAILED_PARKED record of its DECODE with ``PARK`` is in memory, a DECODE
+       with ``PARK`` rung as soon as the record of the hard-corrected word that
+       held its context is in memory, and a RESUME rung as soon as the
+       record of a RESUME that parked again is in memory. Each claim meets
+       its context busy with the status write unanswered, and must wait for
+       the park or the free and then decode. An ENCODE on queue 1 posted
+       during the wait must complete.
+     - 17
    * - top_soft_accept_limit
      - The 20-errors case of the finding, d-1 erasures with no errors, and
        too many errors, each with ``ACCEPT`` = 0 and 0x1FFF
@@ -483,11 +529,27 @@ Each perf test runs from its make target and prints the figure next to its
 target. The workloads and the way each figure is measured are given in the
 interface specification, section Performance.
 
-perf_resume parks two RS(255,223) words with 14 and 16 errors at reliability
-15 and the last 8 check symbols held back, then resumes each with the 8
-symbols right, so the RESUME decodes. Only the figure of the specification is
-held to the target, because a RESUME does not pass through bth_syn. The
-cycles to the decision offered by bth_sel are printed beside it.
+perf_resume parks four RS(255,223) words with the last 8 check symbols held
+back, policy 1 and ``ERASE_THRESH`` = 15, then resumes each with the 8
+symbols right at reliability 15, so the RESUME decodes. Two words carry 14
+and 16 errors at reliability 15, and the hard path corrects their RESUMEs.
+The other two carry 14 and 13 errors and 5 and 7 right symbols at
+reliability 14, which the threshold erases, so their RESUMEs fail hard and
+the soft decision stands. Only the figure of the specification is held to
+the target, because a RESUME does not pass through bth_syn. The cycles to
+the decision offered by bth_sel are printed beside it.
+
+top_resume_no_stall holds each queue 0 word to 900 cycles from the ``PROD``
+write to its first ``o_awvalid``, and times a first word the same way on the
+idle block. On an idle block the hard path takes the descriptor read and the
+data reads at a latency of 40 cycles, 255 symbols at one a cycle, the
+Berlekamp-Massey stage of 2(d-1)+16 = 80 cycles and the correction at one
+symbol a cycle, about 700 cycles. The other 200 cycles cover the input of
+the RESUME ahead of the word on the stream and the hard decisions of the
+RESUMEs ahead of it in bth_hdd. A word that waited for a RESUME's soft pass
+would also wait for the rest of the pass in the engine and for the
+RESUME's own pass. The first queue 0 word is posted once the block has read
+the input of the second RESUME, so that both RESUMEs are issued ahead of it.
 
 perf_soft posts its words one at a time with the soft engine idle, then two
 pairs of adjacent words. The worst case is an RS(255,223) word with the 32

@@ -17,6 +17,9 @@ from scenario import GenerationError, Scenario
 CASES_DIR = pathlib.Path(__file__).resolve().parent.parent / "tests" / "cases"
 KNOWN_FAILING = pathlib.Path(__file__).resolve().parent.parent / "known_failing.txt"
 
+# Longest wait for a status record that a doorbell waits on
+CYCLES_WAIT_RECORD = 100000
+
 
 def load_known_failing(path=KNOWN_FAILING):
     """Test name to reason, for the tests that fail for a reason outside the testbench."""
@@ -370,8 +373,22 @@ def run_step(scenario, step, state):
             state["perf_jobs"] = jobs
         if step.get("doorbell", True):
             sc.doorbell(queue_index)
+            if step.get("latency") == "posted":
+                sc.emit("lat_posted")
     elif kind == "doorbell":
+        if "after_record" in step:
+            # Ring as soon as the named job's status record is in memory, not when CONS moves
+            job = find_job(sc, *step["after_record"])
+            sc.note(f"queue {step['queue']}: doorbell once the status record of {job.label} is in memory")
+            sc.emit("wait_write", *sc.hexs(job.stat_addr, CYCLES_WAIT_RECORD))
         sc.doorbell(step["queue"])
+        if step.get("latency") == "posted":
+            sc.emit("lat_posted")
+    elif kind == "wait_read":
+        # Go on once the block has asked for the named job's input, so the job has been issued
+        job = find_job(sc, *step["job"])
+        sc.note(f"waiting for the block to read the input of {job.label}")
+        sc.emit("wait_read", *sc.hexs(job.desc.src, job.desc.src + job.src_len, CYCLES_WAIT_RECORD))
     elif kind == "wait":
         for queue_index in step["queues"]:
             sc.wait_queue(queue_index)
@@ -387,6 +404,12 @@ def run_step(scenario, step, state):
         resume_rounds(sc, step)
     elif kind == "resume_old_winner":
         resume_old_winner(sc, step)
+    elif kind == "resume_counts":
+        counts = sc.resume_counts
+        sc.note("RESUME outcomes so far: " + ", ".join(f"{key} {value}" for key, value in sorted(counts.items())))
+        for key, least in step["min"].items():
+            if counts.get(key, 0) < least:
+                raise GenerationError(f"{counts.get(key, 0)} RESUMEs decided '{key}', the case wants at least {least}")
     elif kind == "restart":
         sc.restart(step["queue"])
     elif kind == "idle":
@@ -456,7 +479,10 @@ def run_step(scenario, step, state):
             reset_values(sc)
     elif kind == "latency":
         # A RESUME never passes through bth_syn, so only its outer figure is timed
-        command = "lat_check" if step.get("inner", True) else "lat_check_io"
+        if step.get("from") == "posted":
+            command = "lat_check_posted"
+        else:
+            command = "lat_check" if step.get("inner", True) else "lat_check_io"
         sc.emit(command, *sc.hexs(step.get("limit", 1200)))
     elif kind == "perf":
         jobs = state["perf_jobs"]
@@ -508,6 +534,9 @@ def write_case(case, out_dir, seed, records=False):
     if scenario.attempt_words:
         print(f"gen_scenarios: {case['name']}: the decision returns the word sent for {scenario.attempt_corrected} "
               f"of {scenario.attempt_words} words that one attempt corrects")
+    if scenario.resume_counts:
+        print(f"gen_scenarios: {case['name']}: RESUME outcomes "
+              + ", ".join(f"{key} {value}" for key, value in sorted(scenario.resume_counts.items())))
     print(f"gen_scenarios: {case['name']} seed {seed}: {scenario.job_count} descriptors, "
           f"{scenario.soft_jobs} decided by the soft path "
           f"({sum(1 for p in scenario.link_passes if p.required)} passes required on the link), "

@@ -11,6 +11,7 @@ typedef struct {
   runner_addr_t    stat;
   longint unsigned last_read;
   longint unsigned first_write;
+  longint unsigned posted;
 } latency_probe_t;
 
 latency_probe_t  latency_probes[$];
@@ -82,7 +83,33 @@ function automatic void latency_add(string label, runner_addr_t src_lo, runner_a
   probe.stat        = stat;
   probe.last_read   = 0;
   probe.first_write = 0;
+  probe.posted      = 0;
   latency_probes.push_back(probe);
+endfunction
+
+// Take the current cycle as the doorbell of every timed word that has none yet
+function automatic void latency_posted();
+  foreach (latency_probes[i]) begin
+    if (latency_probes[i].posted == 0) latency_probes[i].posted = cycle;
+  end
+endfunction
+
+// Every timed word must reach its first AWVALID within the target of its own doorbell
+function automatic void latency_check_posted(longint unsigned target);
+  foreach (latency_probes[i]) begin
+    latency_probe_t  probe = latency_probes[i];
+    longint unsigned taken;
+    if (probe.posted == 0 || probe.first_write <= probe.posted) begin
+      fail($sformatf("posted latency %s: no doorbell or no output write seen", probe.label));
+      continue;
+    end
+    taken = probe.first_write - probe.posted;
+    $display("[%0d] posted latency %s: %0d cycles from the doorbell to the first AWVALID, target %0d",
+             cycle, probe.label, taken, target);
+    if (taken > target) fail($sformatf("posted latency %s above its target of %0d cycles", probe.label,
+                                       target));
+  end
+  if (latency_probes.size() == 0) fail("latency check with no word timed");
 endfunction
 
 // Word i of a group has i words queued ahead of it and gets (i+1) times the target

@@ -493,6 +493,19 @@ task automatic run_command(string command);
         @(negedge clk);
       end
     end
+    "wait_read": begin
+      longint unsigned start = cycle;
+      runner_addr_t lo = next_addr();
+      runner_addr_t hi = next_addr();
+      longint unsigned timeout = next_hex();
+      while (u_mem.reads_in(lo, hi) == 0) begin
+        if (cycle - start > timeout) begin
+          fail($sformatf("no read of %08h..%08h within %0d cycles", lo, hi, timeout));
+          finish_test();
+        end
+        @(negedge clk);
+      end
+    end
     "order": begin
       runner_addr_t first_addr = next_addr();
       runner_addr_t second_addr = next_addr();
@@ -615,6 +628,8 @@ task automatic run_command(string command);
     end
     "lat_check": latency_check(next_hex());
     "lat_check_io": latency_check_io(next_hex());
+    "lat_posted": latency_posted();
+    "lat_check_posted": latency_check_posted(next_hex());
     "race_clear": race_clear();
     "w1c_race": begin
       logic [11:0] addr = 12'(next_hex());
