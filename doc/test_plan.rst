@@ -422,8 +422,9 @@ The last column names the finding of the design review that the test covers.
    * - top_resume_no_stall
      - Queue 3 posts RESUMEs of four parked contexts back to back while the
        soft queue holds six words of queues 1 and 2 that fail hard and
-       soft. Queue 0 then posts three hard DECODEs one at a time, and each
-       must reach its first ``o_awvalid`` within 900 cycles of its
+       soft. Two contexts have policy 1 and RESUMEs that fail hard, and two
+       have policy 2. Queue 0 then posts three hard DECODEs one at a time,
+       and each must reach its first ``o_awvalid`` within 900 cycles of its
        doorbell (see below).
      - 16
    * - top_park_race
