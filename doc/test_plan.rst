@@ -65,8 +65,9 @@ Checks in every top-level test
   last pass did not have. The header's count of those old checkpoints is
   checked, and any other body beat is an error. When the scenario ends, the
   monitor must hold no open pass and no beat that no pass claimed. The
-  generator also holds the reference model's decision of every RESUME
-  against that pass.
+  generator also holds the reference model's soft decision of every RESUME
+  against that pass. A RESUME with policy 0 or 1 that the hard path
+  corrects still has its pass on the link, and the pass is required.
   A self-test runs the monitor on bth_gmd alone with the passes of
   top_soft_correct, under random stalls on every channel, and one pass that
   the model does not expect. It runs by hand with
