@@ -255,10 +255,12 @@ Normal operation
        held back, n = 256, RS(48,37), RS(64,48) and RS(40,32)), with
        threshold erasures among the first symbols, resumed round after
        round in random batches of 1 to 8 symbols, some of them under the
-       threshold or wrong. Every status record and ``DST`` byte is compared
-       with the model's fresh DECODE with ``PARK`` of the combined word. The
+       threshold or wrong. Three more words under policy 1 carry right
+       symbols under ``ERASE_THRESH`` = 15, so that only the soft path can
+       correct them. Every status record and ``DST`` byte is compared with
+       the model's fresh DECODE with ``PARK`` of the combined word. The
        generator prints the mix and refuses one with fewer than 3 hard
-       successes, 2 soft successes, 2 FAILED and 5 FAILED_PARKED.
+       successes, 3 soft successes, 2 FAILED and 5 FAILED_PARKED.
    * - top_resume_chain_full
      - RS(255,223) with all 32 check symbols held back, resumed with 1, 1, 3
        and 27 symbols under policy 2 and under policy 1. The policy 1 word
