@@ -9,6 +9,13 @@ module bth_hdd
     input  logic                        i_rec_valid,
     output logic                        o_rec_ready,
     input  synd_rec_t                   i_rec,
+    input  logic                        i_hard_valid,
+    output logic                        o_hard_ready,
+    input  resume_hard_t                i_hard,
+    output logic                        o_hard_rd_valid,
+    input  logic                        i_hard_rd_ready,
+    output ws_rd_req_t                  o_hard_rd,
+    input  logic                        i_hard_rd_rsp_valid,
     output logic                        o_rd_valid,
     input  logic                        i_rd_ready,
     output ws_rd_req_t                  o_rd,
@@ -22,10 +29,26 @@ module bth_hdd
     output logic                        o_out_valid,
     input  logic                        i_out_ready,
     output out_beat_t                   o_out,
+    output logic         [NUM_TAGS-1:0] o_verdict_done,
+    output logic         [NUM_TAGS-1:0] o_verdict_ok,
+    input  logic                        i_verdict_take_valid,
+    input  tag_t                        i_verdict_take_tag,
     input  logic         [NUM_TAGS-1:0] i_abort_tags,
     output logic                        o_busy
 );
 
+  logic      res_rec_valid;
+  logic      res_rec_ready;
+  synd_rec_t res_rec;
+  logic      res_busy;
+  logic      rec_valid;
+  logic      rec_ready;
+  synd_rec_t rec;
+  logic      pick_resume;
+  logic      resume_last_r;
+  logic      verdict_valid;
+  tag_t      verdict_tag;
+  logic      verdict_ok;
   logic      loc_valid;
   logic      loc_ready;
   loc_job_t  loc_job;
@@ -39,13 +62,46 @@ module bth_hdd
   logic      chien_busy;
   logic      out_busy;
 
+  // Erasures of a RESUME's combined word
+  bth_hdd_resume u_resume (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_req_valid   (i_hard_valid),
+      .o_req_ready   (o_hard_ready),
+      .i_req         (i_hard),
+      .o_rd_valid    (o_hard_rd_valid),
+      .i_rd_ready    (i_hard_rd_ready),
+      .o_rd          (o_hard_rd),
+      .i_rd_rsp_valid(i_hard_rd_rsp_valid),
+      .i_rd_rsp_data (i_rd_rsp_data),
+      .o_rec_valid   (res_rec_valid),
+      .i_rec_ready   (res_rec_ready),
+      .o_rec         (res_rec),
+      .o_busy        (res_busy)
+  );
+
+  // Alternate between the two record sources when both wait
+  assign pick_resume = res_rec_valid && (!i_rec_valid || !resume_last_r);
+  assign rec_valid = i_rec_valid || res_rec_valid;
+  assign rec = pick_resume ? res_rec : i_rec;
+  assign o_rec_ready = rec_ready && !pick_resume;
+  assign res_rec_ready = rec_ready && pick_resume;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      resume_last_r <= 1'b0;
+    end else if (rec_valid && rec_ready) begin
+      resume_last_r <= pick_resume;
+    end
+  end
+
   // Stage 1: locator and evaluator
   bth_hdd_bm u_bm (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_rec_valid(i_rec_valid),
-      .o_rec_ready(o_rec_ready),
-      .i_rec      (i_rec),
+      .i_rec_valid(rec_valid),
+      .o_rec_ready(rec_ready),
+      .i_rec      (rec),
       .o_job_valid(loc_valid),
       .i_job_ready(loc_ready),
       .o_job      (loc_job),
@@ -91,11 +147,37 @@ module bth_hdd
       .o_out_valid   (o_out_valid),
       .i_out_ready   (i_out_ready),
       .o_out         (o_out),
+      .o_verdict_valid(verdict_valid),
+      .o_verdict_tag (verdict_tag),
+      .o_verdict_ok  (verdict_ok),
       .i_abort_tags  (i_abort_tags),
       .o_busy        (out_busy)
   );
 
-  assign o_busy = bm_busy || chien_busy || out_busy;
+  // Keep each RESUME's verdict until the soft side takes it, because the soft clock may be
+  // stopped when it is posted
+  logic [NUM_TAGS-1:0] verdict_done_r;
+  logic [NUM_TAGS-1:0] verdict_ok_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      verdict_done_r <= '0;
+      verdict_ok_r   <= '0;
+    end else begin
+      if (i_verdict_take_valid) begin
+        verdict_done_r[i_verdict_take_tag] <= 1'b0;
+      end
+      if (verdict_valid) begin
+        verdict_done_r[verdict_tag] <= 1'b1;
+        verdict_ok_r[verdict_tag]   <= verdict_ok;
+      end
+    end
+  end
+
+  assign o_verdict_done = i_rst_n ? verdict_done_r : '0;
+  assign o_verdict_ok = verdict_ok_r;
+
+  assign o_busy = res_busy || bm_busy || chien_busy || out_busy;
 
 `ifndef SYNTHESIS
   logic [WS_SLOTS-1:0] held_r;
@@ -105,8 +187,8 @@ module bth_hdd
     if (!i_rst_n) begin
       held_r <= '0;
     end else begin
-      if (i_rec_valid && o_rec_ready) begin
-        held_r[i_rec.slot] <= 1'b1;
+      if (rec_valid && rec_ready) begin
+        held_r[rec.slot] <= 1'b1;
       end
       if (o_free_valid) begin
         held_r[o_free_slot] <= 1'b0;
@@ -114,11 +196,23 @@ module bth_hdd
       if (o_soft_valid && i_soft_ready) begin
         held_r[o_soft.slot] <= 1'b0;
       end
+      if (verdict_valid && !verdict_ok) begin
+        held_r[tag_slot_r[verdict_tag]] <= 1'b0;
+      end
+    end
+  end
+
+  // Slot of each tag's RESUME, for the failed verdict that keeps its slot
+  ws_slot_t [NUM_TAGS-1:0] tag_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (res_rec_valid && res_rec_ready) begin
+      tag_slot_r[res_rec.hdr.tag] <= res_rec.slot;
     end
   end
 
   property p_slot_taken_once;
-    @(posedge i_clk) disable iff (!i_rst_n) (i_rec_valid && o_rec_ready) |-> !held_r[i_rec.slot];
+    @(posedge i_clk) disable iff (!i_rst_n) (rec_valid && rec_ready) |-> !held_r[rec.slot];
   endproperty
   a_slot_taken_once :
   assert property (p_slot_taken_once);
@@ -134,6 +228,25 @@ module bth_hdd
   endproperty
   a_soft_slot_held :
   assert property (p_soft_slot_held);
+
+  property p_verdict_once;
+    @(posedge i_clk) disable iff (!i_rst_n) verdict_valid |-> !verdict_done_r[verdict_tag];
+  endproperty
+  a_verdict_once :
+  assert property (p_verdict_once);
+
+  property p_take_posted;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    i_verdict_take_valid |-> verdict_done_r[i_verdict_take_tag];
+  endproperty
+  a_take_posted :
+  assert property (p_take_posted);
+
+  property p_hard_held;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_hard_valid && !o_hard_ready) |=> i_hard_valid;
+  endproperty
+  a_hard_held :
+  assert property (p_hard_held);
 
   property p_rec_held;
     @(posedge i_clk) disable iff (!i_rst_n) (i_rec_valid && !o_rec_ready) |=> i_rec_valid;

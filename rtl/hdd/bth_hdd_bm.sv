@@ -163,6 +163,7 @@ module bth_hdd_bm
     if (accept) begin
       word_r <= '{
           tag: i_rec.hdr.tag,
+          resume: i_rec.hdr.op == OP_RESUME,
           slot: i_rec.slot,
           n: i_rec.hdr.profile.n,
           ext: i_rec.hdr.profile.ext,

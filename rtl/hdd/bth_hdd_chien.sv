@@ -47,6 +47,7 @@ module bth_hdd_chien
   state_e                       state_r;
   logic                         flush_last_r;
   tag_t                         tag_r;
+  logic                         resume_r;
   ws_slot_t                     slot_r;
   chk_t                         check_r;
   logic                         decode_r;
@@ -107,8 +108,10 @@ module bth_hdd_chien
   // Start the row reads of every word that may have data as it arrives
   assign fetch = !i_job.soft_always && (i_job.decode || (i_job.result == RES_OK));
 
-  // Words that go to the soft path when the hard decision fails
-  assign soft_on_fail = (i_job.hdr.profile.policy == POLICY_SOFT_ON_FAIL) || i_job.hdr.park;
+  // Words that go to the soft path when the hard decision fails. A RESUME's soft pass is already
+  // under way, so it never goes.
+  assign soft_on_fail = !i_job.word.resume &&
+      ((i_job.hdr.profile.policy == POLICY_SOFT_ON_FAIL) || i_job.hdr.park);
   assign soft_capable = i_job.soft_always ||
       (soft_on_fail && (i_job.decode || (i_job.result == RES_FAILED)));
   assign o_job_ready = i_rst_n && (state_r == ST_IDLE) && (!fetch || i_read_ready);
@@ -160,6 +163,7 @@ module bth_hdd_chien
   always_ff @(posedge i_clk) begin
     if (accept) begin
       tag_r <= i_job.word.tag;
+      resume_r <= i_job.word.resume;
       slot_r <= i_job.word.slot;
       check_r <= i_job.word.check;
       decode_r <= i_job.decode;
@@ -376,6 +380,7 @@ module bth_hdd_chien
   always_comb begin
     o_fix = '0;
     o_fix.tag = tag_r;
+    o_fix.resume = resume_r;
     o_fix.slot = slot_r;
     o_fix.k = data_count_r;
     o_fix.fetched = fetch_r;

@@ -28,6 +28,9 @@ module bth_hdd_out
     output logic                        o_out_valid,
     input  logic                        i_out_ready,
     output out_beat_t                   o_out,
+    output logic                        o_verdict_valid,
+    output tag_t                        o_verdict_tag,
+    output logic                        o_verdict_ok,
     input  logic         [NUM_TAGS-1:0] i_abort_tags,
     output logic                        o_busy
 );
@@ -105,6 +108,11 @@ module bth_hdd_out
   ws_slot_t                       free_slot_r;
   logic         [OUT_COUNT_W-1:0] out_count;
   logic                           out_pop_valid;
+  logic                           verdict_accept;
+  logic                           verdict_drained;
+  logic                           verdict_valid_r;
+  tag_t                           verdict_tag_r;
+  logic                           verdict_ok_r;
 
   // Queue the read jobs, which arrive as stage 2 starts each word
   bth_fifo #(
@@ -264,7 +272,9 @@ module bth_hdd_out
         end
         WR_DRAIN: begin
           // An aborted soft word completes here instead
-          if (drained && cur_r.to_soft && !abort_now) begin
+          if (verdict_drained) begin
+            state_r <= WR_IDLE;
+          end else if (drained && cur_r.to_soft && !abort_now) begin
             state_r <= WR_SOFT;
           end else if (drained) begin
             state_r   <= WR_OUTCOME;
@@ -292,6 +302,8 @@ module bth_hdd_out
           state_r <= WR_DRAIN;
         end else if (i_fix.to_soft && !accept_abort) begin
           state_r <= WR_SOFT;
+        end else if (i_fix.resume) begin
+          state_r <= WR_IDLE;
         end else begin
           state_r   <= WR_OUTCOME;
           aborted_r <= i_fix.to_soft;
@@ -318,6 +330,33 @@ module bth_hdd_out
       end
     end
   end
+
+  // Tell the soft side whether the hard path completes a RESUME. A failed one writes nothing,
+  // and its verdict waits until no read of its slot is left.
+  assign verdict_accept = accept && i_fix.resume && (i_fix.has_data || !i_fix.fetched);
+  assign verdict_drained = (state_r == WR_DRAIN) && drained && cur_r.resume && !cur_r.has_data;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      verdict_valid_r <= 1'b0;
+    end else begin
+      verdict_valid_r <= verdict_accept || verdict_drained;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (verdict_accept) begin
+      verdict_tag_r <= i_fix.tag;
+      verdict_ok_r  <= i_fix.has_data;
+    end else if (verdict_drained) begin
+      verdict_tag_r <= cur_r.tag;
+      verdict_ok_r  <= 1'b0;
+    end
+  end
+
+  assign o_verdict_valid = verdict_valid_r;
+  assign o_verdict_tag = verdict_tag_r;
+  assign o_verdict_ok = verdict_ok_r;
 
   // Output beats through a two-entry buffer
   bth_fifo #(
@@ -358,7 +397,7 @@ module bth_hdd_out
   assign o_free_slot = free_slot_r;
 
   assign o_busy = (state_r != WR_IDLE) || read_busy_r || (job_count != '0) || rd_valid_r ||
-      (credits_r != '0) || (out_count != '0) || free_valid_r;
+      (credits_r != '0) || (out_count != '0) || free_valid_r || verdict_valid_r;
 
 `ifndef SYNTHESIS
   property p_rd_stable;
@@ -438,6 +477,24 @@ module bth_hdd_out
   endproperty
   a_soft_after_rows :
   assert property (p_soft_after_rows);
+
+  property p_resume_not_soft;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_fix_valid && i_fix.resume) |-> !i_fix.to_soft;
+  endproperty
+  a_resume_not_soft :
+  assert property (p_resume_not_soft);
+
+  property p_verdict_one_source;
+    @(posedge i_clk) disable iff (!i_rst_n) !(verdict_accept && verdict_drained);
+  endproperty
+  a_verdict_one_source :
+  assert property (p_verdict_one_source);
+
+  property p_failed_resume_silent;
+    @(posedge i_clk) disable iff (!i_rst_n) outcome_push |-> !(cur_r.resume && !cur_r.has_data);
+  endproperty
+  a_failed_resume_silent :
+  assert property (p_failed_resume_silent);
 
   property p_outcome_after_rows;
     @(posedge i_clk) disable iff (!i_rst_n) outcome_push |-> (rows_left_r == '0);

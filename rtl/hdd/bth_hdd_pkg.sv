@@ -19,6 +19,7 @@ package bth_hdd_pkg;
   // Word identity and code fields carried down the pipeline
   typedef struct packed {
     tag_t     tag;
+    logic     resume;
     ws_slot_t slot;
     len_t     n;
     logic     ext;
@@ -52,6 +53,7 @@ package bth_hdd_pkg;
   // Stage 2 to stage 3: outcome and corrections of data positions
   typedef struct packed {
     tag_t               tag;
+    logic               resume;
     ws_slot_t           slot;
     len_t               k;
     logic               fetched;

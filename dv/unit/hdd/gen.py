@@ -442,18 +442,18 @@ def sweep_words(rng, count):
     return words
 
 
-def write_words(path, words, tag_base=0):
+def write_words(path, words, tag_base=0, tags=16, contexts=16):
     lines = []
     parked = 0
     for index, word in enumerate(words):
         code = word.code
         sent = [t for t in range(code.n) if t not in code.held]
-        tag = (tag_base + index) % 16
+        tag = (tag_base + index) % tags
 
         # Contexts in turn, so that no two words in flight share one
         ctx = 0
         if word.park:
-            ctx = parked % 16
+            ctx = parked % contexts
             parked += 1
         lines.append(
             f"word {word.name} {tag} {code.n} {code.ext} {code.check} {code.first_root} "
@@ -469,6 +469,115 @@ def write_words(path, words, tag_base=0):
             for start in range(0, len(word.data), 32):
                 lines.append(" ".join(f"{value:02x}" for value in word.data[start : start + 32]))
     path.write_text("\n".join(lines) + "\n")
+
+
+# RESUME words use the upper tags and contexts, DECODE words beside them the lower ones
+RESUME_TAGS = range(12, 16)
+PAIRED_TAGS = 12
+
+
+class Resume:
+    """Hard decision of a RESUME's combined word, as a fresh DECODE with PARK would take it."""
+
+    def __init__(self, rng, word, abort=ABORT_NONE, policy=None):
+        self.word = word
+        self.code = word.code
+        self.abort = abort
+        self.policy = policy if policy is not None else rng.choice([POLICY_HARD_ONLY, POLICY_SOFT_ON_FAIL])
+        self.park = rng.randrange(2)
+
+        # Held-back positions keep whatever the slot held, which must not matter
+        self.slot_sym = list(word.received)
+        self.slot_rel = list(word.rel)
+        for t in self.code.held:
+            self.slot_sym[t] = rng.randrange(256)
+            self.slot_rel[t] = rng.randrange(16)
+        self.synd = syndromes(self.code, word.received)
+        self.done = word.result in (RES_OK, RES_CORRECTED)
+
+
+def resume_word(rng, name, code, errors, erasures, **kwargs):
+    return Resume(rng, make_word(rng, name, code, errors, erasures, **kwargs))
+
+
+def directed_resumes(rng):
+    resumes = []
+    rs = Code(255, 32, 0)
+
+    # Every check symbol back, 13 errors: the hard decision corrects it
+    resumes.append(resume_word(rng, "resume_all_back", rs, 13, 0))
+    resumes.append(resume_word(rng, "resume_all_back", rs, 16, 0))
+    resumes.append(resume_word(rng, "resume_all_back_over", rs, 17, 0))
+
+    # Some check symbols still held back count as erasures
+    held = Code(255, 32, 0, 0xF0000000)
+    resumes.append(resume_word(rng, "resume_held", held, 14, 0))
+    resumes.append(resume_word(rng, "resume_held_over", held, 15, 0))
+    resumes.append(resume_word(rng, "resume_held_thresh", Code(255, 32, 0, 0xF0000000, 6), 10, 8))
+    resumes.append(resume_word(rng, "resume_held_thresh", Code(255, 32, 0, 0x0000000F, 6), 0, 28, keep_erased=True))
+
+    # Every check symbol still held back fails by rule 1
+    resumes.append(resume_word(rng, "resume_all_held", Code(64, 4, 9, 0b1111), 0, 0))
+    resumes.append(resume_word(rng, "resume_all_held", Code(256, 3, 9, 0b111), 0, 0))
+
+    # Zero syndromes with erasures, and too many erasures
+    resumes.append(resume_word(rng, "resume_clean", Code(100, 6, 1, 0, 8), 0, 7, keep_erased=True))
+    resumes.append(resume_word(rng, "resume_too_many", Code(100, 6, 1, 0, 8), 0, 7, keep_erased=False))
+    resumes.append(resume_word(rng, "resume_full", Code(40, 5, 200, 0b00011, 4), 0, 3, keep_erased=True))
+    resumes.append(resume_word(rng, "resume_full", Code(40, 5, 200, 0b00011, 4), 0, 3, keep_erased=False))
+    for n in (255, 256):
+        code = Code(n, 4, 0, 0, 15)
+        resumes.append(resume_word(rng, "resume_all_erased", code, 0, 0, erase_at=range(n), keep_erased=True))
+
+    # Extension symbol held back, erased or wrong
+    resumes.append(resume_word(rng, "resume_ext_held", Code(256, 12, 7, 1 << 11, 0), 5, 0))
+    resumes.append(resume_word(rng, "resume_ext_erased", Code(256, 12, 7, 0, 9), 0, 0, erase_at=[255, 3],
+                               error_at=[5, 9, 140, 200]))
+    resumes.append(resume_word(rng, "resume_ext_error", Code(256, 32, 0), 0, 0, error_at=[255] + list(range(3, 17))))
+    resumes.append(resume_word(rng, "resume_ext_full", Code(256, 9, 250, 0b110, 6), 2, 1))
+
+    # Aborted before the decision
+    resumes.append(Resume(rng, make_word(rng, "resume_abort", rs, 5, 0), ABORT_AT_HEADER))
+    resumes.append(Resume(rng, make_word(rng, "resume_abort", rs, 20, 0), ABORT_AT_HEADER))
+    return resumes
+
+
+def random_resume(rng, index):
+    code = random_code(rng, ext_share=0.2)
+    room = max(0, code.check - len(code.held))
+    erasures = rng.randint(0, room) if code.thresh else 0
+    if rng.random() < 0.6:
+        errors = rng.randint(0, (room - erasures) // 2) if room >= erasures else 0
+    else:
+        errors = rng.randint((room - erasures) // 2 + 1, max((room - erasures) // 2 + 1, code.check))
+    abort = ABORT_AT_HEADER if rng.random() < 0.05 else ABORT_NONE
+    return Resume(rng, make_word(rng, f"resume_random_{index}", code, errors, erasures), abort)
+
+
+def write_resumes(path, resumes):
+    lines = []
+    for index, resume in enumerate(resumes):
+        code = resume.code
+        word = resume.word
+        tag = RESUME_TAGS[index % len(RESUME_TAGS)]
+        lines.append(
+            f"resume {word.name} {tag} {code.n} {code.ext} {code.check} {code.first_root} "
+            f"{code.punct:08x} {code.thresh} {resume.abort} {resume.policy} {resume.park} {tag}"
+        )
+        for t in range(code.n):
+            lines.append(f"{resume.slot_sym[t]:02x} {resume.slot_rel[t]:x}")
+        lines.append("synd " + " ".join(f"{value:02x}" for value in resume.synd))
+        lines.append(f"expect {word.result:02x} {word.errors} {word.erasures} {len(word.data)}")
+        for start in range(0, len(word.data), 32):
+            lines.append(" ".join(f"{value:02x}" for value in word.data[start : start + 32]))
+    path.write_text("\n".join(lines) + "\n")
+
+
+def resume_summary(name, resumes):
+    done = sum(1 for resume in resumes if resume.done)
+    aborted = sum(1 for resume in resumes if resume.abort != ABORT_NONE)
+    print(f"gen: {name}: {len(resumes)} RESUME words ({done} decided hard, "
+          f"{len(resumes) - done} failed, {aborted} aborted)")
 
 
 def summary(name, words):
@@ -491,6 +600,7 @@ def main():
     parser.add_argument("--seed", type=int, default=SEED)
     parser.add_argument("--random", type=int, default=800)
     parser.add_argument("--stream", type=int, default=200)
+    parser.add_argument("--resumes", type=int, default=300)
     args = parser.parse_args()
     args.out.mkdir(parents=True, exist_ok=True)
     rng = random.Random(args.seed)
@@ -504,6 +614,18 @@ def main():
     for name, words in sets:
         write_words(args.out / f"{name}.vec", words)
         summary(name, words)
+
+    # RESUME records beside a DECODE stream on the lower tags and contexts
+    resume_sets = [
+        ("resume_directed", directed_resumes(rng), [random_word(rng, i) for i in range(40)]),
+        ("resume_random", [random_resume(rng, i) for i in range(args.resumes)],
+         [random_word(rng, i) for i in range(args.resumes // 2)]),
+    ]
+    for name, resumes, words in resume_sets:
+        write_resumes(args.out / f"{name}.vec", resumes)
+        resume_summary(name, resumes)
+        write_words(args.out / f"{name}_paired.vec", words, tags=PAIRED_TAGS, contexts=PAIRED_TAGS)
+        summary(f"{name}_paired", words)
     print(f"gen: {CONFIRMED['checked']} failures confirmed by brute force")
 
 

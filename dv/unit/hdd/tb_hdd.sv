@@ -11,6 +11,7 @@ module tb_hdd;
   localparam int SWEEP_FIRST = 28;
   localparam int SWEEP_LAST = 47;
   localparam real STREAM_RATE_MIN = 0.95;
+  localparam int PAIRED_TAGS = 12;
 
   typedef struct {
     string name;
@@ -43,7 +44,35 @@ module tb_hdd;
     int due;
     int slot;
     int row;
+    bit hard;
   } read_s;
+
+  // RESUME record and what must come of it
+  typedef struct {
+    string name;
+    int tag;
+    int n;
+    int ext;
+    int check;
+    int first_root;
+    logic [31:0] held;
+    int thresh;
+    int abort;
+    int policy;
+    int park;
+    int ctx;
+    byte unsigned slot_sym[$];
+    byte unsigned slot_rel[$];
+    byte unsigned synd[$];
+    int result;
+    int errors;
+    int erasures;
+    byte unsigned data[$];
+    bit sent;
+    bit verdict_taken;
+    bit outcome_seen;
+    int data_seen;
+  } resume_s;
 
   // Ports of the pair
   logic clk;
@@ -74,6 +103,17 @@ module tb_hdd;
   logic out_ready;
   out_beat_t out_beat;
   logic [NUM_TAGS-1:0] abort_tags;
+  logic hard_valid;
+  logic hard_ready;
+  resume_hard_t hard_req;
+  logic hard_rd_valid;
+  logic hard_rd_ready;
+  ws_rd_req_t hard_rd;
+  logic hard_rsp_valid;
+  logic [NUM_TAGS-1:0] verdict_done;
+  logic [NUM_TAGS-1:0] verdict_ok;
+  logic verdict_take_valid;
+  tag_t verdict_take_tag;
   logic syn_busy;
   logic hdd_busy;
 
@@ -118,6 +158,15 @@ module tb_hdd;
   read_s reads[$];
   int last_due;
 
+  // RESUME records sent beside the DECODE stream
+  resume_s resumes[$];
+  bit resume_mode;
+  int resume_send;
+  int resume_finished;
+  int checked_resumes;
+  int checked_verdicts;
+  int resume_hard_done;
+
   bth_syn u_syn (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
@@ -143,6 +192,13 @@ module tb_hdd;
       .i_rec_valid   (rec_valid),
       .o_rec_ready   (rec_ready),
       .i_rec         (rec),
+      .i_hard_valid       (hard_valid),
+      .o_hard_ready       (hard_ready),
+      .i_hard             (hard_req),
+      .o_hard_rd_valid    (hard_rd_valid),
+      .i_hard_rd_ready    (hard_rd_ready),
+      .o_hard_rd          (hard_rd),
+      .i_hard_rd_rsp_valid(hard_rsp_valid),
       .o_rd_valid    (rd_valid),
       .i_rd_ready    (rd_ready),
       .o_rd          (rd),
@@ -156,6 +212,10 @@ module tb_hdd;
       .o_out_valid   (out_valid),
       .i_out_ready   (out_ready),
       .o_out         (out_beat),
+      .o_verdict_done      (verdict_done),
+      .o_verdict_ok        (verdict_ok),
+      .i_verdict_take_valid(verdict_take_valid),
+      .i_verdict_take_tag  (verdict_take_tag),
       .i_abort_tags  (abort_tags),
       .o_busy        (hdd_busy)
   );
@@ -278,6 +338,82 @@ module tb_hdd;
     end
     $fclose(fd);
     $display("tb_hdd: loaded %0d words of set %s", words.size(), name);
+  endtask
+
+  // Read one file of RESUME records
+  task automatic load_resumes(string name);
+    int fd;
+    int count;
+    logic [7:0] value;
+    logic [7:0] rel_value;
+    string token;
+    resume_s word;
+    resumes.delete();
+    fd = $fopen({vec_dir, "/", name, ".vec"}, "r");
+    if (fd == 0) begin
+      $fatal(1, "FAIL: cannot open %s/%s.vec", vec_dir, name);
+    end
+    while ($fscanf(
+        fd, "%s", token
+    ) == 1) begin
+      if (token != "resume") begin
+        $fatal(1, "FAIL: bad RESUME line starting with %s", token);
+      end
+      word.slot_sym.delete();
+      word.slot_rel.delete();
+      word.synd.delete();
+      word.data.delete();
+      word.sent = 1'b0;
+      word.verdict_taken = 1'b0;
+      word.outcome_seen = 1'b0;
+      word.data_seen = 0;
+      if ($fscanf(
+              fd,
+              "%s %d %d %d %d %d %h %d %d %d %d %d",
+              word.name,
+              word.tag,
+              word.n,
+              word.ext,
+              word.check,
+              word.first_root,
+              word.held,
+              word.thresh,
+              word.abort,
+              word.policy,
+              word.park,
+              word.ctx
+          ) != 12) begin
+        $fatal(1, "FAIL: bad RESUME line %0d in %s", resumes.size(), name);
+      end
+      for (int t = 0; t < word.n; t++) begin
+        if ($fscanf(fd, "%h %h", value, rel_value) != 2) begin
+          $fatal(1, "FAIL: short slot in RESUME %0d of %s", resumes.size(), name);
+        end
+        word.slot_sym.push_back(value);
+        word.slot_rel.push_back(rel_value);
+      end
+      if ($fscanf(fd, "%s", token) != 1 || token != "synd") begin
+        $fatal(1, "FAIL: no syndromes in RESUME %0d of %s", resumes.size(), name);
+      end
+      for (int j = 0; j < word.check; j++) begin
+        if ($fscanf(fd, "%h", value) != 1) begin
+          $fatal(1, "FAIL: short syndrome list in RESUME %0d of %s", resumes.size(), name);
+        end
+        word.synd.push_back(value);
+      end
+      if ($fscanf(fd, "%s", token) != 1 || token != "expect" || $fscanf(
+              fd, "%h %d %d %d", word.result, word.errors, word.erasures, count
+          ) != 4) begin
+        $fatal(1, "FAIL: bad expect line in RESUME %0d of %s", resumes.size(), name);
+      end
+      for (int i = 0; i < count; i++) begin
+        void'($fscanf(fd, "%h", value));
+        word.data.push_back(value);
+      end
+      resumes.push_back(word);
+    end
+    $fclose(fd);
+    $display("tb_hdd: loaded %0d RESUME records of set %s", resumes.size(), name);
   endtask
 
   function automatic job_hdr_t make_hdr(int index);
@@ -419,19 +555,25 @@ module tb_hdd;
       end
     end
 
-    if (rd_valid && rd_ready) begin
-      read_s request;
-      request.slot = int'(rd.slot);
-      request.row  = int'(rd.row);
-      request.due  = cycle + latency_min + int'($urandom % (latency_max - latency_min + 1));
-      if (request.due <= last_due) begin
-        request.due = last_due + 1;
+    for (int reader = 0; reader < 2; reader++) begin
+      if (reader == 0 ? (rd_valid && rd_ready) : (hard_rd_valid && hard_rd_ready)) begin
+        read_s request;
+        request.hard = reader == 1;
+        request.slot = request.hard ? int'(hard_rd.slot) : int'(rd.slot);
+        request.row  = request.hard ? int'(hard_rd.row) : int'(rd.row);
+        request.due  = cycle + latency_min + int'($urandom % (latency_max - latency_min + 1));
+        if (request.due <= last_due) begin
+          request.due = last_due + 1;
+        end
+        last_due = request.due;
+        if (request.slot >= STORE_SLOTS || !slot_used[request.slot] || !slot_done[request.slot]) begin
+          fail($sformatf("read of slot %0d before its word is stored", request.slot));
+        end
+        if (request.hard && request.slot < SLOT_COUNT) begin
+          fail($sformatf("RESUME read of stream slot %0d", request.slot));
+        end
+        reads.push_back(request);
       end
-      last_due = request.due;
-      if (request.slot >= STORE_SLOTS || !slot_used[request.slot] || !slot_done[request.slot]) begin
-        fail($sformatf("read of slot %0d before its word is stored", request.slot));
-      end
-      reads.push_back(request);
     end
 
     if (reads.size() != 0 && reads[0].due <= cycle) begin
@@ -440,11 +582,13 @@ module tb_hdd;
         row.sym[i] = slot_sym[reads[0].slot][reads[0].row*WS_ROW_SYMS+i];
         row.rel[i] = rel_t'(slot_rel[reads[0].slot][reads[0].row*WS_ROW_SYMS+i]);
       end
-      rsp_valid <= 1'b1;
+      rsp_valid <= !reads[0].hard;
+      hard_rsp_valid <= reads[0].hard;
       rsp_data  <= row;
       void'(reads.pop_front());
     end else begin
       rsp_valid <= 1'b0;
+      hard_rsp_valid <= 1'b0;
       rsp_data  <= '0;
     end
 
@@ -482,7 +626,20 @@ module tb_hdd;
       alloc_ready <= 1'b0;
     end
     wr_ready <= chance(wr_pct);
-    rd_ready <= chance(rd_pct);
+
+    // The store grants one reader a cycle
+    begin
+      bit decode_read;
+      bit hard_read;
+      decode_read = chance(rd_pct);
+      hard_read   = chance(rd_pct);
+      if (decode_read && hard_read) begin
+        decode_read = chance(50);
+        hard_read   = !decode_read;
+      end
+      rd_ready <= decode_read;
+      hard_rd_ready <= hard_read;
+    end
   endtask
 
   // Words that leave on the soft stream skip the output stream, unless an abort at the header
@@ -556,7 +713,9 @@ module tb_hdd;
   // Output checker
   task automatic check_output();
     skip_soft_outputs();
-    if (out_valid && out_ready) begin
+    if (out_valid && out_ready && resume_mode && int'(out_beat.tag) >= PAIRED_TAGS) begin
+      check_resume_beat();
+    end else if (out_valid && out_ready) begin
       if (expect_index >= words.size()) begin
         fail("output beat with no word expected");
       end else begin
@@ -646,10 +805,203 @@ module tb_hdd;
     out_ready <= chance(out_pct);
   endtask
 
+  // Pending RESUME of a tag, -1 when none
+  function automatic int resume_of_tag(int tag);
+    for (int i = 0; i < resume_send; i++) begin
+      if (resumes[i].tag == tag && !resume_finished_at(i)) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic bit resume_outputs(int index);
+    return resumes[index].result == int'(RES_OK) || resumes[index].result == int'(RES_CORRECTED);
+  endfunction
+
+  function automatic bit resume_finished_at(int index);
+    return resumes[index].verdict_taken && (resumes[index].outcome_seen || !resume_outputs(index));
+  endfunction
+
+  // Load the context slot and offer the record, one pending RESUME a tag
+  task automatic drive_hard();
+    if (hard_valid && hard_ready) begin
+      resumes[resume_send].sent = 1'b1;
+      resume_send++;
+    end
+    if (hard_valid && !hard_ready) begin
+      return;
+    end
+    hard_valid <= 1'b0;
+    hard_req   <= '0;
+    if (!resume_mode || running == 0 || resume_send >= resumes.size() || chance(gap_pct)) begin
+      return;
+    end
+    if (resume_of_tag(resumes[resume_send].tag) >= 0) begin
+      return;
+    end
+    begin
+      int slot;
+      resume_hard_t request;
+      resume_s word;
+      word = resumes[resume_send];
+      slot = SLOT_COUNT + word.ctx;
+      if (slot_used[slot]) begin
+        fail($sformatf("%s: context slot %0d still held", word.name, slot));
+      end
+      slot_used[slot] = 1'b1;
+      slot_done[slot] = 1'b1;
+      slot_word[slot] = -1;
+      for (int t = 0; t < int'(N_MAX); t++) begin
+        slot_sym[slot][t] = (t < word.n) ? word.slot_sym[t] : 8'($urandom);
+        slot_rel[slot][t] = (t < word.n) ? word.slot_rel[t] : 8'($urandom % 16);
+      end
+      request = '0;
+      request.hdr.tag = tag_t'(word.tag);
+      request.hdr.op = OP_RESUME;
+      request.hdr.profile.n = len_t'(word.n);
+      request.hdr.profile.ext = word.ext[0];
+      request.hdr.profile.check = chk_t'(word.check);
+      request.hdr.profile.first_root = sym_t'(word.first_root);
+      request.hdr.profile.punct = word.held;
+      request.hdr.profile.policy = policy_e'(word.policy);
+      request.hdr.profile.erase_thresh = rel_t'(word.thresh);
+      request.hdr.park = word.park[0];
+      request.hdr.ctx = ctx_t'(word.ctx);
+      request.slot = ws_slot_t'(slot);
+      request.held = word.held;
+      for (int j = 0; j < int'(CHK_MAX); j++) begin
+        request.synd[j] = (j < word.check) ? word.synd[j] : 8'($urandom);
+      end
+      hard_valid <= 1'b1;
+      hard_req   <= request;
+      if (word.abort == 1) begin
+        abort_tags[word.tag] <= 1'b1;
+      end
+    end
+  endtask
+
+  // Data and outcome beats of a RESUME that the hard path decides
+  task automatic check_resume_beat();
+    int index;
+    index = resume_of_tag(int'(out_beat.tag));
+    if (index < 0) begin
+      fail($sformatf("output beat of tag %0d with no RESUME pending", out_beat.tag));
+      return;
+    end
+    if (!resume_outputs(index) || resumes[index].outcome_seen) begin
+      fail($sformatf("%s: output beat from a RESUME whose hard decision fails (result %02x)",
+                     resumes[index].name, resumes[index].result));
+      return;
+    end
+    if (!out_beat.is_outcome) begin
+      if (resumes[index].abort == 1 || resumes[index].data_seen >= resumes[index].data.size()) begin
+        fail($sformatf("%s: data beat %0d beyond the word", resumes[index].name, resumes[index].data_seen));
+      end else if (8'(out_beat.payload) != resumes[index].data[resumes[index].data_seen]) begin
+        fail($sformatf("%s: data %0d is %02x, expected %02x", resumes[index].name,
+                       resumes[index].data_seen, 8'(out_beat.payload),
+                       resumes[index].data[resumes[index].data_seen]));
+      end
+      resumes[index].data_seen++;
+      checked_symbols++;
+    end else begin
+      outcome_t outcome;
+      int result;
+      int errors;
+      int erasures;
+      outcome  = outcome_t'(out_beat.payload);
+      result   = resumes[index].result;
+      errors   = resumes[index].errors;
+      erasures = resumes[index].erasures;
+      if (resumes[index].abort == 1) begin
+        result   = int'(RES_ABORTED);
+        errors   = 0;
+        erasures = 0;
+      end
+      if (int'(outcome.result) != result || int'(outcome.errors) != errors ||
+          int'(outcome.erasures) != erasures) begin
+        fail($sformatf("%s (RESUME %0d, n %0d, d-1 %0d): outcome %02x errors %0d erasures %0d, expected %02x %0d %0d",
+                       resumes[index].name, index, resumes[index].n, resumes[index].check,
+                       outcome.result, outcome.errors, outcome.erasures, result, errors, erasures));
+      end
+      if (outcome.detail != '0 || outcome.soft_path || outcome.parked || outcome.gd != '0) begin
+        fail($sformatf("%s: outcome has soft-path fields set", resumes[index].name));
+      end
+      if (resumes[index].abort == 0 && resumes[index].data_seen != resumes[index].data.size()) begin
+        fail($sformatf("%s: %0d data beats, expected %0d", resumes[index].name,
+                       resumes[index].data_seen, resumes[index].data.size()));
+      end
+      resumes[index].outcome_seen = 1'b1;
+      abort_tags[resumes[index].tag] <= 1'b0;
+      checked_resumes++;
+      if (resume_finished_at(index)) begin
+        resume_finished++;
+      end
+    end
+  endtask
+
+  // Take posted verdicts at random, one every other cycle at most
+  task automatic take_verdicts();
+    if (verdict_take_valid) begin
+      verdict_take_valid <= 1'b0;
+      return;
+    end
+    verdict_take_valid <= 1'b0;
+    for (int tag = 0; tag < int'(NUM_TAGS); tag++) begin
+      if (verdict_done[tag] && (!resume_mode || tag < PAIRED_TAGS)) begin
+        fail($sformatf("verdict posted for tag %0d, which carries no RESUME", tag));
+      end
+    end
+    if (!resume_mode || !chance(soft_pct)) begin
+      return;
+    end
+    for (int tag = PAIRED_TAGS; tag < int'(NUM_TAGS); tag++) begin
+      if (verdict_done[tag]) begin
+        int index;
+        index = resume_of_tag(tag);
+        if (index < 0 || !resumes[index].sent) begin
+          fail($sformatf("verdict for tag %0d with no RESUME sent", tag));
+        end else if (resumes[index].verdict_taken) begin
+          fail($sformatf("%s: second verdict", resumes[index].name));
+        end else begin
+          int slot;
+          slot = SLOT_COUNT + resumes[index].ctx;
+          if (verdict_ok[tag] != resume_outputs(index)) begin
+            fail($sformatf("%s: verdict ok %0d, expected %0d (result %02x)", resumes[index].name,
+                           verdict_ok[tag], resume_outputs(index), resumes[index].result));
+          end
+          if (!verdict_ok[tag]) begin
+            if (!slot_used[slot]) begin
+              fail($sformatf("%s: failed RESUME freed its slot", resumes[index].name));
+            end
+            foreach (reads[i]) begin
+              if (reads[i].slot == slot) begin
+                fail($sformatf("%s: failed verdict with a read of its slot outstanding",
+                               resumes[index].name));
+              end
+            end
+            slot_used[slot] = 1'b0;
+            abort_tags[tag] <= 1'b0;
+          end else begin
+            resume_hard_done++;
+          end
+          resumes[index].verdict_taken = 1'b1;
+          checked_verdicts++;
+          if (resume_finished_at(index)) begin
+            resume_finished++;
+          end
+        end
+        verdict_take_valid <= 1'b1;
+        verdict_take_tag   <= tag_t'(tag);
+        break;
+      end
+    end
+  endtask
+
   // Clear the models while reset is held, and check that nothing moves
   task automatic hold_reset();
     if (in_ready || alloc_valid || wr_valid || rec_valid || rec_ready || rd_valid || free_valid ||
-        out_valid || soft_valid) begin
+        out_valid || soft_valid || hard_ready || hard_rd_valid || verdict_done != '0) begin
       fail("a port is active during reset");
     end
     in_valid <= 1'b0;
@@ -662,6 +1014,12 @@ module tb_hdd;
     out_ready <= 1'b0;
     soft_ready <= 1'b0;
     abort_tags <= '0;
+    hard_valid <= 1'b0;
+    hard_req <= '0;
+    hard_rd_ready <= 1'b0;
+    hard_rsp_valid <= 1'b0;
+    verdict_take_valid <= 1'b0;
+    verdict_take_tag <= '0;
     reads.delete();
     last_due = 0;
     for (int s = 0; s < STORE_SLOTS; s++) begin
@@ -682,6 +1040,13 @@ module tb_hdd;
     out_ready = 1'b0;
     soft_ready = 1'b0;
     abort_tags = '0;
+    hard_valid = 1'b0;
+    hard_req = '0;
+    hard_rd_ready = 1'b0;
+    hard_rsp_valid = 1'b0;
+    verdict_take_valid = 1'b0;
+    verdict_take_tag = '0;
+    resume_mode = 1'b0;
     running = 0;
     cycle = 0;
     forever begin
@@ -692,8 +1057,10 @@ module tb_hdd;
       end else begin
         model_store();
         drive_input();
+        drive_hard();
         check_output();
         check_soft();
+        take_verdicts();
       end
     end
   end
@@ -763,6 +1130,59 @@ module tb_hdd;
     $display("tb_hdd: [%s] %0d words out in %0d cycles", name, words.size(), cycle - start);
   endtask
 
+  // Send RESUME records on the second input while a DECODE stream runs on the lower tags
+  task automatic run_resume_set(string name);
+    int start;
+    int progress;
+    int hard_before;
+    load_resumes(name);
+    load_set({name, "_paired"});
+    resume_mode = 1'b1;
+    resume_send = 0;
+    resume_finished = 0;
+    hard_before = resume_hard_done;
+    send_index = 0;
+    beat_index = -1;
+    expect_index = 0;
+    soft_index = 0;
+    data_seen = 0;
+    first_hdr_cycle = -1;
+    last_beat_cycle = -1;
+    stall_cycles = 0;
+    start = cycle;
+    progress = cycle;
+    running = 1;
+    while (expect_index < words.size() || soft_index < words.size() ||
+           resume_finished < resumes.size()) begin
+      int seen_before;
+      seen_before = expect_index + soft_index + resume_finished + checked_verdicts;
+      @(negedge clk);
+      if (expect_index + soft_index + resume_finished + checked_verdicts != seen_before) begin
+        progress = cycle;
+      end
+      if (cycle - progress > WATCHDOG_CYCLES) begin
+        $fatal(1, "FAIL: [%s] no progress for %0d cycles (DECODE %0d of %0d, RESUME %0d of %0d)",
+               name, WATCHDOG_CYCLES, expect_index, words.size(), resume_finished, resumes.size());
+      end
+    end
+    running = 0;
+    repeat (40) @(negedge clk);
+    if (syn_busy || hdd_busy) begin
+      fail("busy after the last outcome");
+    end
+    if (verdict_done != '0) begin
+      fail("a verdict is left after the set");
+    end
+    for (int s = 0; s < STORE_SLOTS; s++) begin
+      if (slot_used[s]) begin
+        fail($sformatf("slot %0d still held after the set", s));
+      end
+    end
+    resume_mode = 1'b0;
+    $display("tb_hdd: [%s] %0d RESUME records (%0d decided hard) beside %0d DECODE words in %0d cycles",
+             name, resumes.size(), resume_hard_done - hard_before, words.size(), cycle - start);
+  endtask
+
   // Received symbols per cycle over the whole stream
   task automatic report_stream();
     int  symbols;
@@ -813,6 +1233,9 @@ module tb_hdd;
     checked_words = 0;
     checked_symbols = 0;
     checked_soft = 0;
+    checked_resumes = 0;
+    checked_verdicts = 0;
+    resume_hard_done = 0;
     park_headers = 0;
     park_headers_unoffered = 0;
     last_due = 0;
@@ -831,6 +1254,14 @@ module tb_hdd;
     run_set("random", 3000);
     set_knobs(30, 50, 2, 30);
     run_set("directed", 0);
+
+    $display("tb_hdd: RESUME records beside DECODE words, random stalls");
+    set_knobs(20, 70, 1, 12);
+    run_resume_set("resume_directed");
+    set_knobs(10, 80, 1, 20);
+    run_resume_set("resume_random");
+    set_knobs(0, 100, 2, 4);
+    run_resume_set("resume_random");
 
     $display("tb_hdd: back-to-back RS(255,223) words");
     set_knobs(0, 100, 2, 8);
@@ -852,6 +1283,11 @@ module tb_hdd;
     end
     $display("tb_hdd: %0d outcomes, %0d soft requests and %0d data symbols checked", checked_words,
              checked_soft, checked_symbols);
+    $display("tb_hdd: %0d RESUME verdicts and %0d RESUME outcomes checked", checked_verdicts,
+             checked_resumes);
+    if (checked_verdicts == 0 || checked_resumes == 0) begin
+      $fatal(1, "FAIL: no RESUME verdict or outcome checked");
+    end
     $display("PASS");
     $finish;
   end
