@@ -183,6 +183,17 @@ A failed word goes to the soft queue when its policy is soft on failure or
 the job may park, and otherwise completes FAILED. With policy soft always
 every word goes to the soft queue.
 
+bth_hdd has a second record input for the hard decision of a RESUME, fed by
+bth_hdd_resume. The two inputs take turns at the first stage when both
+wait, so neither can hold the other off. A RESUME record runs through the
+same three stages as a DECODE, and a RESUME that succeeds writes its data
+and its outcome (OK or CORRECTED) from the output stage. A RESUME that fails
+never goes to the soft queue and writes nothing, because its soft pass is
+already under way. In both cases the output stage posts a verdict for the
+tag, ok when it sends the job's outcome itself. A table of one done and one
+ok bit per tag keeps the verdict on the core clock until bth_sel takes it,
+so the soft clock may be stopped when the verdict is posted.
+
 
 Soft engine
 -----------
@@ -392,6 +403,35 @@ agrees or disagrees with. A winning old candidate reads its head roots from
 the context's region of the head-root queue. The result equals a fresh
 decode of the combined word in the RESUME order, which the link monitor
 checks beat for beat.
+
+A RESUME with policy 0 or 1 also gets the hard decision of the combined
+word, which must match a fresh DECODE with PARK of that word. As
+bth_ctx_resume forwards such a pass to bth_newt, it sends bth_hdd_resume the
+header, the slot, the positions still held back and the syndromes of the
+combined word, and the hard decision then runs beside the soft pass.
+bth_hdd_resume reads the reliability rows of the context slot one a cycle
+and marks as erased every received position below ``ERASE_THRESH`` of the
+profile copy and every position still held back, whatever its slot entry
+holds. It counts the erasures as the rows return, and it takes the lowest
+marked position of the rows returned so far once a cycle and multiplies the
+erasure locator by (1 + X x), with X = alpha^(n'-1-t). It stops after d-1
+factors, like bth_syn, because a word with more erasures fails by rule. The
+record it hands bth_hdd carries the same fields that bth_syn would give the
+word, except that the locator of a word with more than d-1 erasures is not
+the one bth_syn leaves (bth_hdd never reads it). The rows and the factors
+overlap, so the record is ready a few cycles after the last row returns
+unless more factors than rows are left.
+
+bth_sel waits for the verdict of every RESUME pass with policy 0 or 1 after
+it has released the pass's end beat and before any data or outcome beat.
+With an ok verdict it drops the pass: no data, no outcome and no slot free,
+so the job neither parks nor changes its context, while the banks that the
+pass wrote are left as they are. A failed verdict lets the pass go on as
+before, to CORRECTED_SOFT, FAILED, FAILED_PARKED or ABORTED. An aborted
+RESUME also waits for its verdict before bth_sel sends ABORTED, because the
+hard path may already have sent the job's outcome, and every job still
+completes exactly once. The write-out rows of such a pass are read only
+after the verdict.
 
 A RESUME with a read error, or one aborted before its request leaves
 bth_ctx_resume, completes from bth_ctx_resume with an outcome beat of its

@@ -298,3 +298,35 @@ specification and the algorithm model, and found these cases.
      - bth_gmd runs no body row when a RESUME adds no checkpoint, and the
        pass ends after the tail row.
      - top_resume_no_new_attempt and the gmd unit test (pass)
+
+A review of the incremental-redundancy design as built, against the
+specification, found these cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 32 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 15
+     - A RESUME skips the hard decision. RS(255,223), policy 1, ``ACCEPT`` at
+       its reset value (495), check symbols 24 to 31 held back: a DECODE
+       with PARK of 247 symbols, all at reliability 12, with 13 symbol
+       errors fails hard (2*13 + 8 > 32) and soft (every GD at least 861)
+       and parks. The RESUME brings the 8 check symbols, correct. A fresh
+       DECODE of the combined word is corrected on the hard path, but the
+       RESUME scores the right candidate at about 1,077, completes FAILED
+       and frees the context, so the word is lost.
+     - high
+     - A RESUME with policy 0 or 1 gets the hard decision of the combined
+       word beside its soft pass. bth_hdd_resume finds the erasures from
+       the context slot and the positions still held back, bth_hdd decodes
+       the record as a DECODE with PARK and posts a verdict for the tag, and
+       bth_sel drops the pass when the hard path has completed the job.
+     - top_resume_hard_first, top_resume_policies and perf_resume; the
+       bth_hdd unit test (RESUME records beside a DECODE stream, pass) and
+       the bth_sel unit test (verdicts before and after the end beat, ok,
+       failed and aborted)

@@ -33,6 +33,10 @@ module bth_sel
     output logic                        o_out_valid,
     input  logic                        i_out_ready,
     output out_beat_t                   o_out,
+    input  logic         [NUM_TAGS-1:0] i_verdict_done,
+    input  logic         [NUM_TAGS-1:0] i_verdict_ok,
+    output logic                        o_verdict_take_valid,
+    output tag_t                        o_verdict_take_tag,
     input  logic         [NUM_TAGS-1:0] i_abort_tags,
     output logic                        o_busy
 );
@@ -48,7 +52,8 @@ module bth_sel
     ST_RELEASE,
     ST_WRITE,
     ST_OUTCOME,
-    ST_DRAIN
+    ST_DRAIN,
+    ST_VERDICT
   } state_e;
 
   localparam int unsigned OUT_DEPTH = 2;
@@ -77,6 +82,37 @@ module bth_sel
   always_ff @(posedge i_clk) begin
     if (take_hdr) begin
       hdr_r <= i_hdr;
+    end
+  end
+
+  // A RESUME with policy 0 or 1 waits for the hard verdict of its tag before any output. An ok
+  // verdict means the hard path has completed the job, and the pass is dropped.
+  logic hard_r;
+  logic verdict_taken_r;
+  logic verdict_wait;
+  logic verdict_take;
+  logic verdict_drop;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hard_r <= 1'b0;
+    end else if (take_hdr) begin
+      hard_r <= (i_hdr.hdr.op == OP_RESUME) && (i_hdr.hdr.profile.policy != POLICY_SOFT_ALWAYS);
+    end
+  end
+
+  assign verdict_wait = hard_r && !verdict_taken_r;
+  assign verdict_take = verdict_wait && i_verdict_done[hdr_r.hdr.tag] &&
+      (((state_r == ST_VERDICT) && !abort_now) || (state_r == ST_OUTCOME));
+  assign verdict_drop = verdict_take && i_verdict_ok[hdr_r.hdr.tag];
+  assign o_verdict_take_valid = i_rst_n && verdict_take;
+  assign o_verdict_take_tag = hdr_r.hdr.tag;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || take_hdr) begin
+      verdict_taken_r <= 1'b0;
+    end else if (verdict_take) begin
+      verdict_taken_r <= 1'b1;
     end
   end
 
@@ -126,8 +162,10 @@ module bth_sel
   logic         score_row_pop;
   logic         write_row_pop;
 
-  assign rows_start = take_hdr || ((state_r == ST_RELEASE) && take_end && !abort_now &&
-      (result_r == RES_CORRECTED_SOFT));
+  // Start the write-out rows at the end of the pass, or at the verdict of a pass that waits for one
+  assign rows_start = take_hdr || ((result_r == RES_CORRECTED_SOFT) && !abort_now &&
+      (((state_r == ST_RELEASE) && take_end && !hard_r) ||
+       ((state_r == ST_VERDICT) && verdict_take && !verdict_drop)));
   assign rows_last = take_hdr ? ws_row_t'((i_hdr.hdr.profile.n - len_t'(1)) >> ROW_SYM_W) :
       data_last_r;
   assign rows_stop = !((state_r == ST_PASS) || (state_r == ST_WRITE)) || abort_now;
@@ -539,7 +577,8 @@ module bth_sel
 
   assign data_push = (state_r == ST_WRITE) && !abort_now && row_valid && out_push_ready;
   assign write_row_pop = data_push;
-  assign outcome_push = (state_r == ST_OUTCOME) && out_push_ready && rows_idle && !row_valid;
+  assign outcome_push = (state_r == ST_OUTCOME) && !verdict_wait && out_push_ready && rows_idle &&
+      !row_valid;
 
   // A job that may park parks when no candidate is accepted and a position is still held back
   logic may_park;
@@ -677,6 +716,8 @@ module bth_sel
             if (abort_now) begin
               aborted_r <= 1'b1;
               state_r   <= ST_DRAIN;
+            end else if (hard_r) begin
+              state_r <= ST_VERDICT;
             end else begin
               state_r <= (result_r == RES_CORRECTED_SOFT) ? ST_WRITE : ST_OUTCOME;
             end
@@ -693,8 +734,18 @@ module bth_sel
             state_r <= ST_OUTCOME;
           end
         end
+        ST_VERDICT: begin
+          if (abort_now) begin
+            aborted_r <= 1'b1;
+            state_r   <= ST_DRAIN;
+          end else if (verdict_drop) begin
+            state_r <= ST_IDLE;
+          end else if (verdict_take) begin
+            state_r <= (result_r == RES_CORRECTED_SOFT) ? ST_WRITE : ST_OUTCOME;
+          end
+        end
         ST_OUTCOME: begin
-          if (outcome_push) begin
+          if (outcome_push || verdict_drop) begin
             state_r <= ST_IDLE;
           end
         end
@@ -844,6 +895,18 @@ module bth_sel
   endproperty
   a_row_count :
   assert property (p_row_count);
+
+  property p_output_after_verdict;
+    @(posedge i_clk) disable iff (!i_rst_n) (data_push || outcome_push) |-> !verdict_wait;
+  endproperty
+  a_output_after_verdict :
+  assert property (p_output_after_verdict);
+
+  property p_verdict_only_hard;
+    @(posedge i_clk) disable iff (!i_rst_n) verdict_take |-> hard_r && rows_idle && !row_valid;
+  endproperty
+  a_verdict_only_hard :
+  assert property (p_verdict_only_hard);
 
   property p_choose_stages;
     @(posedge i_clk) disable iff (!i_rst_n)

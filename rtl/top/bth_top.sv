@@ -78,10 +78,11 @@ module bth_top
 );
 
   // Word store readers and free ports
-  localparam int unsigned READERS = 3;
+  localparam int unsigned READERS = 4;
   localparam int unsigned READER_HDD = 0;
   localparam int unsigned READER_SORT = 1;
   localparam int unsigned READER_SEL = 2;
+  localparam int unsigned READER_HARD = 3;
   localparam int unsigned FREES = 2;
   localparam int unsigned FREE_HDD = 0;
   localparam int unsigned FREE_SEL = 1;
@@ -209,6 +210,18 @@ module bth_top
   logic                              syn_busy;
   logic                              hdd_busy;
 
+  // Hard decision of a RESUME and its verdict
+  logic                              resume_hard_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // No unit offers the hard decision of a RESUME yet
+  logic                              resume_hard_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  resume_hard_t                      resume_hard;
+  logic           [    NUM_TAGS-1:0] verdict_done;
+  logic           [    NUM_TAGS-1:0] verdict_ok;
+  logic                              verdict_take_valid;
+  tag_t                              verdict_take_tag;
+
   // Soft queue and soft engine
   logic                              soft_valid;
   logic                              soft_ready;
@@ -263,6 +276,9 @@ module bth_top
   assign soft_clk_enable = soft_queue_busy || res_in_valid || resume_busy || sort_busy ||
       newt_busy || gmd_busy || sel_busy || sel_out_valid || res_out_valid || ws_free_valid[FREE_SEL] || ws_rd_valid[READER_SORT] ||
       ws_rd_valid[READER_SEL] || ws_rd_rsp_valid[READER_SORT] || ws_rd_rsp_valid[READER_SEL];
+
+  assign resume_hard_valid = 1'b0;
+  assign resume_hard = '0;
 
   // Registers and Q-Channel
   bth_regs u_regs (
@@ -510,6 +526,13 @@ module bth_top
       .i_rec_valid   (synd_valid),
       .o_rec_ready   (synd_ready),
       .i_rec         (synd),
+      .i_hard_valid       (resume_hard_valid),
+      .o_hard_ready       (resume_hard_ready),
+      .i_hard             (resume_hard),
+      .o_hard_rd_valid    (ws_rd_valid[READER_HARD]),
+      .i_hard_rd_ready    (ws_rd_ready[READER_HARD]),
+      .o_hard_rd          (ws_rd[READER_HARD]),
+      .i_hard_rd_rsp_valid(ws_rd_rsp_valid[READER_HARD]),
       .o_rd_valid    (ws_rd_valid[READER_HDD]),
       .i_rd_ready    (ws_rd_ready[READER_HDD]),
       .o_rd          (ws_rd[READER_HDD]),
@@ -523,6 +546,10 @@ module bth_top
       .o_out_valid   (hdd_out_valid),
       .i_out_ready   (hdd_out_ready),
       .o_out         (hdd_out),
+      .o_verdict_done      (verdict_done),
+      .o_verdict_ok        (verdict_ok),
+      .i_verdict_take_valid(verdict_take_valid),
+      .i_verdict_take_tag  (verdict_take_tag),
       .i_abort_tags  (abort_tags),
       .o_busy        (hdd_busy)
   );
@@ -660,6 +687,10 @@ module bth_top
       .o_out_valid   (sel_out_valid),
       .i_out_ready   (sel_out_ready),
       .o_out         (sel_out),
+      .i_verdict_done      (verdict_done),
+      .i_verdict_ok        (verdict_ok),
+      .o_verdict_take_valid(verdict_take_valid),
+      .o_verdict_take_tag  (verdict_take_tag),
       .i_abort_tags  (abort_tags),
       .o_busy        (sel_busy)
   );
@@ -690,6 +721,8 @@ module bth_top
           ws_free_valid[FREE_SEL],
           sel_out_valid,
           sel_out,
+          verdict_take_valid,
+          verdict_take_tag,
           sort_busy,
           newt_busy,
           gmd_busy,

@@ -16,6 +16,7 @@ module tb_sel;
   localparam int BUSY_LAG = 2;
   localparam int TAG_HALF = NUM_TAGS / 2;
   localparam int NOISE_W = 2048;
+  localparam int VERDICT_LATE_PCT = 50;
 
   // One pass as bth_gmd hands it over, and the decision the model expects
   typedef struct {
@@ -82,7 +83,18 @@ module tb_sel;
     int first_out_cycle;
     int last_data_cycle;
     bit measure;
+    bit hard;
+    bit verdict_taken;
   } flight_s;
+
+  // Hard verdict of a RESUME pass, posted before its header or some cycles after its end beat
+  typedef struct {
+    int serial;
+    int tag;
+    bit ok;
+    bit after_end;
+    int delay;
+  } verdict_s;
 
   typedef struct {
     int due;
@@ -116,6 +128,10 @@ module tb_sel;
   logic out_ready;
   out_beat_t out_beat;
   logic [NUM_TAGS-1:0] abort_tags;
+  logic [NUM_TAGS-1:0] verdict_done;
+  logic [NUM_TAGS-1:0] verdict_ok;
+  logic verdict_take_valid;
+  tag_t verdict_take_tag;
   logic busy;
 
   // Aborts of the passes under test, and noise on the tags they do not use
@@ -152,6 +168,10 @@ module tb_sel;
       .o_out_valid   (out_valid),
       .i_out_ready   (out_ready),
       .o_out         (out_beat),
+      .i_verdict_done      (verdict_done),
+      .i_verdict_ok        (verdict_ok),
+      .o_verdict_take_valid(verdict_take_valid),
+      .o_verdict_take_tag  (verdict_take_tag),
       .i_abort_tags  (abort_tags),
       .o_busy        (busy)
   );
@@ -194,6 +214,17 @@ module tb_sel;
   int first_write_latency_max;
   int resume_write_latency_max;
   int resumes_checked;
+  int verdicts_failed;
+  int verdicts_dropped;
+  int verdicts_late;
+  int verdicts_aborted;
+
+  // Verdict table as the hard path keeps it
+  verdict_s verdicts[$];
+  bit vd_done[NUM_TAGS];
+  bit vd_ok[NUM_TAGS];
+  bit verdict_measure;
+  int verdict_ok_pct;
 
   // Traffic shape of the set being run
   int gap_pct;
@@ -468,6 +499,35 @@ module tb_sel;
     end
   end
 
+  // Post the next verdict once it is due and its tag's table entry is empty
+  always @(negedge clk) begin
+    if (rst_n && verdicts.size() != 0) begin
+      int owner;
+      bit due;
+      owner = -1;
+      foreach (flight[i]) begin
+        if (flight[i].serial == verdicts[0].serial) begin
+          owner = i;
+        end
+      end
+      due = !verdicts[0].after_end ||
+          (owner >= 0 && flight[owner].end_offer_cycle >= 0 &&
+           cycle >= flight[owner].end_offer_cycle + verdicts[0].delay);
+      if (owner < 0) begin
+        fail($sformatf("verdict of pass %0d with the pass gone", verdicts[0].serial));
+        void'(verdicts.pop_front());
+      end else if (due && !vd_done[verdicts[0].tag]) begin
+        vd_done[verdicts[0].tag] = 1'b1;
+        vd_ok[verdicts[0].tag] = verdicts[0].ok;
+        void'(verdicts.pop_front());
+      end
+    end
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      verdict_done[t] <= vd_done[t];
+      verdict_ok[t] <= vd_ok[t] ^ (!vd_done[t] && chance(50));
+    end
+  end
+
   // Word store responses, in request order
   always @(negedge clk) begin
     if (!rst_n) begin
@@ -525,6 +585,7 @@ module tb_sel;
       end
       watch_reads();
       watch_free();
+      watch_verdict();
       watch_output();
       watch_busy();
       if (idle_cycles > WATCHDOG_CYCLES) begin
@@ -620,6 +681,54 @@ module tb_sel;
     end
   endfunction
 
+  // Verdict takes: only for the front pass, once, after the verdict is posted. An ok verdict
+  // drops the pass with no output and no free.
+  function automatic void watch_verdict();
+    int tag;
+    if (!verdict_take_valid) begin
+      return;
+    end
+    tag = int'(verdict_take_tag);
+    idle_cycles = 0;
+    if (flight.size() == 0 || !flight[0].hdr_taken || !flight[0].hard || flight[0].verdict_taken ||
+        flight[0].tag != tag) begin
+      fail($sformatf("verdict of tag %0d taken with no hard pass waiting for it at the front", tag));
+      return;
+    end
+    if (!vd_done[tag]) begin
+      fail($sformatf("%s: verdict taken before it was posted", passes[flight[0].index].name));
+      return;
+    end
+    vd_done[tag] = 1'b0;
+    flight[0].verdict_taken = 1'b1;
+    if (flight[0].abort_cycle >= 0) begin
+      verdicts_aborted++;
+    end
+    if (vd_ok[tag]) begin
+      if (flight[0].data_seen != 0) begin
+        fail($sformatf("%s: data out before the ok verdict", passes[flight[0].index].name));
+      end
+      verdicts_dropped++;
+      retire_dropped();
+    end else begin
+      verdicts_failed++;
+    end
+  endfunction
+
+  // Pass dropped for its hard result: release the tag and the slot, which is not freed here
+  function automatic void retire_dropped();
+    int slot;
+    slot = flight[0].slot;
+    slot_owned[slot] = 1'b0;
+    slot_freed[slot] = 1'b0;
+    slot_retired[slot] = 1'b0;
+    if (flight[0].abort_cycle >= 0) begin
+      abort_own[flight[0].tag] = 1'b0;
+    end
+    passes_checked++;
+    void'(flight.pop_front());
+  endfunction
+
   // Output beats against the front pass
   function automatic void watch_output();
     out_beat_t want;
@@ -644,6 +753,9 @@ module tb_sel;
       return;
     end
     index = flight[0].index;
+    if (flight[0].hard && !flight[0].verdict_taken) begin
+      fail($sformatf("%s: output beat %h before the hard verdict", passes[index].name, out_beat));
+    end
 
     // Data beat: the symbols up to the next word store row boundary or the end of the data
     if (!out_beat.is_outcome) begin
@@ -950,7 +1062,23 @@ module tb_sel;
     entry.first_out_cycle = -1;
     entry.last_data_cycle = -1;
     entry.measure = measure;
+    entry.hard = passes[index].op == int'(OP_RESUME) && passes[index].policy != int'(POLICY_SOFT_ALWAYS);
+    entry.verdict_taken = 1'b0;
     flight.push_back(entry);
+
+    // Verdict of a RESUME pass: measured passes fail the hard decision with the verdict in place
+    if (entry.hard) begin
+      verdict_s verdict;
+      verdict.serial = entry.serial;
+      verdict.tag = entry.tag;
+      verdict.ok = !measure && !verdict_measure && chance(verdict_ok_pct);
+      verdict.after_end = !measure && !verdict_measure && chance(VERDICT_LATE_PCT);
+      verdict.delay = int'($urandom % (chance(20) ? 600 : 40));
+      if (verdict.after_end) begin
+        verdicts_late++;
+      end
+      verdicts.push_back(verdict);
+    end
     if (kind == RUN_ABORT_AT_HEADER) begin
       raise_abort(entry.tag);
     end
@@ -1015,7 +1143,7 @@ module tb_sel;
   task automatic drain();
     int waited;
     waited = 0;
-    while (flight.size() != 0 || slots_held() != 0 || responses.size() != 0) begin
+    while (flight.size() != 0 || slots_held() != 0 || responses.size() != 0 || verdicts.size() != 0) begin
       @(negedge clk);
       waited++;
       if (waited > WATCHDOG_CYCLES) begin
@@ -1047,6 +1175,11 @@ module tb_sel;
     abandon_cycle = -1;
     flight.delete();
     responses.delete();
+    verdicts.delete();
+    foreach (vd_done[t]) begin
+      vd_done[t] = 1'b0;
+      vd_ok[t] = 1'b0;
+    end
     response_last_due = 0;
     out_pending = 1'b0;
     rd_pending = 1'b0;
@@ -1182,6 +1315,12 @@ module tb_sel;
     first_write_latency_max = 0;
     resume_write_latency_max = 0;
     resumes_checked = 0;
+    verdicts_failed = 0;
+    verdicts_dropped = 0;
+    verdicts_late = 0;
+    verdicts_aborted = 0;
+    verdict_measure = 1'b0;
+    verdict_ok_pct = 35;
     hdr_taken_count = 0;
     tail_taken_count = 0;
     body_taken_count = 0;
@@ -1208,6 +1347,12 @@ module tb_sel;
 
     // Aborted passes that park, RESUMEs among them, with no output abort
     run_aborts("chain", 4, 1'b1);
+
+    // RESUME chains again with most hard verdicts ok, and aborted at every point
+    verdict_ok_pct = 70;
+    run_set("chain", 1'b0);
+    run_aborts("chain", 20, 1'b0);
+    verdict_ok_pct = 35;
     run_resets();
     run_set("worst", 1'b0);
 
@@ -1232,9 +1377,13 @@ module tb_sel;
              first_write_latency_max);
     $display("tb_sel: RESUME end beat to last data beat %0d cycles", resume_write_latency_max);
     $display("tb_sel: %0d RESUME outcomes with old candidates from the context", resumes_checked);
+    $display(
+        "tb_sel: hard verdicts taken: %0d failed, %0d ok and dropped, %0d of aborted passes, %0d posted after the end beat",
+        verdicts_failed, verdicts_dropped, verdicts_aborted, verdicts_late);
     if (mismatches != 0 || corrected_seen == 0 || failed_seen == 0 || parked_seen == 0 ||
         aborted_seen == 0 || park_aborted_seen == 0 || latency_count == 0 ||
-        resume_latency_count == 0 || resumes_checked == 0) begin
+        resume_latency_count == 0 || resumes_checked == 0 || verdicts_failed == 0 ||
+        verdicts_dropped == 0 || verdicts_aborted == 0 || verdicts_late == 0) begin
       $fatal(1, "FAIL: %0d mismatches", mismatches);
     end
     $display("PASS: tb_sel");
