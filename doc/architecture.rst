@@ -114,8 +114,8 @@ with a stable payload until it is taken. Each stream carries a job header
 ahead of its data, with the job tag, queue, operation, profile copy, park
 flag, context and mask, so every stage finds the fields it needs without a
 side table. Output streams carry the job's data symbols in output order, one
-to eight symbols a beat, and then one outcome beat. bth_enc and bth_hdd send
-one symbol a beat at the input rate, and bth_sel sends one word-store row a
+to eight symbols a beat, and then one outcome beat. bth_enc sends one symbol
+a beat at the input rate, and bth_hdd and bth_sel send one word-store row a
 beat. bth_dma's packer places a beat's symbols on consecutive bytes from the
 job's current address, so a beat can complete one 64-bit AXI beat and start
 the next. A job that hits an error or an abort sends only its outcome beat.
@@ -167,7 +167,9 @@ bth_hdd is three pipeline stages behind bth_syn, so four words are in flight.
 The first stage runs Berlekamp-Massey from the erasure locator and forms the
 evaluator. The second runs the Chien search and Forney at four positions per
 cycle over every position and keeps the error values. The third reads the
-stored word row by row and streams the corrected data out. The output has a
+stored word row by row and streams the corrected data out a row a beat, with
+every correction of the row applied, so the first 16-beat burst of a word
+is ready 16 beats after its first row. The output has a
 stage of its own because the failure checks need the whole Chien pass before
 the first data symbol may leave, and a combined stage would take about
 n/4 + k cycles per word, more than n for RS(255,223). With 2(d-1) + 2 cycles

@@ -182,6 +182,15 @@ module bth_hdd
 `ifndef SYNTHESIS
   logic [WS_SLOTS-1:0] held_r;
 
+  // Slot of each tag's RESUME, for the failed verdict that keeps its slot
+  ws_slot_t [NUM_TAGS-1:0] tag_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (res_rec_valid && res_rec_ready) begin
+      tag_slot_r[res_rec.hdr.tag] <= res_rec.slot;
+    end
+  end
+
   // Slots taken with a record and not yet freed or handed on
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -199,15 +208,6 @@ module bth_hdd
       if (verdict_valid && !verdict_ok) begin
         held_r[tag_slot_r[verdict_tag]] <= 1'b0;
       end
-    end
-  end
-
-  // Slot of each tag's RESUME, for the failed verdict that keeps its slot
-  ws_slot_t [NUM_TAGS-1:0] tag_slot_r;
-
-  always_ff @(posedge i_clk) begin
-    if (res_rec_valid && res_rec_ready) begin
-      tag_slot_r[res_rec.hdr.tag] <= res_rec.slot;
     end
   end
 

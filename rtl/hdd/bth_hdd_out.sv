@@ -85,8 +85,7 @@ module bth_hdd_out
   // Writer
   write_state_e                   state_r;
   fix_job_t                       cur_r;
-  len_t                           pos_r;
-  fix_cnt_t                       left_r;
+  ws_row_t                        write_row_r;
   row_count_t                     rows_left_r;
   logic                           aborted_r;
   logic                           accept;
@@ -98,10 +97,10 @@ module bth_hdd_out
   logic                           accept_abort;
   logic                           drained;
   logic                           last_data;
-  logic                           row_end;
-  logic                           fix_hit;
-  fix_cnt_t                       fix_index;
-  sym_t                           data_sym;
+  out_count_t                     data_count;
+  logic         [    FIX_MAX-1:0] fix_in_row;
+  row_syms_t                      fix_value;
+  row_syms_t                      data_syms;
   out_beat_t                      out_beat;
   outcome_t                       outcome;
   logic                           free_valid_r;
@@ -220,12 +219,32 @@ module bth_hdd_out
   assign accept_abort = i_abort_tags[i_fix.tag];
   assign drained = (rows_left_r == '0) || (row_pop && rows_left_r == row_count_t'(1));
 
-  // Correct the current symbol from the list, smallest position last in the list
-  assign fix_index = left_r - fix_cnt_t'(1);
-  assign fix_hit = (left_r != '0) && (cur_r.fix_pos[fix_index] == pos_t'(pos_r));
-  assign data_sym = row_syms[pos_r[ROW_SYM_W-1:0]] ^ (fix_hit ? cur_r.fix_val[fix_index] : '0);
-  assign last_data = pos_r == cur_r.k - len_t'(1);
-  assign row_end = (pos_r[ROW_SYM_W-1:0] == '1) || last_data;
+  // Correct a whole row a beat: match the row first, then the symbol within it
+  always_comb begin
+    for (int f = 0; f < int'(FIX_MAX); f++) begin
+      fix_in_row[f] = (fix_cnt_t'(f) < cur_r.fix_count) &&
+          (cur_r.fix_pos[f][POS_W-1:ROW_SYM_W] == write_row_r);
+    end
+    for (int i = 0; i < int'(WS_ROW_SYMS); i++) begin
+      fix_value[i] = '0;
+      for (int f = 0; f < int'(FIX_MAX); f++) begin
+        if (fix_in_row[f] && (cur_r.fix_pos[f][ROW_SYM_W-1:0] == ROW_SYM_W'(i))) begin
+          fix_value[i] = fix_value[i] | cur_r.fix_val[f];
+        end
+      end
+    end
+  end
+
+  // The last data row may hold check symbols too, which are sent as zero and not counted
+  assign last_data = write_row_r == last_row(cur_r.k);
+  assign data_count = last_data ?
+      out_count_t'(cur_r.k - len_t'({last_row(cur_r.k), ROW_SYM_W'(0)})) : out_count_t'(OUT_SYMS);
+
+  always_comb begin
+    for (int i = 0; i < int'(WS_ROW_SYMS); i++) begin
+      data_syms[i] = (out_count_t'(i) < data_count) ? (row_syms[i] ^ fix_value[i]) : '0;
+    end
+  end
 
   // Emit data and outcome beats
   assign data_push = (state_r == WR_DATA) && !abort_now && row_valid && out_push_ready;
@@ -238,7 +257,7 @@ module bth_hdd_out
   assign o_soft = '{hdr: cur_r.hdr, slot: cur_r.slot, synd: cur_r.synd};
 
   // Pop each row as its last symbol leaves, and drop the rows of a failed or aborted word
-  assign row_pop = (data_push && row_end) || ((state_r == WR_DRAIN) && row_valid);
+  assign row_pop = data_push || ((state_r == WR_DRAIN) && row_valid);
 
   always_comb begin
     outcome = outcome_of(RES_ABORTED, '0);
@@ -251,8 +270,8 @@ module bth_hdd_out
 
   assign out_beat = outcome_push ? out_outcome_beat(
       cur_r.tag, outcome
-  ) : out_data_beat(
-      cur_r.tag, data_sym
+  ) : out_data_row(
+      cur_r.tag, data_syms, data_count
   );
 
   always_ff @(posedge i_clk) begin
@@ -315,15 +334,11 @@ module bth_hdd_out
   always_ff @(posedge i_clk) begin
     if (accept) begin
       cur_r <= i_fix;
-      pos_r <= '0;
-      left_r <= i_fix.fix_count;
+      write_row_r <= '0;
       rows_left_r <= i_fix.fetched ? row_count_t'(last_row(i_fix.k)) + row_count_t'(1) : '0;
     end else begin
       if (data_push) begin
-        pos_r <= pos_r + len_t'(1);
-        if (fix_hit) begin
-          left_r <= fix_index;
-        end
+        write_row_r <= write_row_r + ws_row_t'(1);
       end
       if (row_pop) begin
         rows_left_r <= rows_left_r - row_count_t'(1);
@@ -434,11 +449,11 @@ module bth_hdd_out
   a_credits_cover_rows :
   assert property (p_credits_cover_rows);
 
-  property p_fix_left_bounded;
-    @(posedge i_clk) disable iff (!i_rst_n) (state_r != WR_IDLE) |-> (left_r <= cur_r.fix_count);
+  property p_write_in_order;
+    @(posedge i_clk) disable iff (!i_rst_n) data_push |-> (write_row_r <= last_row(cur_r.k));
   endproperty
-  a_fix_left_bounded :
-  assert property (p_fix_left_bounded);
+  a_write_in_order :
+  assert property (p_write_in_order);
 
   property p_no_data_after_failure;
     @(posedge i_clk) disable iff (!i_rst_n) data_push |-> (cur_r.has_data && !aborted_r);

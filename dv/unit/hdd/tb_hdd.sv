@@ -710,6 +710,27 @@ module tb_hdd;
     soft_ready <= chance(soft_pct);
   endtask
 
+  // Data beat of one word store row, or of the rest of the data in the last row
+  function automatic int check_row(string name, byte unsigned data[$], int first);
+    int want;
+    want = (data.size() - first < int'(WS_ROW_SYMS)) ? data.size() - first : int'(WS_ROW_SYMS);
+    if (want < 1) begin
+      return 1;
+    end
+    if (int'(out_beat.count) != want) begin
+      fail($sformatf("%s: data beat at symbol %0d has %0d symbols, expected %0d", name, first,
+                     out_beat.count, want));
+    end
+    for (int i = 0; i < want; i++) begin
+      if (out_beat.payload[i*SYM_W+:SYM_W] != data[first+i]) begin
+        fail($sformatf("%s: data %0d is %02x, expected %02x", name, first + i,
+                       out_beat.payload[i*SYM_W+:SYM_W], data[first+i]));
+      end
+    end
+    checked_symbols += want;
+    return want;
+  endfunction
+
   // Output checker
   task automatic check_output();
     skip_soft_outputs();
@@ -722,8 +743,8 @@ module tb_hdd;
         if (int'(out_beat.tag) != words[expect_index].tag) begin
           fail($sformatf("tag %0d, expected %0d", out_beat.tag, words[expect_index].tag));
         end
-        if (out_beat.count != (out_beat.is_outcome ? out_count_t'(0) : out_count_t'(1))) begin
-          fail($sformatf("word %0d: beat of %0d symbols", expect_index, out_beat.count));
+        if (out_beat.is_outcome && out_beat.count != '0) begin
+          fail($sformatf("word %0d: outcome beat with a count of %0d", expect_index, out_beat.count));
         end
         if (!out_beat.is_outcome) begin
           if (words[expect_index].abort == 1 || data_seen >= words[expect_index].data.size()) begin
@@ -734,21 +755,11 @@ module tb_hdd;
                  data_seen,
                  (words[expect_index].abort == 1) ? 0 : words[expect_index].data.size()
                  ));
-          end else if (8'(out_beat.payload) != words[expect_index].data[data_seen]) begin
-            fail($sformatf(
-                 "%s (word %0d): data %0d is %02x, expected %02x",
-                 words[expect_index].name,
-                 expect_index,
-                 data_seen,
-                 8'(out_beat.payload),
-                 words[expect_index].data[data_seen]
-                 ));
           end
           if (words[expect_index].abort == 2 && data_seen == 0) begin
             abort_tags[words[expect_index].tag] <= 1'b1;
           end
-          data_seen++;
-          checked_symbols++;
+          data_seen += check_row(words[expect_index].name, words[expect_index].data, data_seen);
         end else begin
           outcome_t outcome;
           int result;
@@ -897,13 +908,9 @@ module tb_hdd;
     if (!out_beat.is_outcome) begin
       if (resumes[index].abort == 1 || resumes[index].data_seen >= resumes[index].data.size()) begin
         fail($sformatf("%s: data beat %0d beyond the word", resumes[index].name, resumes[index].data_seen));
-      end else if (8'(out_beat.payload) != resumes[index].data[resumes[index].data_seen]) begin
-        fail($sformatf("%s: data %0d is %02x, expected %02x", resumes[index].name,
-                       resumes[index].data_seen, 8'(out_beat.payload),
-                       resumes[index].data[resumes[index].data_seen]));
       end
-      resumes[index].data_seen++;
-      checked_symbols++;
+      resumes[index].data_seen += check_row(resumes[index].name, resumes[index].data,
+                                            resumes[index].data_seen);
     end else begin
       outcome_t outcome;
       int result;
