@@ -192,9 +192,15 @@ same three stages as a DECODE, and a RESUME that succeeds writes its data
 and its outcome (OK or CORRECTED) from the output stage. A RESUME that fails
 never goes to the soft queue and writes nothing, because its soft pass is
 already under way. In both cases the output stage posts a verdict for the
-tag, ok when it sends the job's outcome itself. A table of one done and one
-ok bit per tag keeps the verdict on the core clock until bth_sel takes it,
-so the soft clock may be stopped when the verdict is posted.
+tag as it takes the word, ok when it will send the job's outcome itself. A
+table of one done and one ok bit per tag keeps the verdict on the core clock
+until bth_sel takes it, so the soft clock may be stopped when the verdict is
+posted. The data of a RESUME that succeeds leaves at once, but its outcome
+waits until bth_sel has taken the verdict and dropped the soft pass. The
+outcome leads to the status write and the tag free, and a tag must not be
+reused while the soft pass still carries it. The wait is bounded, because
+the pass has already left bth_ctx_resume and bth_sel waits on nothing behind
+bth_hdd.
 
 
 Soft engine
@@ -431,8 +437,8 @@ so the job neither parks nor changes its context, while the banks that the
 pass wrote are left as they are. A failed verdict lets the pass go on as
 before, to CORRECTED_SOFT, FAILED, FAILED_PARKED or ABORTED. An aborted
 RESUME also waits for its verdict before bth_sel sends ABORTED, because the
-hard path may already have sent the job's outcome, and every job still
-completes exactly once. The write-out rows of such a pass are read only
+hard path may complete the job itself, and every job still completes
+exactly once. The write-out rows of such a pass are read only
 after the verdict.
 
 A RESUME with a read error, or one aborted before its request leaves

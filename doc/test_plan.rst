@@ -107,7 +107,15 @@ under ``dv/unit``.
    * - unit_hdd
      - bth_syn and bth_hdd from model vectors. Random errors and erasures
        inside and outside the radius, the three cases of the second review,
-       n = 256 with the extension in error.
+       n = 256 with the extension in error. RESUME records on the second
+       input, beside a stream of DECODE words on the other tags, with the
+       context slot holding the combined word and stale values at the
+       positions still held back: the outcome and data of a fresh DECODE
+       with ``PARK`` when the hard decision succeeds, and no beat but a
+       failed verdict when it fails, including every check symbol still
+       held back, zero syndromes with erasures, too many erasures, the
+       extension held back, erased or wrong, and aborts. Data beats carry
+       one word-store row each.
    * - unit_newt
      - bth_newt starting values against the model's erasure decoder. Chains
        of a DECODE with ``PARK`` and its RESUMEs, with other passes between,
@@ -144,8 +152,13 @@ under ``dv/unit``.
        at the header, in the input and in the write-out, aborted end beats
        and reset in mid pass. Chains of a pass that holds a context and its
        RESUMEs, with body beats only for the new checkpoints, include old
-       candidates with head roots that win after a RESUME. Every data beat's
-       count must end at a word-store row boundary. For RS(255,223) the
+       candidates with head roots that win after a RESUME. Every RESUME
+       pass with policy 1 waits for a hard verdict, posted before its header
+       or up to 600 cycles after its end beat: an ok verdict must drop the
+       pass with no data, outcome or free, a failed one must let it complete
+       as before, and no beat may leave before the verdict, also for
+       aborted passes. Every data beat's count must end at a word-store row
+       boundary. For RS(255,223) the
        cycles from the end beat must stay within 80 to the first output
        beat and within 110 to the last data beat.
    * - unit_ctx

@@ -49,6 +49,8 @@ module bth_hdd
   logic      verdict_valid;
   tag_t      verdict_tag;
   logic      verdict_ok;
+  logic      [NUM_TAGS-1:0] verdict_done_r;
+  logic      [NUM_TAGS-1:0] verdict_ok_r;
   logic      loc_valid;
   logic      loc_ready;
   loc_job_t  loc_job;
@@ -150,14 +152,13 @@ module bth_hdd
       .o_verdict_valid(verdict_valid),
       .o_verdict_tag (verdict_tag),
       .o_verdict_ok  (verdict_ok),
+      .i_verdict_held(verdict_done_r),
       .i_abort_tags  (i_abort_tags),
       .o_busy        (out_busy)
   );
 
   // Keep each RESUME's verdict until the soft side takes it, because the soft clock may be
   // stopped when it is posted
-  logic [NUM_TAGS-1:0] verdict_done_r;
-  logic [NUM_TAGS-1:0] verdict_ok_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

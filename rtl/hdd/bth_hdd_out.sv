@@ -31,6 +31,7 @@ module bth_hdd_out
     output logic                        o_verdict_valid,
     output tag_t                        o_verdict_tag,
     output logic                        o_verdict_ok,
+    input  logic         [NUM_TAGS-1:0] i_verdict_held,
     input  logic         [NUM_TAGS-1:0] i_abort_tags,
     output logic                        o_busy
 );
@@ -108,7 +109,8 @@ module bth_hdd_out
   logic         [OUT_COUNT_W-1:0] out_count;
   logic                           out_pop_valid;
   logic                           verdict_accept;
-  logic                           verdict_drained;
+  logic                           resume_drained;
+  logic                           resume_hold;
   logic                           verdict_valid_r;
   tag_t                           verdict_tag_r;
   logic                           verdict_ok_r;
@@ -248,7 +250,10 @@ module bth_hdd_out
 
   // Emit data and outcome beats
   assign data_push = (state_r == WR_DATA) && !abort_now && row_valid && out_push_ready;
-  assign outcome_push = (state_r == WR_OUTCOME) && out_push_ready;
+  // Hold a RESUME's outcome until bth_sel has taken the verdict and dropped the soft pass, so
+  // that the tag is freed only when no unit still holds it
+  assign resume_hold = cur_r.resume && (verdict_valid_r || i_verdict_held[cur_r.tag]);
+  assign outcome_push = (state_r == WR_OUTCOME) && out_push_ready && !resume_hold;
 
   // Offer a soft word only after its rows have drained, so that no read of its slot is left
   // when the soft path frees it
@@ -291,7 +296,7 @@ module bth_hdd_out
         end
         WR_DRAIN: begin
           // An aborted soft word completes here instead
-          if (verdict_drained) begin
+          if (resume_drained) begin
             state_r <= WR_IDLE;
           end else if (drained && cur_r.to_soft && !abort_now) begin
             state_r <= WR_SOFT;
@@ -346,16 +351,17 @@ module bth_hdd_out
     end
   end
 
-  // Tell the soft side whether the hard path completes a RESUME. A failed one writes nothing,
-  // and its verdict waits until no read of its slot is left.
-  assign verdict_accept = accept && i_fix.resume && (i_fix.has_data || !i_fix.fetched);
-  assign verdict_drained = (state_r == WR_DRAIN) && drained && cur_r.resume && !cur_r.has_data;
+  // Tell the soft side at once whether the hard path completes a RESUME. A failed one writes
+  // nothing, and its rows drain behind the verdict, which does no harm because the soft pass only
+  // reads the same slot.
+  assign verdict_accept = accept && i_fix.resume;
+  assign resume_drained = (state_r == WR_DRAIN) && drained && cur_r.resume && !cur_r.has_data;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       verdict_valid_r <= 1'b0;
     end else begin
-      verdict_valid_r <= verdict_accept || verdict_drained;
+      verdict_valid_r <= verdict_accept;
     end
   end
 
@@ -363,9 +369,6 @@ module bth_hdd_out
     if (verdict_accept) begin
       verdict_tag_r <= i_fix.tag;
       verdict_ok_r  <= i_fix.has_data;
-    end else if (verdict_drained) begin
-      verdict_tag_r <= cur_r.tag;
-      verdict_ok_r  <= 1'b0;
     end
   end
 
@@ -498,12 +501,6 @@ module bth_hdd_out
   endproperty
   a_resume_not_soft :
   assert property (p_resume_not_soft);
-
-  property p_verdict_one_source;
-    @(posedge i_clk) disable iff (!i_rst_n) !(verdict_accept && verdict_drained);
-  endproperty
-  a_verdict_one_source :
-  assert property (p_verdict_one_source);
 
   property p_failed_resume_silent;
     @(posedge i_clk) disable iff (!i_rst_n) outcome_push |-> !(cur_r.resume && !cur_r.has_data);

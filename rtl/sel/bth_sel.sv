@@ -102,8 +102,8 @@ module bth_sel
   end
 
   assign verdict_wait = hard_r && !verdict_taken_r;
-  assign verdict_take = verdict_wait && i_verdict_done[hdr_r.hdr.tag] &&
-      (((state_r == ST_VERDICT) && !abort_now) || (state_r == ST_OUTCOME));
+  assign verdict_take = verdict_wait && i_verdict_done[hdr_r.hdr.tag] && (((state_r == ST_RELEASE) &&
+      take_end && !abort_now) || ((state_r == ST_VERDICT) && !abort_now) || (state_r == ST_OUTCOME));
   assign verdict_drop = verdict_take && i_verdict_ok[hdr_r.hdr.tag];
   assign o_verdict_take_valid = i_rst_n && verdict_take;
   assign o_verdict_take_tag = hdr_r.hdr.tag;
@@ -164,7 +164,7 @@ module bth_sel
 
   // Start the write-out rows at the end of the pass, or at the verdict of a pass that waits for one
   assign rows_start = take_hdr || ((result_r == RES_CORRECTED_SOFT) && !abort_now &&
-      (((state_r == ST_RELEASE) && take_end && !hard_r) ||
+      (((state_r == ST_RELEASE) && take_end && (!hard_r || (verdict_take && !verdict_drop))) ||
        ((state_r == ST_VERDICT) && verdict_take && !verdict_drop)));
   assign rows_last = take_hdr ? ws_row_t'((i_hdr.hdr.profile.n - len_t'(1)) >> ROW_SYM_W) :
       data_last_r;
@@ -716,7 +716,9 @@ module bth_sel
             if (abort_now) begin
               aborted_r <= 1'b1;
               state_r   <= ST_DRAIN;
-            end else if (hard_r) begin
+            end else if (verdict_drop) begin
+              state_r <= ST_IDLE;
+            end else if (hard_r && !verdict_take) begin
               state_r <= ST_VERDICT;
             end else begin
               state_r <= (result_r == RES_CORRECTED_SOFT) ? ST_WRITE : ST_OUTCOME;

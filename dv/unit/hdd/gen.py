@@ -495,6 +495,15 @@ class Resume:
         self.synd = syndromes(self.code, word.received)
         self.done = word.result in (RES_OK, RES_CORRECTED)
 
+        # Record fields as bth_syn forms them for the combined word
+        code = self.code
+        self.count = len(word.erased)
+        self.ext_erased = 1 if code.ext and 255 in word.erased else 0
+        locator = galois.Poly([1], field=GF)
+        for t in sorted(t for t in word.erased if t < code.cyclic)[: code.check]:
+            locator *= galois.Poly([ALPHA ** ((code.cyclic - 1 - t) % 255), 1], field=GF)
+        self.locator = [int(c) for c in locator.coeffs[::-1]] + [0] * (33 - len(locator.coeffs))
+
 
 def resume_word(rng, name, code, errors, erasures, **kwargs):
     return Resume(rng, make_word(rng, name, code, errors, erasures, **kwargs))
@@ -567,6 +576,8 @@ def write_resumes(path, resumes):
         for t in range(code.n):
             lines.append(f"{resume.slot_sym[t]:02x} {resume.slot_rel[t]:x}")
         lines.append("synd " + " ".join(f"{value:02x}" for value in resume.synd))
+        lines.append(f"record {resume.count} {resume.ext_erased} "
+                     + " ".join(f"{value:02x}" for value in resume.locator))
         lines.append(f"expect {word.result:02x} {word.errors} {word.erasures} {len(word.data)}")
         for start in range(0, len(word.data), 32):
             lines.append(" ".join(f"{value:02x}" for value in word.data[start : start + 32]))

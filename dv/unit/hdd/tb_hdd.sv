@@ -64,6 +64,9 @@ module tb_hdd;
     byte unsigned slot_sym[$];
     byte unsigned slot_rel[$];
     byte unsigned synd[$];
+    int count;
+    int ext_erased;
+    byte unsigned locator[$];
     int result;
     int errors;
     int erasures;
@@ -150,6 +153,7 @@ module tb_hdd;
 
   // Word store model, stream slots first, then one slot per context
   bit slot_used[STORE_SLOTS];
+  bit slot_release[STORE_SLOTS];
   bit slot_done[STORE_SLOTS];
   int slot_word[STORE_SLOTS];
   int slot_written[STORE_SLOTS];
@@ -165,6 +169,7 @@ module tb_hdd;
   int resume_finished;
   int checked_resumes;
   int checked_verdicts;
+  int checked_records;
   int resume_hard_done;
 
   bth_syn u_syn (
@@ -401,6 +406,17 @@ module tb_hdd;
         end
         word.synd.push_back(value);
       end
+      word.locator.delete();
+      if ($fscanf(fd, "%s", token) != 1 || token != "record" ||
+          $fscanf(fd, "%d %d", word.count, word.ext_erased) != 2) begin
+        $fatal(1, "FAIL: bad record line in RESUME %0d of %s", resumes.size(), name);
+      end
+      for (int i = 0; i <= int'(CHK_MAX); i++) begin
+        if ($fscanf(fd, "%h", value) != 1) begin
+          $fatal(1, "FAIL: short locator in RESUME %0d of %s", resumes.size(), name);
+        end
+        word.locator.push_back(value);
+      end
       if ($fscanf(fd, "%s", token) != 1 || token != "expect" || $fscanf(
               fd, "%h %d %d %d", word.result, word.errors, word.erasures, count
           ) != 4) begin
@@ -590,6 +606,19 @@ module tb_hdd;
       rsp_valid <= 1'b0;
       hard_rsp_valid <= 1'b0;
       rsp_data  <= '0;
+    end
+
+    // A failed RESUME keeps its slot, which the bench takes back once its rows have drained
+    for (int s = SLOT_COUNT; s < STORE_SLOTS; s++) begin
+      bit reading;
+      reading = (u_hdd.u_out.state_r == u_hdd.u_out.WR_DRAIN) && (int'(u_hdd.u_out.cur_r.slot) == s);
+      foreach (reads[i]) begin
+        reading = reading || (reads[i].slot == s);
+      end
+      if (slot_release[s] && !reading) begin
+        slot_release[s] = 1'b0;
+        slot_used[s] = 1'b0;
+      end
     end
 
     if (free_valid) begin
@@ -834,6 +863,23 @@ module tb_hdd;
     return resumes[index].verdict_taken && (resumes[index].outcome_seen || !resume_outputs(index));
   endfunction
 
+  function automatic job_hdr_t hard_hdr(int index);
+    job_hdr_t hdr;
+    hdr = '0;
+    hdr.tag = tag_t'(resumes[index].tag);
+    hdr.op = OP_RESUME;
+    hdr.profile.n = len_t'(resumes[index].n);
+    hdr.profile.ext = resumes[index].ext[0];
+    hdr.profile.check = chk_t'(resumes[index].check);
+    hdr.profile.first_root = sym_t'(resumes[index].first_root);
+    hdr.profile.punct = resumes[index].held;
+    hdr.profile.policy = policy_e'(resumes[index].policy);
+    hdr.profile.erase_thresh = rel_t'(resumes[index].thresh);
+    hdr.park = resumes[index].park[0];
+    hdr.ctx = ctx_t'(resumes[index].ctx);
+    return hdr;
+  endfunction
+
   // Load the context slot and offer the record, one pending RESUME a tag
   task automatic drive_hard();
     if (hard_valid && hard_ready) begin
@@ -848,7 +894,8 @@ module tb_hdd;
     if (!resume_mode || running == 0 || resume_send >= resumes.size() || chance(gap_pct)) begin
       return;
     end
-    if (resume_of_tag(resumes[resume_send].tag) >= 0) begin
+    if (resume_of_tag(resumes[resume_send].tag) >= 0 ||
+        slot_release[SLOT_COUNT+resumes[resume_send].ctx]) begin
       return;
     end
     begin
@@ -868,17 +915,7 @@ module tb_hdd;
         slot_rel[slot][t] = (t < word.n) ? word.slot_rel[t] : 8'($urandom % 16);
       end
       request = '0;
-      request.hdr.tag = tag_t'(word.tag);
-      request.hdr.op = OP_RESUME;
-      request.hdr.profile.n = len_t'(word.n);
-      request.hdr.profile.ext = word.ext[0];
-      request.hdr.profile.check = chk_t'(word.check);
-      request.hdr.profile.first_root = sym_t'(word.first_root);
-      request.hdr.profile.punct = word.held;
-      request.hdr.profile.policy = policy_e'(word.policy);
-      request.hdr.profile.erase_thresh = rel_t'(word.thresh);
-      request.hdr.park = word.park[0];
-      request.hdr.ctx = ctx_t'(word.ctx);
+      request.hdr = hard_hdr(resume_send);
       request.slot = ws_slot_t'(slot);
       request.held = word.held;
       for (int j = 0; j < int'(CHK_MAX); j++) begin
@@ -890,6 +927,49 @@ module tb_hdd;
         abort_tags[word.tag] <= 1'b1;
       end
     end
+  endtask
+
+  // Record of the erasure unit against the fields bth_syn forms for the combined word. The
+  // locator counts only when the word has at most d-1 erasures.
+  task automatic check_record();
+    synd_rec_t got;
+    int index;
+    bit zero;
+    if (!(u_hdd.res_rec_valid && u_hdd.res_rec_ready)) begin
+      return;
+    end
+    got = u_hdd.res_rec;
+    index = resume_of_tag(int'(got.hdr.tag));
+    if (index < 0) begin
+      fail($sformatf("RESUME record of tag %0d with no RESUME pending", got.hdr.tag));
+      return;
+    end
+    zero = 1'b1;
+    foreach (resumes[index].synd[j]) begin
+      zero = zero && (resumes[index].synd[j] == 0);
+    end
+    if (int'(got.erasures) != resumes[index].count || got.too_many != (resumes[index].count > resumes[index].check) ||
+        int'(got.ext_erased) != resumes[index].ext_erased || got.zero != zero || got.in_err ||
+        int'(got.slot) != SLOT_COUNT + resumes[index].ctx || got.hdr != hard_hdr(index)) begin
+      fail($sformatf("%s: record erasures %0d too_many %0d ext %0d zero %0d, expected %0d %0d %0d %0d",
+                     resumes[index].name, got.erasures, got.too_many, got.ext_erased, got.zero,
+                     resumes[index].count, resumes[index].count > resumes[index].check,
+                     resumes[index].ext_erased, zero));
+    end
+    for (int j = 0; j < int'(CHK_MAX); j++) begin
+      if (got.synd[j] != ((j < resumes[index].check) ? resumes[index].synd[j] : 8'h00)) begin
+        fail($sformatf("%s: record S_%0d is %02x", resumes[index].name, j, got.synd[j]));
+      end
+    end
+    if (resumes[index].count <= resumes[index].check) begin
+      for (int i = 0; i <= int'(CHK_MAX); i++) begin
+        if (got.eras_loc[i] != resumes[index].locator[i]) begin
+          fail($sformatf("%s: erasure locator coefficient %0d is %02x, expected %02x",
+                         resumes[index].name, i, got.eras_loc[i], resumes[index].locator[i]));
+        end
+      end
+    end
+    checked_records++;
   endtask
 
   // Data and outcome beats of a RESUME that the hard path decides
@@ -917,6 +997,9 @@ module tb_hdd;
       int errors;
       int erasures;
       outcome  = outcome_t'(out_beat.payload);
+      if (!resumes[index].verdict_taken) begin
+        fail($sformatf("%s: outcome before the soft side took the verdict", resumes[index].name));
+      end
       result   = resumes[index].result;
       errors   = resumes[index].errors;
       erasures = resumes[index].erasures;
@@ -971,8 +1054,8 @@ module tb_hdd;
         end else if (resumes[index].verdict_taken) begin
           fail($sformatf("%s: second verdict", resumes[index].name));
         end else begin
-          int slot;
-          slot = SLOT_COUNT + resumes[index].ctx;
+          ws_slot_t slot;
+          slot = ws_slot_t'(SLOT_COUNT + resumes[index].ctx);
           if (verdict_ok[tag] != resume_outputs(index)) begin
             fail($sformatf("%s: verdict ok %0d, expected %0d (result %02x)", resumes[index].name,
                            verdict_ok[tag], resume_outputs(index), resumes[index].result));
@@ -981,13 +1064,7 @@ module tb_hdd;
             if (!slot_used[slot]) begin
               fail($sformatf("%s: failed RESUME freed its slot", resumes[index].name));
             end
-            foreach (reads[i]) begin
-              if (reads[i].slot == slot) begin
-                fail($sformatf("%s: failed verdict with a read of its slot outstanding",
-                               resumes[index].name));
-              end
-            end
-            slot_used[slot] = 1'b0;
+            slot_release[slot] = 1'b1;
             abort_tags[tag] <= 1'b0;
           end else begin
             resume_hard_done++;
@@ -1032,6 +1109,7 @@ module tb_hdd;
     for (int s = 0; s < STORE_SLOTS; s++) begin
       slot_used[s] = 1'b0;
       slot_done[s] = 1'b0;
+      slot_release[s] = 1'b0;
     end
   endtask
 
@@ -1065,6 +1143,7 @@ module tb_hdd;
         model_store();
         drive_input();
         drive_hard();
+        check_record();
         check_output();
         check_soft();
         take_verdicts();
@@ -1242,6 +1321,7 @@ module tb_hdd;
     checked_soft = 0;
     checked_resumes = 0;
     checked_verdicts = 0;
+    checked_records = 0;
     resume_hard_done = 0;
     park_headers = 0;
     park_headers_unoffered = 0;
@@ -1290,9 +1370,9 @@ module tb_hdd;
     end
     $display("tb_hdd: %0d outcomes, %0d soft requests and %0d data symbols checked", checked_words,
              checked_soft, checked_symbols);
-    $display("tb_hdd: %0d RESUME verdicts and %0d RESUME outcomes checked", checked_verdicts,
-             checked_resumes);
-    if (checked_verdicts == 0 || checked_resumes == 0) begin
+    $display("tb_hdd: %0d RESUME records, %0d verdicts and %0d outcomes checked", checked_records,
+             checked_verdicts, checked_resumes);
+    if (checked_verdicts == 0 || checked_resumes == 0 || checked_records != checked_verdicts) begin
       $fatal(1, "FAIL: no RESUME verdict or outcome checked");
     end
     $display("PASS");
