@@ -37,32 +37,32 @@ module bth_hdd
     output logic                        o_busy
 );
 
-  logic      res_rec_valid;
-  logic      res_rec_ready;
-  synd_rec_t res_rec;
-  logic      res_busy;
-  logic      rec_valid;
-  logic      rec_ready;
-  synd_rec_t rec;
-  logic      pick_resume;
-  logic      resume_last_r;
-  logic      verdict_valid;
-  tag_t      verdict_tag;
-  logic      verdict_ok;
+  logic                     res_rec_valid;
+  logic                     res_rec_ready;
+  synd_rec_t                res_rec;
+  logic                     res_busy;
+  logic                     rec_valid;
+  logic                     rec_ready;
+  synd_rec_t                rec;
+  logic                     pick_resume;
+  logic                     resume_last_r;
+  logic                     verdict_valid;
+  tag_t                     verdict_tag;
+  logic                     verdict_ok;
   logic      [NUM_TAGS-1:0] verdict_done_r;
   logic      [NUM_TAGS-1:0] verdict_ok_r;
-  logic      loc_valid;
-  logic      loc_ready;
-  loc_job_t  loc_job;
-  logic      read_valid;
-  logic      read_ready;
-  read_job_t read_job;
-  logic      fix_valid;
-  logic      fix_ready;
-  fix_job_t  fix_job;
-  logic      bm_busy;
-  logic      chien_busy;
-  logic      out_busy;
+  logic                     loc_valid;
+  logic                     loc_ready;
+  loc_job_t                 loc_job;
+  logic                     read_valid;
+  logic                     read_ready;
+  read_job_t                read_job;
+  logic                     fix_valid;
+  logic                     fix_ready;
+  fix_job_t                 fix_job;
+  logic                     bm_busy;
+  logic                     chien_busy;
+  logic                     out_busy;
 
   // Erasures of a RESUME's combined word
   bth_hdd_resume u_resume (
@@ -128,33 +128,33 @@ module bth_hdd
 
   // Stage 3: read back, correct and output
   bth_hdd_out u_out (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_read_valid  (read_valid),
-      .o_read_ready  (read_ready),
-      .i_read        (read_job),
-      .i_fix_valid   (fix_valid),
-      .o_fix_ready   (fix_ready),
-      .i_fix         (fix_job),
-      .o_rd_valid    (o_rd_valid),
-      .i_rd_ready    (i_rd_ready),
-      .o_rd          (o_rd),
-      .i_rd_rsp_valid(i_rd_rsp_valid),
-      .i_rd_rsp_data (i_rd_rsp_data),
-      .o_free_valid  (o_free_valid),
-      .o_free_slot   (o_free_slot),
-      .o_soft_valid  (o_soft_valid),
-      .i_soft_ready  (i_soft_ready),
-      .o_soft        (o_soft),
-      .o_out_valid   (o_out_valid),
-      .i_out_ready   (i_out_ready),
-      .o_out         (o_out),
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_read_valid   (read_valid),
+      .o_read_ready   (read_ready),
+      .i_read         (read_job),
+      .i_fix_valid    (fix_valid),
+      .o_fix_ready    (fix_ready),
+      .i_fix          (fix_job),
+      .o_rd_valid     (o_rd_valid),
+      .i_rd_ready     (i_rd_ready),
+      .o_rd           (o_rd),
+      .i_rd_rsp_valid (i_rd_rsp_valid),
+      .i_rd_rsp_data  (i_rd_rsp_data),
+      .o_free_valid   (o_free_valid),
+      .o_free_slot    (o_free_slot),
+      .o_soft_valid   (o_soft_valid),
+      .i_soft_ready   (i_soft_ready),
+      .o_soft         (o_soft),
+      .o_out_valid    (o_out_valid),
+      .i_out_ready    (i_out_ready),
+      .o_out          (o_out),
       .o_verdict_valid(verdict_valid),
-      .o_verdict_tag (verdict_tag),
-      .o_verdict_ok  (verdict_ok),
-      .i_verdict_held(verdict_done_r),
-      .i_abort_tags  (i_abort_tags),
-      .o_busy        (out_busy)
+      .o_verdict_tag  (verdict_tag),
+      .o_verdict_ok   (verdict_ok),
+      .i_verdict_held (verdict_done_r),
+      .i_abort_tags   (i_abort_tags),
+      .o_busy         (out_busy)
   );
 
   // Keep each RESUME's verdict until the soft side takes it, because the soft clock may be

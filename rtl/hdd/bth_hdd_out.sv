@@ -162,8 +162,9 @@ module bth_hdd_out
 
   // The last data row may hold check symbols too, which are sent as zero and not counted
   assign last_data = write_row_r == last_row(cur_r.k);
-  assign data_count = last_data ?
-      out_count_t'(cur_r.k - len_t'({last_row(cur_r.k), ROW_SYM_W'(0)})) : out_count_t'(OUT_SYMS);
+  assign data_count = last_data ? out_count_t'(cur_r.k - len_t'({last_row(
+      cur_r.k
+  ), ROW_SYM_W'(0)})) : out_count_t'(OUT_SYMS);
 
   always_comb begin
     for (int i = 0; i < int'(WS_ROW_SYMS); i++) begin
@@ -349,7 +350,9 @@ module bth_hdd_out
   assert property (p_out_stable);
 
   property p_write_in_order;
-    @(posedge i_clk) disable iff (!i_rst_n) data_push |-> (write_row_r <= last_row(cur_r.k));
+    @(posedge i_clk) disable iff (!i_rst_n) data_push |-> (write_row_r <= last_row(
+        cur_r.k
+    ));
   endproperty
   a_write_in_order :
   assert property (p_write_in_order);

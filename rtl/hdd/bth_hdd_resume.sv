@@ -50,39 +50,39 @@ module bth_hdd_resume
     return index;
   endfunction
 
-  state_e                                state_r;
-  job_hdr_t                              hdr_r;
-  ws_slot_t                              slot_r;
-  chk_mask_t                             held_r;
-  sym_t       [             CHK_MAX-1:0] synd_r;
-  logic                                  zero;
-  len_t                                  data_count_r;
-  len_t                                  cyclic_len_r;
+  state_e                   state_r;
+  job_hdr_t                 hdr_r;
+  ws_slot_t                 slot_r;
+  chk_mask_t                held_r;
+  sym_t       [CHK_MAX-1:0] synd_r;
+  logic                     zero;
+  len_t                     data_count_r;
+  len_t                     cyclic_len_r;
 
   // Row reads
-  logic                                  reading_r;
-  ws_row_t                               read_row_r;
-  ws_row_t                               read_last_r;
-  logic                                  rd_valid_r;
-  ws_rd_req_t                            rd_req_r;
-  logic                                  issue;
-  ws_row_t                               rsp_row_r;
-  row_count_t                            rows_left_r;
+  logic                     reading_r;
+  ws_row_t                  read_row_r;
+  ws_row_t                  read_last_r;
+  logic                     rd_valid_r;
+  ws_rd_req_t               rd_req_r;
+  logic                     issue;
+  ws_row_t                  rsp_row_r;
+  row_count_t               rows_left_r;
 
   // Erased positions found so far, and the factors taken from them
-  pos_map_t                              erased_r;
-  pos_map_t                              erased_nxt;
-  len_t                                  count_r;
-  logic                                  ext_erased_r;
-  chk_t                                  factors_r;
-  logic                                  pick;
-  pos_t                                  pick_pos;
-  logic                                  factor_valid_r;
-  sym_t                                  factor_r;
-  sym_t       [           CHK_MAX:1] loc_r;
+  pos_map_t                 erased_r;
+  pos_map_t                 erased_nxt;
+  len_t                     count_r;
+  logic                     ext_erased_r;
+  chk_t                     factors_r;
+  logic                     pick;
+  pos_t                     pick_pos;
+  logic                     factor_valid_r;
+  sym_t                     factor_r;
+  sym_t       [  CHK_MAX:1] loc_r;
 
-  logic                                  accept;
-  logic                                  scan_done;
+  logic                     accept;
+  logic                     scan_done;
 
   assign o_req_ready = i_rst_n && (state_r == ST_IDLE);
   assign accept = i_req_valid && o_req_ready;
@@ -150,8 +150,8 @@ module bth_hdd_resume
   assign o_rd = rd_req_r;
 
   // Classify the returned row. Held-back positions count as erased whatever the slot holds.
-  logic [WS_ROW_SYMS-1:0] row_erased;
-  logic [WS_ROW_SYMS-1:0] row_cyclic;
+  logic [ WS_ROW_SYMS-1:0] row_erased;
+  logic [ WS_ROW_SYMS-1:0] row_cyclic;
   logic [ROW_ERASED_W-1:0] row_count;
 
   always_comb begin
@@ -172,7 +172,7 @@ module bth_hdd_resume
 
   always_ff @(posedge i_clk) begin
     if (accept) begin
-      rsp_row_r   <= '0;
+      rsp_row_r <= '0;
       rows_left_r <= row_count_t'((i_req.hdr.profile.n - len_t'(1)) >> ROW_SYM_W) + row_count_t'(1);
     end else if (i_rd_rsp_valid) begin
       rsp_row_r   <= rsp_row_r + ws_row_t'(1);
