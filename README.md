@@ -62,8 +62,10 @@ These work at the top level and are covered by its tests:
   context's last pass: the starting values come from a bank and take the new
   symbols, the tail row runs again, the body rows run only the extra steps
   from a state bank, and the old candidates are scored again from saved head
-  parts. Its result equals a fresh decode of the combined word in the RESUME
-  order.
+  parts. With policy 0 or 1 the hard decision of the combined word runs
+  beside that pass and completes the job when it succeeds. The result equals
+  a fresh DECODE with PARK of the combined word, with the soft decision in
+  the RESUME order.
 
 ## Running the tests
 
@@ -176,6 +178,12 @@ for the last three. A row whose line an edit moves follows its line.
   were counted twice (25.9% at seed 1) until they were renamed.
 - The hard-path hand-off to the soft queue carries the header and syndromes
   through the three stages of `bth_hdd`, about 1,100 flops.
+- A RESUME that the hard path corrects still takes its soft pass, and
+  `bth_hdd` holds that job's outcome beat until `bth_sel` has dropped the
+  pass, so that its tag is not freed while the soft engine still carries it.
+  The words behind it on the hard path wait until the soft engine reaches
+  that pass, which has already left `bth_ctx_resume` with at most the passes
+  in `bth_gmd` and `bth_sel` ahead of it.
 - `make pnr` has not completed a layout of the design, and no gate-level
   simulation from X has run. A unit-level run of `bth_enc` reached global
   route with +3.05 ns slack, but detailed route did not finish in the time
