@@ -150,7 +150,7 @@ descriptor order per queue, with up to four writes of a queue in flight so
 that the write response latency does not limit the job rate. It frees a tag,
 and any context the job holds, only after the status write has been
 answered, and moves ``CONS`` at the same time. Writes still in flight when an
-earlier record of the queue fails are answered as drains. A tag is never reused while any unit can still refer to it.
+earlier record of the queue fails are answered as drains. A tag is never reused while any unit can still refer to it, except by the soft pass of a RESUME that the hard path has completed, which only waits for its verdict and is then dropped (see Contexts and incremental redundancy).
 
 
 Hard path
@@ -191,16 +191,19 @@ wait, so neither can hold the other off. A RESUME record runs through the
 same three stages as a DECODE, and a RESUME that succeeds writes its data
 and its outcome (OK or CORRECTED) from the output stage. A RESUME that fails
 never goes to the soft queue and writes nothing, because its soft pass is
-already under way. In both cases the output stage posts a verdict for the
-tag as it takes the word, ok when it will send the job's outcome itself. A
-table of one done and one ok bit per tag keeps the verdict on the core clock
-until bth_sel takes it, so the soft clock may be stopped when the verdict is
-posted. The data of a RESUME that succeeds leaves at once, but its outcome
-waits until bth_sel has taken the verdict and dropped the soft pass. The
-outcome leads to the status write and the tag free, and a tag must not be
-reused while the soft pass still carries it. The wait is bounded, because
-the pass has already left bth_ctx_resume and bth_sel waits on nothing behind
-bth_hdd.
+already under way. In both cases the output stage posts a verdict (the tag
+and an ok bit) as it takes the word, ok when it sends the job's outcome
+itself. The verdicts wait in a queue of eight on the core clock until
+bth_sel takes them, so the soft clock may be stopped when one is posted.
+RESUME passes reach bth_sel in the order of their hard requests, because
+bth_ctx_resume, bth_newt, bth_gmd and bth_sel keep pass order and so do
+bth_hdd_resume and the three stages. A queue rather than a table by tag is
+needed because a RESUME that the hard path completes frees its tag at its
+status write, which can come while its soft pass is still in bth_gmd, and
+the tag can then be issued again. The old pass only carries the tag to its
+verdict, and an abort of the new job only makes it drop sooner. The queue
+never fills, because it holds more verdicts than the soft engine holds
+passes.
 
 
 Soft engine

@@ -112,8 +112,10 @@ under ``dv/unit``.
        context slot holding the combined word and stale values at the
        positions still held back: the outcome and data of a fresh DECODE
        with ``PARK`` when the hard decision succeeds, and no beat but a
-       failed verdict when it fails, including every check symbol still
-       held back, zero syndromes with erasures, too many erasures, the
+       failed verdict when it fails, with the verdicts in the order of the
+       records and the record's fields checked against those bth_syn forms
+       (erasure count, extension flag, erasure locator), including every
+       check symbol still held back, zero syndromes with erasures, too many erasures, the
        extension held back, erased or wrong, and aborts. Data beats carry
        one word-store row each.
    * - unit_newt

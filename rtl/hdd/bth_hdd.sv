@@ -4,65 +4,64 @@ module bth_hdd
   import bth_pkg::*;
   import bth_hdd_pkg::*;
 (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
-    input  logic                        i_rec_valid,
-    output logic                        o_rec_ready,
-    input  synd_rec_t                   i_rec,
-    input  logic                        i_hard_valid,
-    output logic                        o_hard_ready,
-    input  resume_hard_t                i_hard,
-    output logic                        o_hard_rd_valid,
-    input  logic                        i_hard_rd_ready,
-    output ws_rd_req_t                  o_hard_rd,
-    input  logic                        i_hard_rd_rsp_valid,
-    output logic                        o_rd_valid,
-    input  logic                        i_rd_ready,
-    output ws_rd_req_t                  o_rd,
-    input  logic                        i_rd_rsp_valid,
-    input  ws_row_data_t                i_rd_rsp_data,
-    output logic                        o_free_valid,
-    output ws_slot_t                    o_free_slot,
-    output logic                        o_soft_valid,
-    input  logic                        i_soft_ready,
-    output soft_req_t                   o_soft,
-    output logic                        o_out_valid,
-    input  logic                        i_out_ready,
-    output out_beat_t                   o_out,
-    output logic         [NUM_TAGS-1:0] o_verdict_done,
-    output logic         [NUM_TAGS-1:0] o_verdict_ok,
-    input  logic                        i_verdict_take_valid,
-    input  tag_t                        i_verdict_take_tag,
-    input  logic         [NUM_TAGS-1:0] i_abort_tags,
-    output logic                        o_busy
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_rec_valid,
+    output logic                         o_rec_ready,
+    input  synd_rec_t                    i_rec,
+    input  logic                         i_hard_valid,
+    output logic                         o_hard_ready,
+    input  resume_hard_t                 i_hard,
+    output logic                         o_hard_rd_valid,
+    input  logic                         i_hard_rd_ready,
+    output ws_rd_req_t                   o_hard_rd,
+    input  logic                         i_hard_rd_rsp_valid,
+    output logic                         o_rd_valid,
+    input  logic                         i_rd_ready,
+    output ws_rd_req_t                   o_rd,
+    input  logic                         i_rd_rsp_valid,
+    input  ws_row_data_t                 i_rd_rsp_data,
+    output logic                         o_free_valid,
+    output ws_slot_t                     o_free_slot,
+    output logic                         o_soft_valid,
+    input  logic                         i_soft_ready,
+    output soft_req_t                    o_soft,
+    output logic                         o_out_valid,
+    input  logic                         i_out_ready,
+    output out_beat_t                    o_out,
+    output logic                         o_verdict_valid,
+    input  logic                         i_verdict_ready,
+    output hard_verdict_t                o_verdict,
+    input  logic          [NUM_TAGS-1:0] i_abort_tags,
+    output logic                         o_busy
 );
 
-  logic                     res_rec_valid;
-  logic                     res_rec_ready;
-  synd_rec_t                res_rec;
-  logic                     res_busy;
-  logic                     rec_valid;
-  logic                     rec_ready;
-  synd_rec_t                rec;
-  logic                     pick_resume;
-  logic                     resume_last_r;
-  logic                     verdict_valid;
-  tag_t                     verdict_tag;
-  logic                     verdict_ok;
-  logic      [NUM_TAGS-1:0] verdict_done_r;
-  logic      [NUM_TAGS-1:0] verdict_ok_r;
-  logic                     loc_valid;
-  logic                     loc_ready;
-  loc_job_t                 loc_job;
-  logic                     read_valid;
-  logic                     read_ready;
-  read_job_t                read_job;
-  logic                     fix_valid;
-  logic                     fix_ready;
-  fix_job_t                 fix_job;
-  logic                     bm_busy;
-  logic                     chien_busy;
-  logic                     out_busy;
+  logic                                res_rec_valid;
+  logic                                res_rec_ready;
+  synd_rec_t                           res_rec;
+  logic                                res_busy;
+  logic                                rec_valid;
+  logic                                rec_ready;
+  synd_rec_t                           rec;
+  logic                                pick_resume;
+  logic                                resume_last_r;
+  logic                                verdict_valid;
+  logic                                verdict_ready;
+  hard_verdict_t                       verdict;
+  logic          [VERDICT_COUNT_W-1:0] verdict_count;
+  logic                                verdict_pop_valid;
+  logic                                loc_valid;
+  logic                                loc_ready;
+  loc_job_t                            loc_job;
+  logic                                read_valid;
+  logic                                read_ready;
+  read_job_t                           read_job;
+  logic                                fix_valid;
+  logic                                fix_ready;
+  fix_job_t                            fix_job;
+  logic                                bm_busy;
+  logic                                chien_busy;
+  logic                                out_busy;
 
   // Erasures of a RESUME's combined word
   bth_hdd_resume u_resume (
@@ -150,35 +149,33 @@ module bth_hdd
       .i_out_ready    (i_out_ready),
       .o_out          (o_out),
       .o_verdict_valid(verdict_valid),
-      .o_verdict_tag  (verdict_tag),
-      .o_verdict_ok   (verdict_ok),
-      .i_verdict_held (verdict_done_r),
+      .i_verdict_ready(verdict_ready),
+      .o_verdict      (verdict),
       .i_abort_tags   (i_abort_tags),
       .o_busy         (out_busy)
   );
 
-  // Keep each RESUME's verdict until the soft side takes it, because the soft clock may be
-  // stopped when it is posted
+  // Keep the verdicts on the core clock until bth_sel takes them. RESUME passes reach bth_sel
+  // in the order of their hard requests, so a queue keeps them apart even when a tag that the
+  // hard path has completed is issued again while its soft pass is still under way.
+  bth_fifo #(
+      .WIDTH($bits(hard_verdict_t)),
+      .DEPTH(VERDICT_DEPTH)
+  ) u_verdict_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(verdict_valid),
+      .o_push_ready(verdict_ready),
+      .i_push_data (verdict),
+      .o_pop_valid (verdict_pop_valid),
+      .i_pop_ready (i_verdict_ready),
+      .o_pop_data  (o_verdict),
+      .o_count     (verdict_count)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      verdict_done_r <= '0;
-      verdict_ok_r   <= '0;
-    end else begin
-      if (i_verdict_take_valid) begin
-        verdict_done_r[i_verdict_take_tag] <= 1'b0;
-      end
-      if (verdict_valid) begin
-        verdict_done_r[verdict_tag] <= 1'b1;
-        verdict_ok_r[verdict_tag]   <= verdict_ok;
-      end
-    end
-  end
+  assign o_verdict_valid = i_rst_n && verdict_pop_valid;
 
-  assign o_verdict_done = i_rst_n ? verdict_done_r : '0;
-  assign o_verdict_ok = verdict_ok_r;
-
-  assign o_busy = res_busy || bm_busy || chien_busy || out_busy;
+  assign o_busy = res_busy || bm_busy || chien_busy || out_busy || (verdict_count != '0);
 
 `ifndef SYNTHESIS
   logic [WS_SLOTS-1:0] held_r;
@@ -206,8 +203,8 @@ module bth_hdd
       if (o_soft_valid && i_soft_ready) begin
         held_r[o_soft.slot] <= 1'b0;
       end
-      if (verdict_valid && !verdict_ok) begin
-        held_r[tag_slot_r[verdict_tag]] <= 1'b0;
+      if (verdict_valid && verdict_ready && !verdict.ok) begin
+        held_r[tag_slot_r[verdict.tag]] <= 1'b0;
       end
     end
   end
@@ -230,18 +227,14 @@ module bth_hdd
   a_soft_slot_held :
   assert property (p_soft_slot_held);
 
-  property p_verdict_once;
-    @(posedge i_clk) disable iff (!i_rst_n) verdict_valid |-> !verdict_done_r[verdict_tag];
-  endproperty
-  a_verdict_once :
-  assert property (p_verdict_once);
-
-  property p_take_posted;
+  property p_verdict_stable;
     @(posedge i_clk) disable iff (!i_rst_n)
-    i_verdict_take_valid |-> verdict_done_r[i_verdict_take_tag];
+    (o_verdict_valid && !i_verdict_ready) |=> (o_verdict_valid && $stable(
+        o_verdict
+    ));
   endproperty
-  a_take_posted :
-  assert property (p_take_posted);
+  a_verdict_stable :
+  assert property (p_verdict_stable);
 
   property p_hard_held;
     @(posedge i_clk) disable iff (!i_rst_n) (i_hard_valid && !o_hard_ready) |=> i_hard_valid;

@@ -4,33 +4,32 @@ module bth_hdd_out
   import bth_pkg::*;
   import bth_hdd_pkg::*;
 (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
-    input  logic                        i_read_valid,
-    output logic                        o_read_ready,
-    input  read_job_t                   i_read,
-    input  logic                        i_fix_valid,
-    output logic                        o_fix_ready,
-    input  fix_job_t                    i_fix,
-    output logic                        o_rd_valid,
-    input  logic                        i_rd_ready,
-    output ws_rd_req_t                  o_rd,
-    input  logic                        i_rd_rsp_valid,
-    input  ws_row_data_t                i_rd_rsp_data,
-    output logic                        o_free_valid,
-    output ws_slot_t                    o_free_slot,
-    output logic                        o_soft_valid,
-    input  logic                        i_soft_ready,
-    output soft_req_t                   o_soft,
-    output logic                        o_out_valid,
-    input  logic                        i_out_ready,
-    output out_beat_t                   o_out,
-    output logic                        o_verdict_valid,
-    output tag_t                        o_verdict_tag,
-    output logic                        o_verdict_ok,
-    input  logic         [NUM_TAGS-1:0] i_verdict_held,
-    input  logic         [NUM_TAGS-1:0] i_abort_tags,
-    output logic                        o_busy
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_read_valid,
+    output logic                         o_read_ready,
+    input  read_job_t                    i_read,
+    input  logic                         i_fix_valid,
+    output logic                         o_fix_ready,
+    input  fix_job_t                     i_fix,
+    output logic                         o_rd_valid,
+    input  logic                         i_rd_ready,
+    output ws_rd_req_t                   o_rd,
+    input  logic                         i_rd_rsp_valid,
+    input  ws_row_data_t                 i_rd_rsp_data,
+    output logic                         o_free_valid,
+    output ws_slot_t                     o_free_slot,
+    output logic                         o_soft_valid,
+    input  logic                         i_soft_ready,
+    output soft_req_t                    o_soft,
+    output logic                         o_out_valid,
+    input  logic                         i_out_ready,
+    output out_beat_t                    o_out,
+    output logic                         o_verdict_valid,
+    input  logic                         i_verdict_ready,
+    output hard_verdict_t                o_verdict,
+    input  logic          [NUM_TAGS-1:0] i_abort_tags,
+    output logic                         o_busy
 );
 
   typedef enum logic [2:0] {
@@ -95,10 +94,6 @@ module bth_hdd_out
   logic                           out_pop_valid;
   logic                           verdict_accept;
   logic                           resume_drained;
-  logic                           resume_hold;
-  logic                           verdict_valid_r;
-  tag_t                           verdict_tag_r;
-  logic                           verdict_ok_r;
 
   // Queue the read jobs, which arrive as stage 2 starts each word
   bth_fifo #(
@@ -138,7 +133,8 @@ module bth_hdd_out
   );
 
   // Accept the next word as the previous outcome or soft request leaves
-  assign o_fix_ready = i_rst_n && ((state_r == WR_IDLE) || outcome_push || soft_push);
+  assign o_fix_ready = i_rst_n && ((state_r == WR_IDLE) || outcome_push || soft_push) &&
+      (!i_fix.resume || i_verdict_ready);
   assign accept = i_fix_valid && o_fix_ready;
   assign abort_now = i_abort_tags[cur_r.tag];
   assign accept_abort = i_abort_tags[i_fix.tag];
@@ -174,10 +170,7 @@ module bth_hdd_out
 
   // Emit data and outcome beats
   assign data_push = (state_r == WR_DATA) && !abort_now && row_valid && out_push_ready;
-  // Hold a RESUME's outcome until bth_sel has taken the verdict and dropped the soft pass, so
-  // that the tag is freed only when no unit still holds it
-  assign resume_hold = cur_r.resume && (verdict_valid_r || i_verdict_held[cur_r.tag]);
-  assign outcome_push = (state_r == WR_OUTCOME) && out_push_ready && !resume_hold;
+  assign outcome_push = (state_r == WR_OUTCOME) && out_push_ready;
 
   // Offer a soft word only after its rows have drained, so that no read of its slot is left
   // when the soft path frees it
@@ -281,24 +274,8 @@ module bth_hdd_out
   assign verdict_accept = accept && i_fix.resume;
   assign resume_drained = (state_r == WR_DRAIN) && drained && cur_r.resume && !cur_r.has_data;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      verdict_valid_r <= 1'b0;
-    end else begin
-      verdict_valid_r <= verdict_accept;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (verdict_accept) begin
-      verdict_tag_r <= i_fix.tag;
-      verdict_ok_r  <= i_fix.has_data;
-    end
-  end
-
-  assign o_verdict_valid = verdict_valid_r;
-  assign o_verdict_tag = verdict_tag_r;
-  assign o_verdict_ok = verdict_ok_r;
+  assign o_verdict_valid = verdict_accept;
+  assign o_verdict = '{tag: i_fix.tag, ok: i_fix.has_data};
 
   // Output beats through a two-entry buffer
   bth_fifo #(
@@ -338,7 +315,7 @@ module bth_hdd_out
   assign o_free_slot = free_slot_r;
 
   assign o_busy = (state_r != WR_IDLE) || !reader_idle || (job_count != '0) || (out_count != '0) ||
-      free_valid_r || verdict_valid_r;
+      free_valid_r;
 
 `ifndef SYNTHESIS
   property p_out_stable;

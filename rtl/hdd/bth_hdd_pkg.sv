@@ -11,6 +11,10 @@ package bth_hdd_pkg;
   localparam int unsigned FIX_CNT_W = $clog2(FIX_MAX + 1);
   localparam int unsigned ROW_SYM_W = $clog2(WS_ROW_SYMS);
 
+  // Verdicts of RESUME passes between bth_hdd and bth_sel, more than the soft engine can hold
+  localparam int unsigned VERDICT_DEPTH = 8;
+  localparam int unsigned VERDICT_COUNT_W = $clog2(VERDICT_DEPTH + 1);
+
   typedef sym_t [LOC_TERMS-1:0] loc_poly_t;
   typedef sym_t [CHK_MAX-1:0] eval_poly_t;
   typedef logic [FIX_CNT_W-1:0] fix_cnt_t;

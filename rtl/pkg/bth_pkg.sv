@@ -398,6 +398,12 @@ package bth_pkg;
     sym_t [CHK_MAX-1:0] synd;
   } resume_hard_t;
 
+  // Verdict of a RESUME's hard decision, from bth_hdd to bth_sel in pass order
+  typedef struct packed {
+    tag_t tag;
+    logic ok;
+  } hard_verdict_t;
+
   // Header and data views of an input beat
   function automatic in_beat_t in_hdr_beat(job_hdr_t hdr);
     in_beat_t beat;

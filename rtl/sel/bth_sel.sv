@@ -5,40 +5,39 @@ module bth_sel
   import bth_gmd_pkg::*;
   import bth_sel_pkg::*;
 (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
-    input  logic                        i_hdr_valid,
-    output logic                        o_hdr_ready,
-    input  gmd_hdr_t                    i_hdr,
-    input  logic                        i_tail_valid,
-    output logic                        o_tail_ready,
-    input  gmd_tail_cp_t                i_tail,
-    input  logic                        i_body_valid,
-    output logic                        o_body_ready,
-    input  gmd_body_cp_t                i_body,
-    input  logic                        i_end_valid,
-    output logic                        o_end_ready,
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_hdr_valid,
+    output logic                         o_hdr_ready,
+    input  gmd_hdr_t                     i_hdr,
+    input  logic                         i_tail_valid,
+    output logic                         o_tail_ready,
+    input  gmd_tail_cp_t                 i_tail,
+    input  logic                         i_body_valid,
+    output logic                         o_body_ready,
+    input  gmd_body_cp_t                 i_body,
+    input  logic                         i_end_valid,
+    output logic                         o_end_ready,
     /* verilator lint_off UNUSEDSIGNAL */
     // The step and checkpoint counts of the end beat are not needed here
-    input  gmd_end_t                    i_end,
+    input  gmd_end_t                     i_end,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  gmd_start_t                  i_start_row,
-    output logic                        o_rd_valid,
-    input  logic                        i_rd_ready,
-    output ws_rd_req_t                  o_rd,
-    input  logic                        i_rd_rsp_valid,
-    input  ws_row_data_t                i_rd_rsp_data,
-    output logic                        o_free_valid,
-    output ws_slot_t                    o_free_slot,
-    output logic                        o_out_valid,
-    input  logic                        i_out_ready,
-    output out_beat_t                   o_out,
-    input  logic         [NUM_TAGS-1:0] i_verdict_done,
-    input  logic         [NUM_TAGS-1:0] i_verdict_ok,
-    output logic                        o_verdict_take_valid,
-    output tag_t                        o_verdict_take_tag,
-    input  logic         [NUM_TAGS-1:0] i_abort_tags,
-    output logic                        o_busy
+    input  gmd_start_t                   i_start_row,
+    output logic                         o_rd_valid,
+    input  logic                         i_rd_ready,
+    output ws_rd_req_t                   o_rd,
+    input  logic                         i_rd_rsp_valid,
+    input  ws_row_data_t                 i_rd_rsp_data,
+    output logic                         o_free_valid,
+    output ws_slot_t                     o_free_slot,
+    output logic                         o_out_valid,
+    input  logic                         i_out_ready,
+    output out_beat_t                    o_out,
+    input  logic                         i_verdict_valid,
+    output logic                         o_verdict_ready,
+    input  hard_verdict_t                i_verdict,
+    input  logic          [NUM_TAGS-1:0] i_abort_tags,
+    output logic                         o_busy
 );
 
   typedef enum logic [3:0] {
@@ -82,8 +81,8 @@ module bth_sel
     end
   end
 
-  // A RESUME with policy 0 or 1 waits for the hard verdict of its tag before any output. An ok
-  // verdict means the hard path has completed the job, and the pass is dropped.
+  // A RESUME with policy 0 or 1 waits for its hard verdict before any output. Verdicts arrive in
+  // pass order. An ok verdict means the hard path has completed the job, and the pass is dropped.
   logic hard_r;
   logic verdict_taken_r;
   logic verdict_wait;
@@ -99,11 +98,10 @@ module bth_sel
   end
 
   assign verdict_wait = hard_r && !verdict_taken_r;
-  assign verdict_take = verdict_wait && i_verdict_done[hdr_r.hdr.tag] && (((state_r == ST_RELEASE) &&
-      take_end && !abort_now) || ((state_r == ST_VERDICT) && !abort_now) || (state_r == ST_OUTCOME));
-  assign verdict_drop = verdict_take && i_verdict_ok[hdr_r.hdr.tag];
-  assign o_verdict_take_valid = i_rst_n && verdict_take;
-  assign o_verdict_take_tag = hdr_r.hdr.tag;
+  assign verdict_take = verdict_wait && i_verdict_valid && (((state_r == ST_RELEASE) && take_end &&
+      !abort_now) || ((state_r == ST_VERDICT) && !abort_now) || (state_r == ST_OUTCOME));
+  assign verdict_drop = verdict_take && i_verdict.ok;
+  assign o_verdict_ready = i_rst_n && verdict_take;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || take_hdr) begin
@@ -738,6 +736,12 @@ module bth_sel
   endproperty
   a_output_after_verdict :
   assert property (p_output_after_verdict);
+
+  property p_verdict_in_order;
+    @(posedge i_clk) disable iff (!i_rst_n) verdict_take |-> (i_verdict.tag == hdr_r.hdr.tag);
+  endproperty
+  a_verdict_in_order :
+  assert property (p_verdict_in_order);
 
   property p_verdict_only_hard;
     @(posedge i_clk) disable iff (!i_rst_n) verdict_take |-> hard_r && rows_idle && !row_valid;

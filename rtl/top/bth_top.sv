@@ -219,10 +219,9 @@ module bth_top
   logic                              resume_hard_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   resume_hard_t                      resume_hard;
-  logic           [    NUM_TAGS-1:0] verdict_done;
-  logic           [    NUM_TAGS-1:0] verdict_ok;
-  logic                              verdict_take_valid;
-  tag_t                              verdict_take_tag;
+  logic                              verdict_valid;
+  logic                              verdict_ready;
+  hard_verdict_t                     verdict;
 
   // Soft queue and soft engine
   logic                              soft_valid;
@@ -527,37 +526,36 @@ module bth_top
 
   // Hard decoder
   bth_hdd u_hdd (
-      .i_clk               (core_clk),
-      .i_rst_n             (i_rst_n),
-      .i_rec_valid         (synd_valid),
-      .o_rec_ready         (synd_ready),
-      .i_rec               (synd),
-      .i_hard_valid        (resume_hard_valid),
-      .o_hard_ready        (resume_hard_ready),
-      .i_hard              (resume_hard),
-      .o_hard_rd_valid     (ws_rd_valid[READER_HARD]),
-      .i_hard_rd_ready     (ws_rd_ready[READER_HARD]),
-      .o_hard_rd           (ws_rd[READER_HARD]),
-      .i_hard_rd_rsp_valid (ws_rd_rsp_valid[READER_HARD]),
-      .o_rd_valid          (ws_rd_valid[READER_HDD]),
-      .i_rd_ready          (ws_rd_ready[READER_HDD]),
-      .o_rd                (ws_rd[READER_HDD]),
-      .i_rd_rsp_valid      (ws_rd_rsp_valid[READER_HDD]),
-      .i_rd_rsp_data       (ws_rd_rsp_data),
-      .o_free_valid        (ws_free_valid[FREE_HDD]),
-      .o_free_slot         (ws_free_slot[FREE_HDD]),
-      .o_soft_valid        (soft_valid),
-      .i_soft_ready        (soft_ready),
-      .o_soft              (soft_word),
-      .o_out_valid         (hdd_out_valid),
-      .i_out_ready         (hdd_out_ready),
-      .o_out               (hdd_out),
-      .o_verdict_done      (verdict_done),
-      .o_verdict_ok        (verdict_ok),
-      .i_verdict_take_valid(verdict_take_valid),
-      .i_verdict_take_tag  (verdict_take_tag),
-      .i_abort_tags        (abort_tags),
-      .o_busy              (hdd_busy)
+      .i_clk              (core_clk),
+      .i_rst_n            (i_rst_n),
+      .i_rec_valid        (synd_valid),
+      .o_rec_ready        (synd_ready),
+      .i_rec              (synd),
+      .i_hard_valid       (resume_hard_valid),
+      .o_hard_ready       (resume_hard_ready),
+      .i_hard             (resume_hard),
+      .o_hard_rd_valid    (ws_rd_valid[READER_HARD]),
+      .i_hard_rd_ready    (ws_rd_ready[READER_HARD]),
+      .o_hard_rd          (ws_rd[READER_HARD]),
+      .i_hard_rd_rsp_valid(ws_rd_rsp_valid[READER_HARD]),
+      .o_rd_valid         (ws_rd_valid[READER_HDD]),
+      .i_rd_ready         (ws_rd_ready[READER_HDD]),
+      .o_rd               (ws_rd[READER_HDD]),
+      .i_rd_rsp_valid     (ws_rd_rsp_valid[READER_HDD]),
+      .i_rd_rsp_data      (ws_rd_rsp_data),
+      .o_free_valid       (ws_free_valid[FREE_HDD]),
+      .o_free_slot        (ws_free_slot[FREE_HDD]),
+      .o_soft_valid       (soft_valid),
+      .i_soft_ready       (soft_ready),
+      .o_soft             (soft_word),
+      .o_out_valid        (hdd_out_valid),
+      .i_out_ready        (hdd_out_ready),
+      .o_out              (hdd_out),
+      .o_verdict_valid    (verdict_valid),
+      .i_verdict_ready    (verdict_ready),
+      .o_verdict          (verdict),
+      .i_abort_tags       (abort_tags),
+      .o_busy             (hdd_busy)
   );
 
   // Soft queue, on the core clock because it starts the soft engine
@@ -668,37 +666,36 @@ module bth_top
 
   // Soft decision and write-out
   bth_sel u_sel (
-      .i_clk               (soft_clk),
-      .i_rst_n             (i_rst_n),
-      .i_hdr_valid         (gmd_hdr_valid),
-      .o_hdr_ready         (gmd_hdr_ready),
-      .i_hdr               (gmd_hdr),
-      .i_tail_valid        (gmd_tail_valid),
-      .o_tail_ready        (gmd_tail_ready),
-      .i_tail              (gmd_tail),
-      .i_body_valid        (gmd_body_valid),
-      .o_body_ready        (gmd_body_ready),
-      .i_body              (gmd_body),
-      .i_end_valid         (gmd_end_valid),
-      .o_end_ready         (gmd_end_ready),
-      .i_end               (gmd_end),
-      .i_start_row         (gmd_start_row),
-      .o_rd_valid          (ws_rd_valid[READER_SEL]),
-      .i_rd_ready          (ws_rd_ready[READER_SEL]),
-      .o_rd                (ws_rd[READER_SEL]),
-      .i_rd_rsp_valid      (ws_rd_rsp_valid[READER_SEL]),
-      .i_rd_rsp_data       (ws_rd_rsp_data),
-      .o_free_valid        (ws_free_valid[FREE_SEL]),
-      .o_free_slot         (ws_free_slot[FREE_SEL]),
-      .o_out_valid         (sel_out_valid),
-      .i_out_ready         (sel_out_ready),
-      .o_out               (sel_out),
-      .i_verdict_done      (verdict_done),
-      .i_verdict_ok        (verdict_ok),
-      .o_verdict_take_valid(verdict_take_valid),
-      .o_verdict_take_tag  (verdict_take_tag),
-      .i_abort_tags        (abort_tags),
-      .o_busy              (sel_busy)
+      .i_clk          (soft_clk),
+      .i_rst_n        (i_rst_n),
+      .i_hdr_valid    (gmd_hdr_valid),
+      .o_hdr_ready    (gmd_hdr_ready),
+      .i_hdr          (gmd_hdr),
+      .i_tail_valid   (gmd_tail_valid),
+      .o_tail_ready   (gmd_tail_ready),
+      .i_tail         (gmd_tail),
+      .i_body_valid   (gmd_body_valid),
+      .o_body_ready   (gmd_body_ready),
+      .i_body         (gmd_body),
+      .i_end_valid    (gmd_end_valid),
+      .o_end_ready    (gmd_end_ready),
+      .i_end          (gmd_end),
+      .i_start_row    (gmd_start_row),
+      .o_rd_valid     (ws_rd_valid[READER_SEL]),
+      .i_rd_ready     (ws_rd_ready[READER_SEL]),
+      .o_rd           (ws_rd[READER_SEL]),
+      .i_rd_rsp_valid (ws_rd_rsp_valid[READER_SEL]),
+      .i_rd_rsp_data  (ws_rd_rsp_data),
+      .o_free_valid   (ws_free_valid[FREE_SEL]),
+      .o_free_slot    (ws_free_slot[FREE_SEL]),
+      .o_out_valid    (sel_out_valid),
+      .i_out_ready    (sel_out_ready),
+      .o_out          (sel_out),
+      .i_verdict_valid(verdict_valid),
+      .o_verdict_ready(verdict_ready),
+      .i_verdict      (verdict),
+      .i_abort_tags   (abort_tags),
+      .o_busy         (sel_busy)
   );
 
 `ifndef SYNTHESIS
@@ -727,8 +724,7 @@ module bth_top
           ws_free_valid[FREE_SEL],
           sel_out_valid,
           sel_out,
-          verdict_take_valid,
-          verdict_take_tag,
+          verdict_ready,
           sort_busy,
           newt_busy,
           gmd_busy,

@@ -113,10 +113,9 @@ module tb_hdd;
   logic hard_rd_ready;
   ws_rd_req_t hard_rd;
   logic hard_rsp_valid;
-  logic [NUM_TAGS-1:0] verdict_done;
-  logic [NUM_TAGS-1:0] verdict_ok;
-  logic verdict_take_valid;
-  tag_t verdict_take_tag;
+  logic verdict_valid;
+  logic verdict_ready;
+  hard_verdict_t verdict;
   logic syn_busy;
   logic hdd_busy;
 
@@ -217,10 +216,9 @@ module tb_hdd;
       .o_out_valid   (out_valid),
       .i_out_ready   (out_ready),
       .o_out         (out_beat),
-      .o_verdict_done      (verdict_done),
-      .o_verdict_ok        (verdict_ok),
-      .i_verdict_take_valid(verdict_take_valid),
-      .i_verdict_take_tag  (verdict_take_tag),
+      .o_verdict_valid     (verdict_valid),
+      .i_verdict_ready     (verdict_ready),
+      .o_verdict           (verdict),
       .i_abort_tags  (abort_tags),
       .o_busy        (hdd_busy)
   );
@@ -997,9 +995,6 @@ module tb_hdd;
       int errors;
       int erasures;
       outcome  = outcome_t'(out_beat.payload);
-      if (!resumes[index].verdict_taken) begin
-        fail($sformatf("%s: outcome before the soft side took the verdict", resumes[index].name));
-      end
       result   = resumes[index].result;
       errors   = resumes[index].errors;
       erasures = resumes[index].erasures;
@@ -1030,62 +1025,53 @@ module tb_hdd;
     end
   endtask
 
-  // Take posted verdicts at random, one every other cycle at most
+  // Take verdicts at random. They must come in the order the records were sent.
   task automatic take_verdicts();
-    if (verdict_take_valid) begin
-      verdict_take_valid <= 1'b0;
-      return;
-    end
-    verdict_take_valid <= 1'b0;
-    for (int tag = 0; tag < int'(NUM_TAGS); tag++) begin
-      if (verdict_done[tag] && (!resume_mode || tag < PAIRED_TAGS)) begin
-        fail($sformatf("verdict posted for tag %0d, which carries no RESUME", tag));
-      end
-    end
-    if (!resume_mode || !chance(soft_pct)) begin
-      return;
-    end
-    for (int tag = PAIRED_TAGS; tag < int'(NUM_TAGS); tag++) begin
-      if (verdict_done[tag]) begin
-        int index;
-        index = resume_of_tag(tag);
-        if (index < 0 || !resumes[index].sent) begin
-          fail($sformatf("verdict for tag %0d with no RESUME sent", tag));
-        end else if (resumes[index].verdict_taken) begin
-          fail($sformatf("%s: second verdict", resumes[index].name));
-        end else begin
-          ws_slot_t slot;
-          slot = ws_slot_t'(SLOT_COUNT + resumes[index].ctx);
-          if (verdict_ok[tag] != resume_outputs(index)) begin
-            fail($sformatf("%s: verdict ok %0d, expected %0d (result %02x)", resumes[index].name,
-                           verdict_ok[tag], resume_outputs(index), resumes[index].result));
-          end
-          if (!verdict_ok[tag]) begin
-            if (!slot_used[slot]) begin
-              fail($sformatf("%s: failed RESUME freed its slot", resumes[index].name));
-            end
-            slot_release[slot] = 1'b1;
-            abort_tags[tag] <= 1'b0;
-          end else begin
-            resume_hard_done++;
-          end
-          resumes[index].verdict_taken = 1'b1;
-          checked_verdicts++;
-          if (resume_finished_at(index)) begin
-            resume_finished++;
-          end
+    if (verdict_valid && verdict_ready) begin
+      int index;
+      int tag;
+      tag = int'(verdict.tag);
+      index = -1;
+      for (int i = 0; i < resume_send; i++) begin
+        if (index < 0 && !resumes[i].verdict_taken) begin
+          index = i;
         end
-        verdict_take_valid <= 1'b1;
-        verdict_take_tag   <= tag_t'(tag);
-        break;
+      end
+      if (!resume_mode || index < 0) begin
+        fail($sformatf("verdict for tag %0d with no RESUME waiting for one", tag));
+      end else if (resumes[index].tag != tag) begin
+        fail($sformatf("verdict for tag %0d, expected %s on tag %0d first", tag, resumes[index].name,
+                       resumes[index].tag));
+      end else begin
+        ws_slot_t slot;
+        slot = ws_slot_t'(SLOT_COUNT + resumes[index].ctx);
+        if (verdict.ok != resume_outputs(index)) begin
+          fail($sformatf("%s: verdict ok %0d, expected %0d (result %02x)", resumes[index].name,
+                         verdict.ok, resume_outputs(index), resumes[index].result));
+        end
+        if (!verdict.ok) begin
+          if (!slot_used[slot]) begin
+            fail($sformatf("%s: failed RESUME freed its slot", resumes[index].name));
+          end
+          slot_release[slot] = 1'b1;
+          abort_tags[tag] <= 1'b0;
+        end else begin
+          resume_hard_done++;
+        end
+        resumes[index].verdict_taken = 1'b1;
+        checked_verdicts++;
+        if (resume_finished_at(index)) begin
+          resume_finished++;
+        end
       end
     end
+    verdict_ready <= resume_mode && chance(soft_pct);
   endtask
 
   // Clear the models while reset is held, and check that nothing moves
   task automatic hold_reset();
     if (in_ready || alloc_valid || wr_valid || rec_valid || rec_ready || rd_valid || free_valid ||
-        out_valid || soft_valid || hard_ready || hard_rd_valid || verdict_done != '0) begin
+        out_valid || soft_valid || hard_ready || hard_rd_valid || verdict_valid) begin
       fail("a port is active during reset");
     end
     in_valid <= 1'b0;
@@ -1102,8 +1088,7 @@ module tb_hdd;
     hard_req <= '0;
     hard_rd_ready <= 1'b0;
     hard_rsp_valid <= 1'b0;
-    verdict_take_valid <= 1'b0;
-    verdict_take_tag <= '0;
+    verdict_ready <= 1'b0;
     reads.delete();
     last_due = 0;
     for (int s = 0; s < STORE_SLOTS; s++) begin
@@ -1129,8 +1114,7 @@ module tb_hdd;
     hard_req = '0;
     hard_rd_ready = 1'b0;
     hard_rsp_valid = 1'b0;
-    verdict_take_valid = 1'b0;
-    verdict_take_tag = '0;
+    verdict_ready = 1'b0;
     resume_mode = 1'b0;
     running = 0;
     cycle = 0;
@@ -1256,7 +1240,7 @@ module tb_hdd;
     if (syn_busy || hdd_busy) begin
       fail("busy after the last outcome");
     end
-    if (verdict_done != '0) begin
+    if (verdict_valid) begin
       fail("a verdict is left after the set");
     end
     for (int s = 0; s < STORE_SLOTS; s++) begin

@@ -128,10 +128,9 @@ module tb_sel;
   logic out_ready;
   out_beat_t out_beat;
   logic [NUM_TAGS-1:0] abort_tags;
-  logic [NUM_TAGS-1:0] verdict_done;
-  logic [NUM_TAGS-1:0] verdict_ok;
-  logic verdict_take_valid;
-  tag_t verdict_take_tag;
+  logic verdict_valid;
+  logic verdict_ready;
+  hard_verdict_t verdict;
   logic busy;
 
   // Aborts of the passes under test, and noise on the tags they do not use
@@ -168,10 +167,9 @@ module tb_sel;
       .o_out_valid   (out_valid),
       .i_out_ready   (out_ready),
       .o_out         (out_beat),
-      .i_verdict_done      (verdict_done),
-      .i_verdict_ok        (verdict_ok),
-      .o_verdict_take_valid(verdict_take_valid),
-      .o_verdict_take_tag  (verdict_take_tag),
+      .i_verdict_valid     (verdict_valid),
+      .o_verdict_ready     (verdict_ready),
+      .i_verdict           (verdict),
       .i_abort_tags  (abort_tags),
       .o_busy        (busy)
   );
@@ -219,10 +217,8 @@ module tb_sel;
   int verdicts_late;
   int verdicts_aborted;
 
-  // Verdict table as the hard path keeps it
+  // Verdicts in pass order, as the hard path queues them
   verdict_s verdicts[$];
-  bit vd_done[NUM_TAGS];
-  bit vd_ok[NUM_TAGS];
   bit verdict_measure;
   int verdict_ok_pct;
 
@@ -499,32 +495,31 @@ module tb_sel;
     end
   end
 
-  // Post the next verdict once it is due and its tag's table entry is empty
+  // Offer the next verdict once it is due, with garbage while none is offered
   always @(negedge clk) begin
+    bit due;
+    due = 1'b0;
     if (rst_n && verdicts.size() != 0) begin
       int owner;
-      bit due;
       owner = -1;
       foreach (flight[i]) begin
         if (flight[i].serial == verdicts[0].serial) begin
           owner = i;
         end
       end
-      due = !verdicts[0].after_end ||
-          (owner >= 0 && flight[owner].end_offer_cycle >= 0 &&
-           cycle >= flight[owner].end_offer_cycle + verdicts[0].delay);
       if (owner < 0) begin
         fail($sformatf("verdict of pass %0d with the pass gone", verdicts[0].serial));
         void'(verdicts.pop_front());
-      end else if (due && !vd_done[verdicts[0].tag]) begin
-        vd_done[verdicts[0].tag] = 1'b1;
-        vd_ok[verdicts[0].tag] = verdicts[0].ok;
-        void'(verdicts.pop_front());
+      end else begin
+        due = !verdicts[0].after_end || (flight[owner].end_offer_cycle >= 0 &&
+            cycle >= flight[owner].end_offer_cycle + verdicts[0].delay);
       end
     end
-    for (int t = 0; t < NUM_TAGS; t++) begin
-      verdict_done[t] <= vd_done[t];
-      verdict_ok[t] <= vd_ok[t] ^ (!vd_done[t] && chance(50));
+    verdict_valid <= due;
+    if (due) begin
+      verdict <= '{tag: tag_t'(verdicts[0].tag), ok: verdicts[0].ok};
+    end else begin
+      verdict <= hard_verdict_t'($urandom);
     end
   end
 
@@ -681,30 +676,29 @@ module tb_sel;
     end
   endfunction
 
-  // Verdict takes: only for the front pass, once, after the verdict is posted. An ok verdict
+  // Verdict takes: only for the front pass, once, after the verdict is offered. An ok verdict
   // drops the pass with no output and no free.
   function automatic void watch_verdict();
-    int tag;
-    if (!verdict_take_valid) begin
+    if (!verdict_ready) begin
       return;
     end
-    tag = int'(verdict_take_tag);
     idle_cycles = 0;
+    if (!verdict_valid || verdicts.size() == 0) begin
+      fail("verdict taken while none is offered");
+      return;
+    end
     if (flight.size() == 0 || !flight[0].hdr_taken || !flight[0].hard || flight[0].verdict_taken ||
-        flight[0].tag != tag) begin
-      fail($sformatf("verdict of tag %0d taken with no hard pass waiting for it at the front", tag));
+        flight[0].serial != verdicts[0].serial) begin
+      fail($sformatf("verdict of tag %0d taken with no hard pass waiting for it at the front",
+                     verdicts[0].tag));
       return;
     end
-    if (!vd_done[tag]) begin
-      fail($sformatf("%s: verdict taken before it was posted", passes[flight[0].index].name));
-      return;
-    end
-    vd_done[tag] = 1'b0;
+    void'(verdicts.pop_front());
     flight[0].verdict_taken = 1'b1;
     if (flight[0].abort_cycle >= 0) begin
       verdicts_aborted++;
     end
-    if (vd_ok[tag]) begin
+    if (verdict.ok) begin
       if (flight[0].data_seen != 0) begin
         fail($sformatf("%s: data out before the ok verdict", passes[flight[0].index].name));
       end
@@ -1068,16 +1062,16 @@ module tb_sel;
 
     // Verdict of a RESUME pass: measured passes fail the hard decision with the verdict in place
     if (entry.hard) begin
-      verdict_s verdict;
-      verdict.serial = entry.serial;
-      verdict.tag = entry.tag;
-      verdict.ok = !measure && !verdict_measure && chance(verdict_ok_pct);
-      verdict.after_end = !measure && !verdict_measure && chance(VERDICT_LATE_PCT);
-      verdict.delay = int'($urandom % (chance(20) ? 600 : 40));
-      if (verdict.after_end) begin
+      verdict_s posted;
+      posted.serial = entry.serial;
+      posted.tag = entry.tag;
+      posted.ok = !measure && !verdict_measure && chance(verdict_ok_pct);
+      posted.after_end = !measure && !verdict_measure && chance(VERDICT_LATE_PCT);
+      posted.delay = int'($urandom % (chance(20) ? 600 : 40));
+      if (posted.after_end) begin
         verdicts_late++;
       end
-      verdicts.push_back(verdict);
+      verdicts.push_back(posted);
     end
     if (kind == RUN_ABORT_AT_HEADER) begin
       raise_abort(entry.tag);
@@ -1176,10 +1170,6 @@ module tb_sel;
     flight.delete();
     responses.delete();
     verdicts.delete();
-    foreach (vd_done[t]) begin
-      vd_done[t] = 1'b0;
-      vd_ok[t] = 1'b0;
-    end
     response_last_due = 0;
     out_pending = 1'b0;
     rd_pending = 1'b0;

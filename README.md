@@ -178,12 +178,11 @@ for the last three. A row whose line an edit moves follows its line.
   were counted twice (25.9% at seed 1) until they were renamed.
 - The hard-path hand-off to the soft queue carries the header and syndromes
   through the three stages of `bth_hdd`, about 1,100 flops.
-- A RESUME that the hard path corrects still takes its soft pass, and
-  `bth_hdd` holds that job's outcome beat until `bth_sel` has dropped the
-  pass, so that its tag is not freed while the soft engine still carries it.
-  The words behind it on the hard path wait until the soft engine reaches
-  that pass, which has already left `bth_ctx_resume` with at most the passes
-  in `bth_gmd` and `bth_sel` ahead of it.
+- A RESUME that the hard path corrects still takes its soft pass, which
+  `bth_sel` drops when it takes the verdict. The job's tag is freed at its
+  status write and can be issued again while that pass is still in the soft
+  engine, which is why the verdicts go to `bth_sel` through a queue in pass
+  order rather than a table by tag.
 - `make pnr` has not completed a layout of the design, and no gate-level
   simulation from X has run. A unit-level run of `bth_enc` reached global
   route with +3.05 ns slack, but detailed route did not finish in the time
