@@ -643,7 +643,9 @@ Budgets
      - merge and new syndromes 11, starting values from the bank 9, tail row
        run again 65, body 8 rows of the extra steps 50 to 80, values and
        check about 45, write-out to the first full burst 20, about 250 in
-       all
+       all. The hard decision runs beside it: erasures from the slot about
+       35, Berlekamp-Massey 66, Chien search 68, first full burst 16, about
+       190 after the hard request
    * - Soft passes at full rate
      - one word in five
      - one pass at a time, about 700 cycles per pass, and a queued word adds
