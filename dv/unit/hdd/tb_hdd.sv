@@ -72,6 +72,7 @@ module tb_hdd;
     int erasures;
     byte unsigned data[$];
     bit sent;
+    int sent_cycle;
     bit verdict_taken;
     bit outcome_seen;
     int data_seen;
@@ -169,6 +170,7 @@ module tb_hdd;
   int checked_resumes;
   int checked_verdicts;
   int checked_records;
+  int record_cycles_max;
   int resume_hard_done;
 
   bth_syn u_syn (
@@ -882,6 +884,7 @@ module tb_hdd;
   task automatic drive_hard();
     if (hard_valid && hard_ready) begin
       resumes[resume_send].sent = 1'b1;
+      resumes[resume_send].sent_cycle = cycle;
       resume_send++;
     end
     if (hard_valid && !hard_ready) begin
@@ -969,6 +972,21 @@ module tb_hdd;
     end
     checked_records++;
   endtask
+
+  // Cycles from a request to its record, for long words while the store answers every read
+  bit res_rec_valid_r;
+
+  always @(posedge clk) begin
+    if (rst_n && resume_mode && rd_pct == 100 && u_hdd.res_rec_valid && !res_rec_valid_r) begin
+      int index;
+      index = resume_of_tag(int'(u_hdd.res_rec.hdr.tag));
+      if (index >= 0 && resumes[index].n >= 248 &&
+          cycle - resumes[index].sent_cycle > record_cycles_max) begin
+        record_cycles_max = cycle - resumes[index].sent_cycle;
+      end
+    end
+    res_rec_valid_r <= rst_n && u_hdd.res_rec_valid;
+  end
 
   // Data and outcome beats of a RESUME that the hard path decides
   task automatic check_resume_beat();
@@ -1306,6 +1324,7 @@ module tb_hdd;
     checked_resumes = 0;
     checked_verdicts = 0;
     checked_records = 0;
+    record_cycles_max = 0;
     resume_hard_done = 0;
     park_headers = 0;
     park_headers_unoffered = 0;
@@ -1356,6 +1375,9 @@ module tb_hdd;
              checked_soft, checked_symbols);
     $display("tb_hdd: %0d RESUME records, %0d verdicts and %0d outcomes checked", checked_records,
              checked_verdicts, checked_resumes);
+    $display(
+        "tb_hdd: RESUME record of n >= 248 at most %0d cycles after its request, beside the DECODE stream with every read answered",
+        record_cycles_max);
     if (checked_verdicts == 0 || checked_resumes == 0 || checked_records != checked_verdicts) begin
       $fatal(1, "FAIL: no RESUME verdict or outcome checked");
     end
