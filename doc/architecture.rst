@@ -150,7 +150,10 @@ descriptor order per queue, with up to four writes of a queue in flight so
 that the write response latency does not limit the job rate. It frees a tag,
 and any context the job holds, only after the status write has been
 answered, and moves ``CONS`` at the same time. Writes still in flight when an
-earlier record of the queue fails are answered as drains. A tag is never reused while any unit can still refer to it, except by the soft pass of a RESUME that the hard path has completed, which only waits for its verdict and is then dropped (see Contexts and incremental redundancy).
+earlier record of the queue fails are answered as drains. A tag is never reused while any unit can still refer to it.
+The one exception is the soft pass of a RESUME that the hard path has
+completed, which only waits for its verdict and is then dropped (see
+Contexts and incremental redundancy).
 
 
 Hard path
@@ -167,9 +170,8 @@ bth_hdd is three pipeline stages behind bth_syn, so four words are in flight.
 The first stage runs Berlekamp-Massey from the erasure locator and forms the
 evaluator. The second runs the Chien search and Forney at four positions per
 cycle over every position and keeps the error values. The third reads the
-stored word row by row and streams the corrected data out a row a beat, with
-every correction of the row applied, so the first 16-beat burst of a word
-is ready 16 beats after its first row. The output has a
+stored word and streams the corrected data out a row a beat, with every
+correction of the row applied. The output has a
 stage of its own because the failure checks need the whole Chien pass before
 the first data symbol may leave, and a combined stage would take about
 n/4 + k cycles per word, more than n for RS(255,223). With 2(d-1) + 2 cycles
@@ -451,8 +453,8 @@ pass wrote are left as they are. A failed verdict lets the pass go on as
 before, to CORRECTED_SOFT, FAILED, FAILED_PARKED or ABORTED. An aborted
 RESUME also waits for its verdict before bth_sel sends ABORTED, because the
 hard path may complete the job itself, and every job still completes
-exactly once. The write-out rows of such a pass are read only
-after the verdict.
+exactly once. The write-out rows of such a pass are read only after the
+verdict.
 
 A RESUME with a read error, or one aborted before its request leaves
 bth_ctx_resume, completes from bth_ctx_resume with an outcome beat of its
