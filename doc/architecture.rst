@@ -115,8 +115,8 @@ with a stable payload until it is taken. Each stream carries a job header
 ahead of its data, with the job tag, queue, operation, profile copy, park
 flag, context and mask, so every stage finds the fields it needs without a
 side table. Output streams carry the job's data symbols in output order, one
-to eight symbols a beat, and then one outcome beat. bth_enc and bth_hdd send
-one symbol a beat at the input rate, and bth_sel sends one word-store row a
+to eight symbols a beat, and then one outcome beat. bth_enc sends one symbol
+a beat at the input rate, and bth_hdd and bth_sel send one word-store row a
 beat. bth_dma's packer places a beat's symbols on consecutive bytes from the
 job's current address, so a beat can complete one 64-bit AXI beat and start
 the next. A job that hits an error or an abort sends only its outcome beat.
@@ -152,6 +152,9 @@ that the write response latency does not limit the job rate. It frees a tag,
 and any context the job holds, only after the status write has been
 answered, and moves ``CONS`` at the same time. Writes still in flight when an
 earlier record of the queue fails are answered as drains. A tag is never reused while any unit can still refer to it.
+The one exception is the soft pass of a RESUME that the hard path has
+completed, which only waits for its verdict and is then dropped (see
+Contexts and incremental redundancy).
 
 
 Hard path
@@ -168,7 +171,8 @@ bth_hdd is three pipeline stages behind bth_syn, so four words are in flight.
 The first stage runs Berlekamp-Massey from the erasure locator and forms the
 evaluator. The second runs the Chien search and Forney at four positions per
 cycle over every position and keeps the error values. The third reads the
-stored word row by row and streams the corrected data out. The output has a
+stored word and streams the corrected data out a row a beat, with every
+correction of the row applied. The output has a
 stage of its own because the failure checks need the whole Chien pass before
 the first data symbol may leave, and a combined stage would take about
 n/4 + k cycles per word, more than n for RS(255,223). With 2(d-1) + 2 cycles
@@ -192,6 +196,26 @@ RESUME request (header and slot) to the soft queue. A read error of the
 RESUME is kept in a flag per context beside the request, because the request
 has no field for it, and bth_ctx_resume reads the flag when it takes the
 request. The input stream therefore never waits for the soft engine.
+
+bth_hdd has a second record input for the hard decision of a RESUME, fed by
+bth_hdd_resume. The two inputs take turns at the first stage when both
+wait, so neither can hold the other off. A RESUME record runs through the
+same three stages as a DECODE, and a RESUME that succeeds writes its data
+and its outcome (OK or CORRECTED) from the output stage. A RESUME that fails
+never goes to the soft queue and writes nothing, because its soft pass is
+already under way. In both cases the output stage posts a verdict (the tag
+and an ok bit) as it takes the word, ok when it sends the job's outcome
+itself. The verdicts wait in a queue of eight on the core clock until
+bth_sel takes them, so the soft clock may be stopped when one is posted.
+RESUME passes reach bth_sel in the order of their hard requests, because
+bth_ctx_resume, bth_newt, bth_gmd and bth_sel keep pass order and so do
+bth_hdd_resume and the three stages. A queue rather than a table by tag is
+needed because a RESUME that the hard path completes frees its tag at its
+status write, which can come while its soft pass is still in bth_gmd, and
+the tag can then be issued again. The old pass only carries the tag to its
+verdict, and an abort of the new job only makes it drop sooner. The queue
+never fills, because it holds more verdicts than the soft engine holds
+passes.
 
 
 Soft engine
@@ -443,6 +467,35 @@ the context's region of the head-root queue. The result equals a fresh
 decode of the combined word in the RESUME order, which the link monitor
 checks beat for beat.
 
+A RESUME with policy 0 or 1 also gets the hard decision of the combined
+word, which must match a fresh DECODE with PARK of that word. As
+bth_ctx_resume forwards such a pass to bth_newt, it sends bth_hdd_resume the
+header, the slot, the positions still held back and the syndromes of the
+combined word, and the hard decision then runs beside the soft pass.
+bth_hdd_resume reads the reliability rows of the context slot one a cycle
+and marks as erased every received position below ``ERASE_THRESH`` of the
+profile copy and every position still held back, whatever its slot entry
+holds. It counts the erasures as the rows return, and it takes the lowest
+marked position of the rows returned so far once a cycle and multiplies the
+erasure locator by (1 + X x), with X = alpha^(n'-1-t). It stops after d-1
+factors, like bth_syn, because a word with more erasures fails by rule. The
+record it hands bth_hdd carries the same fields that bth_syn would give the
+word, except that the locator of a word with more than d-1 erasures is not
+the one bth_syn leaves (bth_hdd never reads it). The rows and the factors
+overlap, so the record is ready a few cycles after the last row returns
+unless more factors than rows are left.
+
+bth_sel waits for the verdict of every RESUME pass with policy 0 or 1 after
+it has released the pass's end beat and before any data or outcome beat.
+With an ok verdict it drops the pass: no data, no outcome and no slot free,
+so the job neither parks nor changes its context, while the banks that the
+pass wrote are left as they are. A failed verdict lets the pass go on as
+before, to CORRECTED_SOFT, FAILED, FAILED_PARKED or ABORTED. An aborted
+RESUME also waits for its verdict before bth_sel sends ABORTED, because the
+hard path may complete the job itself, and every job still completes
+exactly once. The write-out rows of such a pass are read only after the
+verdict.
+
 A RESUME with a read error, or one aborted before its request leaves
 bth_ctx_resume, completes from bth_ctx_resume with an outcome beat of its
 own. Its new symbols are already in the slot by then, but the job frees its
@@ -635,7 +688,9 @@ Budgets
      - merge and new syndromes 11, starting values from the bank 9, tail row
        run again 65, body 8 rows of the extra steps 50 to 80, values and
        check about 45, write-out to the first full burst 20, about 250 in
-       all
+       all. The hard decision runs beside it: erasures from the slot about
+       35, Berlekamp-Massey 66, Chien search 68, first full burst 16, about
+       190 after the hard request
    * - Soft passes at full rate
      - one word in five
      - one pass at a time, about 700 cycles per pass, and a queued word adds

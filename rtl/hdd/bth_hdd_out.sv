@@ -4,29 +4,32 @@ module bth_hdd_out
   import bth_pkg::*;
   import bth_hdd_pkg::*;
 (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
-    input  logic                        i_read_valid,
-    output logic                        o_read_ready,
-    input  read_job_t                   i_read,
-    input  logic                        i_fix_valid,
-    output logic                        o_fix_ready,
-    input  fix_job_t                    i_fix,
-    output logic                        o_rd_valid,
-    input  logic                        i_rd_ready,
-    output ws_rd_req_t                  o_rd,
-    input  logic                        i_rd_rsp_valid,
-    input  ws_row_data_t                i_rd_rsp_data,
-    output logic                        o_free_valid,
-    output ws_slot_t                    o_free_slot,
-    output logic                        o_soft_valid,
-    input  logic                        i_soft_ready,
-    output soft_req_t                   o_soft,
-    output logic                        o_out_valid,
-    input  logic                        i_out_ready,
-    output out_beat_t                   o_out,
-    input  logic         [NUM_TAGS-1:0] i_abort_tags,
-    output logic                        o_busy
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_read_valid,
+    output logic                         o_read_ready,
+    input  read_job_t                    i_read,
+    input  logic                         i_fix_valid,
+    output logic                         o_fix_ready,
+    input  fix_job_t                     i_fix,
+    output logic                         o_rd_valid,
+    input  logic                         i_rd_ready,
+    output ws_rd_req_t                   o_rd,
+    input  logic                         i_rd_rsp_valid,
+    input  ws_row_data_t                 i_rd_rsp_data,
+    output logic                         o_free_valid,
+    output ws_slot_t                     o_free_slot,
+    output logic                         o_soft_valid,
+    input  logic                         i_soft_ready,
+    output soft_req_t                    o_soft,
+    output logic                         o_out_valid,
+    input  logic                         i_out_ready,
+    output out_beat_t                    o_out,
+    output logic                         o_verdict_valid,
+    input  logic                         i_verdict_ready,
+    output hard_verdict_t                o_verdict,
+    input  logic          [NUM_TAGS-1:0] i_abort_tags,
+    output logic                         o_busy
 );
 
   typedef enum logic [2:0] {
@@ -43,6 +46,7 @@ module bth_hdd_out
   localparam int unsigned JOB_COUNT_W = $clog2(JOB_DEPTH + 1);
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
 
+  typedef sym_t [WS_ROW_SYMS-1:0] row_syms_t;
   typedef logic [ROW_COUNT_W-1:0] row_count_t;
 
   // Last row index of a word with k data symbols
@@ -66,8 +70,7 @@ module bth_hdd_out
   // Writer
   write_state_e                   state_r;
   fix_job_t                       cur_r;
-  len_t                           pos_r;
-  fix_cnt_t                       left_r;
+  ws_row_t                        write_row_r;
   row_count_t                     rows_left_r;
   logic                           aborted_r;
   logic                           accept;
@@ -79,16 +82,18 @@ module bth_hdd_out
   logic                           accept_abort;
   logic                           drained;
   logic                           last_data;
-  logic                           row_end;
-  logic                           fix_hit;
-  fix_cnt_t                       fix_index;
-  sym_t                           data_sym;
+  out_count_t                     data_count;
+  logic         [    FIX_MAX-1:0] fix_in_row;
+  row_syms_t                      fix_value;
+  row_syms_t                      data_syms;
   out_beat_t                      out_beat;
   outcome_t                       outcome;
   logic                           free_valid_r;
   ws_slot_t                       free_slot_r;
   logic         [OUT_COUNT_W-1:0] out_count;
   logic                           out_pop_valid;
+  logic                           verdict_accept;
+  logic                           resume_drained;
 
   // Queue the read jobs, which arrive as stage 2 starts each word
   bth_fifo #(
@@ -128,18 +133,40 @@ module bth_hdd_out
   );
 
   // Accept the next word as the previous outcome or soft request leaves
-  assign o_fix_ready = i_rst_n && ((state_r == WR_IDLE) || outcome_push || soft_push);
+  assign o_fix_ready = i_rst_n && ((state_r == WR_IDLE) || outcome_push || soft_push) &&
+      (!i_fix.resume || i_verdict_ready);
   assign accept = i_fix_valid && o_fix_ready;
   assign abort_now = i_abort_tags[cur_r.tag];
   assign accept_abort = i_abort_tags[i_fix.tag];
   assign drained = (rows_left_r == '0) || (row_pop && rows_left_r == row_count_t'(1));
 
-  // Correct the current symbol from the list, smallest position last in the list
-  assign fix_index = left_r - fix_cnt_t'(1);
-  assign fix_hit = (left_r != '0) && (cur_r.fix_pos[fix_index] == pos_t'(pos_r));
-  assign data_sym = row.sym[pos_r[ROW_SYM_W-1:0]] ^ (fix_hit ? cur_r.fix_val[fix_index] : '0);
-  assign last_data = pos_r == cur_r.k - len_t'(1);
-  assign row_end = (pos_r[ROW_SYM_W-1:0] == '1) || last_data;
+  // Correct a whole row a beat: match the row first, then the symbol within it
+  always_comb begin
+    for (int f = 0; f < int'(FIX_MAX); f++) begin
+      fix_in_row[f] = (fix_cnt_t'(f) < cur_r.fix_count) &&
+          (cur_r.fix_pos[f][POS_W-1:ROW_SYM_W] == write_row_r);
+    end
+    for (int i = 0; i < int'(WS_ROW_SYMS); i++) begin
+      fix_value[i] = '0;
+      for (int f = 0; f < int'(FIX_MAX); f++) begin
+        if (fix_in_row[f] && (cur_r.fix_pos[f][ROW_SYM_W-1:0] == ROW_SYM_W'(i))) begin
+          fix_value[i] = fix_value[i] | cur_r.fix_val[f];
+        end
+      end
+    end
+  end
+
+  // The last data row may hold check symbols too, which are sent as zero and not counted
+  assign last_data = write_row_r == last_row(cur_r.k);
+  assign data_count = last_data ? out_count_t'(cur_r.k - len_t'({last_row(
+      cur_r.k
+  ), ROW_SYM_W'(0)})) : out_count_t'(OUT_SYMS);
+
+  always_comb begin
+    for (int i = 0; i < int'(WS_ROW_SYMS); i++) begin
+      data_syms[i] = (out_count_t'(i) < data_count) ? (row.sym[i] ^ fix_value[i]) : '0;
+    end
+  end
 
   // Emit data and outcome beats
   assign data_push = (state_r == WR_DATA) && !abort_now && row_valid && out_push_ready;
@@ -152,7 +179,7 @@ module bth_hdd_out
   assign o_soft = '{hdr: cur_r.hdr, slot: cur_r.slot, synd: cur_r.synd};
 
   // Pop each row as its last symbol leaves, and drop the rows of a failed or aborted word
-  assign row_pop = (data_push && row_end) || ((state_r == WR_DRAIN) && row_valid);
+  assign row_pop = data_push || ((state_r == WR_DRAIN) && row_valid);
 
   always_comb begin
     outcome = outcome_of(RES_ABORTED, '0);
@@ -165,8 +192,8 @@ module bth_hdd_out
 
   assign out_beat = outcome_push ? out_outcome_beat(
       cur_r.tag, outcome
-  ) : out_data_beat(
-      cur_r.tag, data_sym
+  ) : out_data_row(
+      cur_r.tag, data_syms, data_count
   );
 
   always_ff @(posedge i_clk) begin
@@ -186,7 +213,9 @@ module bth_hdd_out
         end
         WR_DRAIN: begin
           // An aborted soft word completes here instead
-          if (drained && cur_r.to_soft && !abort_now) begin
+          if (resume_drained) begin
+            state_r <= WR_IDLE;
+          end else if (drained && cur_r.to_soft && !abort_now) begin
             state_r <= WR_SOFT;
           end else if (drained) begin
             state_r   <= WR_OUTCOME;
@@ -214,6 +243,8 @@ module bth_hdd_out
           state_r <= WR_DRAIN;
         end else if (i_fix.to_soft && !accept_abort) begin
           state_r <= WR_SOFT;
+        end else if (i_fix.resume) begin
+          state_r <= WR_IDLE;
         end else begin
           state_r   <= WR_OUTCOME;
           aborted_r <= i_fix.to_soft;
@@ -225,21 +256,26 @@ module bth_hdd_out
   always_ff @(posedge i_clk) begin
     if (accept) begin
       cur_r <= i_fix;
-      pos_r <= '0;
-      left_r <= i_fix.fix_count;
+      write_row_r <= '0;
       rows_left_r <= i_fix.fetched ? row_count_t'(last_row(i_fix.k)) + row_count_t'(1) : '0;
     end else begin
       if (data_push) begin
-        pos_r <= pos_r + len_t'(1);
-        if (fix_hit) begin
-          left_r <= fix_index;
-        end
+        write_row_r <= write_row_r + ws_row_t'(1);
       end
       if (row_pop) begin
         rows_left_r <= rows_left_r - row_count_t'(1);
       end
     end
   end
+
+  // Tell the soft side at once whether the hard path completes a RESUME. A failed one writes
+  // nothing, and its rows drain behind the verdict, which does no harm because the soft pass only
+  // reads the same slot.
+  assign verdict_accept = accept && i_fix.resume;
+  assign resume_drained = (state_r == WR_DRAIN) && drained && cur_r.resume && !cur_r.has_data;
+
+  assign o_verdict_valid = verdict_accept;
+  assign o_verdict = '{tag: i_fix.tag, ok: i_fix.has_data};
 
   // Output beats through a two-entry buffer
   bth_fifo #(
@@ -290,11 +326,13 @@ module bth_hdd_out
   a_out_stable :
   assert property (p_out_stable);
 
-  property p_fix_left_bounded;
-    @(posedge i_clk) disable iff (!i_rst_n) (state_r != WR_IDLE) |-> (left_r <= cur_r.fix_count);
+  property p_write_in_order;
+    @(posedge i_clk) disable iff (!i_rst_n) data_push |-> (write_row_r <= last_row(
+        cur_r.k
+    ));
   endproperty
-  a_fix_left_bounded :
-  assert property (p_fix_left_bounded);
+  a_write_in_order :
+  assert property (p_write_in_order);
 
   property p_no_data_after_failure;
     @(posedge i_clk) disable iff (!i_rst_n) data_push |-> (cur_r.has_data && !aborted_r);
@@ -333,6 +371,18 @@ module bth_hdd_out
   endproperty
   a_soft_after_rows :
   assert property (p_soft_after_rows);
+
+  property p_resume_not_soft;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_fix_valid && i_fix.resume) |-> !i_fix.to_soft;
+  endproperty
+  a_resume_not_soft :
+  assert property (p_resume_not_soft);
+
+  property p_failed_resume_silent;
+    @(posedge i_clk) disable iff (!i_rst_n) outcome_push |-> !(cur_r.resume && !cur_r.has_data);
+  endproperty
+  a_failed_resume_silent :
+  assert property (p_failed_resume_silent);
 
   property p_outcome_after_rows;
     @(posedge i_clk) disable iff (!i_rst_n) outcome_push |-> (rows_left_r == '0);

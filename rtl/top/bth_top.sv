@@ -78,11 +78,12 @@ module bth_top
 );
 
   // Word store readers and free ports
-  localparam int unsigned READERS = 4;
+  localparam int unsigned READERS = 5;
   localparam int unsigned READER_HDD = 0;
   localparam int unsigned READER_SORT = 1;
   localparam int unsigned READER_SEL = 2;
   localparam int unsigned READER_RESUME = 3;
+  localparam int unsigned READER_HARD = 4;
   localparam int unsigned FREES = 2;
   localparam int unsigned FREE_HDD = 0;
   localparam int unsigned FREE_SEL = 1;
@@ -209,6 +210,14 @@ module bth_top
   logic                              syn_busy;
   logic                              hdd_busy;
 
+  // Hard decision of a RESUME and its verdict
+  logic                              resume_hard_valid;
+  logic                              resume_hard_ready;
+  resume_hard_t                      resume_hard;
+  logic                              verdict_valid;
+  logic                              verdict_ready;
+  hard_verdict_t                     verdict;
+
   // Soft queue and soft engine
   logic                              soft_valid;
   logic                              soft_ready;
@@ -222,12 +231,6 @@ module bth_top
   logic                              resume_req_valid;
   logic                              resume_req_ready;
   soft_req_t                         queue_head;
-  logic                              resume_hard_valid;
-  logic                              resume_hard_ready;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The hard decision of a RESUME is taken and dropped until the hard side takes it
-  resume_hard_t                      resume_hard;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                              sort_tail_valid;
   logic                              sort_tail_ready;
   soft_req_t                         sort_tail_req;
@@ -277,8 +280,6 @@ module bth_top
       ws_rd_valid[READER_SORT] || ws_rd_valid[READER_SEL] || ws_rd_valid[READER_RESUME] ||
       ws_rd_rsp_valid[READER_SORT] || ws_rd_rsp_valid[READER_SEL] ||
       ws_rd_rsp_valid[READER_RESUME];
-
-  assign resume_hard_ready = 1'b1;
 
   // Registers and Q-Channel
   bth_regs u_regs (
@@ -526,26 +527,36 @@ module bth_top
 
   // Hard decoder
   bth_hdd u_hdd (
-      .i_clk         (core_clk),
-      .i_rst_n       (i_rst_n),
-      .i_rec_valid   (synd_valid),
-      .o_rec_ready   (synd_ready),
-      .i_rec         (synd),
-      .o_rd_valid    (ws_rd_valid[READER_HDD]),
-      .i_rd_ready    (ws_rd_ready[READER_HDD]),
-      .o_rd          (ws_rd[READER_HDD]),
-      .i_rd_rsp_valid(ws_rd_rsp_valid[READER_HDD]),
-      .i_rd_rsp_data (ws_rd_rsp_data),
-      .o_free_valid  (ws_free_valid[FREE_HDD]),
-      .o_free_slot   (ws_free_slot[FREE_HDD]),
-      .o_soft_valid  (soft_valid),
-      .i_soft_ready  (soft_ready),
-      .o_soft        (soft_word),
-      .o_out_valid   (hdd_out_valid),
-      .i_out_ready   (hdd_out_ready),
-      .o_out         (hdd_out),
-      .i_abort_tags  (abort_tags),
-      .o_busy        (hdd_busy)
+      .i_clk              (core_clk),
+      .i_rst_n            (i_rst_n),
+      .i_rec_valid        (synd_valid),
+      .o_rec_ready        (synd_ready),
+      .i_rec              (synd),
+      .i_hard_valid       (resume_hard_valid),
+      .o_hard_ready       (resume_hard_ready),
+      .i_hard             (resume_hard),
+      .o_hard_rd_valid    (ws_rd_valid[READER_HARD]),
+      .i_hard_rd_ready    (ws_rd_ready[READER_HARD]),
+      .o_hard_rd          (ws_rd[READER_HARD]),
+      .i_hard_rd_rsp_valid(ws_rd_rsp_valid[READER_HARD]),
+      .o_rd_valid         (ws_rd_valid[READER_HDD]),
+      .i_rd_ready         (ws_rd_ready[READER_HDD]),
+      .o_rd               (ws_rd[READER_HDD]),
+      .i_rd_rsp_valid     (ws_rd_rsp_valid[READER_HDD]),
+      .i_rd_rsp_data      (ws_rd_rsp_data),
+      .o_free_valid       (ws_free_valid[FREE_HDD]),
+      .o_free_slot        (ws_free_slot[FREE_HDD]),
+      .o_soft_valid       (soft_valid),
+      .i_soft_ready       (soft_ready),
+      .o_soft             (soft_word),
+      .o_out_valid        (hdd_out_valid),
+      .i_out_ready        (hdd_out_ready),
+      .o_out              (hdd_out),
+      .o_verdict_valid    (verdict_valid),
+      .i_verdict_ready    (verdict_ready),
+      .o_verdict          (verdict),
+      .i_abort_tags       (abort_tags),
+      .o_busy             (hdd_busy)
   );
 
   // Soft queue, on the core clock because it starts the soft engine
@@ -670,33 +681,36 @@ module bth_top
 
   // Soft decision and write-out
   bth_sel u_sel (
-      .i_clk         (soft_clk),
-      .i_rst_n       (i_rst_n),
-      .i_hdr_valid   (gmd_hdr_valid),
-      .o_hdr_ready   (gmd_hdr_ready),
-      .i_hdr         (gmd_hdr),
-      .i_tail_valid  (gmd_tail_valid),
-      .o_tail_ready  (gmd_tail_ready),
-      .i_tail        (gmd_tail),
-      .i_body_valid  (gmd_body_valid),
-      .o_body_ready  (gmd_body_ready),
-      .i_body        (gmd_body),
-      .i_end_valid   (gmd_end_valid),
-      .o_end_ready   (gmd_end_ready),
-      .i_end         (gmd_end),
-      .i_start_row   (gmd_start_row),
-      .o_rd_valid    (ws_rd_valid[READER_SEL]),
-      .i_rd_ready    (ws_rd_ready[READER_SEL]),
-      .o_rd          (ws_rd[READER_SEL]),
-      .i_rd_rsp_valid(ws_rd_rsp_valid[READER_SEL]),
-      .i_rd_rsp_data (ws_rd_rsp_data),
-      .o_free_valid  (ws_free_valid[FREE_SEL]),
-      .o_free_slot   (ws_free_slot[FREE_SEL]),
-      .o_out_valid   (sel_out_valid),
-      .i_out_ready   (sel_out_ready),
-      .o_out         (sel_out),
-      .i_abort_tags  (abort_tags),
-      .o_busy        (sel_busy)
+      .i_clk          (soft_clk),
+      .i_rst_n        (i_rst_n),
+      .i_hdr_valid    (gmd_hdr_valid),
+      .o_hdr_ready    (gmd_hdr_ready),
+      .i_hdr          (gmd_hdr),
+      .i_tail_valid   (gmd_tail_valid),
+      .o_tail_ready   (gmd_tail_ready),
+      .i_tail         (gmd_tail),
+      .i_body_valid   (gmd_body_valid),
+      .o_body_ready   (gmd_body_ready),
+      .i_body         (gmd_body),
+      .i_end_valid    (gmd_end_valid),
+      .o_end_ready    (gmd_end_ready),
+      .i_end          (gmd_end),
+      .i_start_row    (gmd_start_row),
+      .o_rd_valid     (ws_rd_valid[READER_SEL]),
+      .i_rd_ready     (ws_rd_ready[READER_SEL]),
+      .o_rd           (ws_rd[READER_SEL]),
+      .i_rd_rsp_valid (ws_rd_rsp_valid[READER_SEL]),
+      .i_rd_rsp_data  (ws_rd_rsp_data),
+      .o_free_valid   (ws_free_valid[FREE_SEL]),
+      .o_free_slot    (ws_free_slot[FREE_SEL]),
+      .o_out_valid    (sel_out_valid),
+      .i_out_ready    (sel_out_ready),
+      .o_out          (sel_out),
+      .i_verdict_valid(verdict_valid),
+      .o_verdict_ready(verdict_ready),
+      .i_verdict      (verdict),
+      .i_abort_tags   (abort_tags),
+      .o_busy         (sel_busy)
   );
 
 `ifndef SYNTHESIS
@@ -729,6 +743,7 @@ module bth_top
           ws_free_valid[FREE_SEL],
           sel_out_valid,
           sel_out,
+          verdict_ready,
           sort_busy,
           newt_busy,
           gmd_busy,

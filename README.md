@@ -62,8 +62,10 @@ These work at the top level and are covered by its tests:
   context's last pass: the starting values come from a bank and take the new
   symbols, the tail row runs again, the body rows run only the extra steps
   from a state bank, and the old candidates are scored again from saved head
-  parts. Its result equals a fresh decode of the combined word in the RESUME
-  order.
+  parts. With policy 0 or 1 the hard decision of the combined word runs
+  beside that pass and completes the job when it succeeds. The result equals
+  a fresh DECODE with PARK of the combined word, with the soft decision in
+  the RESUME order.
 
 ## Running the tests
 
@@ -182,6 +184,11 @@ for the last three. A row whose line an edit moves follows its line.
   were counted twice (25.9% at seed 1) until they were renamed.
 - The hard-path hand-off to the soft queue carries the header and syndromes
   through the three stages of `bth_hdd`, about 1,100 flops.
+- A RESUME that the hard path corrects still takes its soft pass, which
+  `bth_sel` drops when it takes the verdict. The job's tag is freed at its
+  status write and can be issued again while that pass is still in the soft
+  engine, which is why the verdicts go to `bth_sel` through a queue in pass
+  order rather than a table by tag.
 - `make pnr` has not completed a layout of the design, and no gate-level
   simulation from X has run. A unit-level run of `bth_enc` reached global
   route with +3.05 ns slack, but detailed route did not finish in the time
