@@ -30,6 +30,8 @@ int unsigned link_monitors = 0;
 int unsigned link_passes_seen = 0;
 int unsigned link_required_seen = 0;
 int unsigned link_left_open = 0;
+// Longest wait for the soft passes still in the engine, several passes of the worst case
+localparam int unsigned LINK_DRAIN_CYCLES = 20000;
 int unsigned link_left_unclaimed = 0;
 
 function automatic void fail(string message);
@@ -350,6 +352,17 @@ task automatic run_perf();
   end
 endtask
 
+// Wait for the soft passes still in the engine. The soft pass of a RESUME that the hard path
+// completed ends after its status record, so nothing else in the scenario waits for it.
+task automatic drain_link(int unsigned required);
+  int unsigned waited = 0;
+  while ((link_left_open != 0 || link_left_unclaimed != 0 || link_required_seen < required) &&
+         waited < LINK_DRAIN_CYCLES) begin
+    @(posedge clk);
+    waited++;
+  end
+endtask
+
 // Every soft pass the model requires must have crossed the link
 function automatic void check_link(int unsigned required, int unsigned total);
   $display("[%0d] link: %0d soft passes matched, %0d of %0d required ones, %0d monitors", cycle,
@@ -616,6 +629,7 @@ task automatic run_command(string command);
     "link": begin
       int unsigned required = 32'(next_hex());
       int unsigned total = 32'(next_hex());
+      drain_link(required);
       check_link(required, total);
     end
     "lat_arm":   latency_arm();
