@@ -78,13 +78,13 @@ STDCELL_SLOW_LIB = $(SG13G2)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.l
 SRAM_SLOW_LIBS = $(wildcard $(SG13G2)/sg13g2_sram/lib/RM_IHPSG13_*_slow_1p08V_125C.lib)
 
 .PHONY: help lint lint-rtl lint-macros lint-header elab test test-top unit-test unit-gen \
-	unit-build unit-run top-build top-test top-gen top-run formal synth pnr mutants mutant-eqy coverage \
+	unit-build unit-run top-build top-test top-gen top-run formal synth pnr gl gl-sram gl-check gl-reset gl-smoke mutants mutant-eqy coverage \
 	perf-hard perf-soft perf-resume perf-toggle test-models clean
 
 help:
 	@echo "CI targets: lint test elab formal mutants coverage"
 	@echo "By hand:    mutant-eqy"
-	@echo "Sign-off:   synth pnr"
+	@echo "Sign-off:   synth pnr gl"
 	@echo "One test:   test-<unit> (units: $(UNITS)), test-top TESTS='<test> ...', perf-hard, perf-soft, perf-resume, perf-toggle"
 
 define check_python
@@ -340,6 +340,105 @@ pnr:
 	@mkdir -p $(BUILD)/pnr
 	@$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/pnr \
 		DESIGN_HOME=$(CURDIR) DESIGN_NAME=$(PNR_TOP) finish
+
+# Gate-level runs of the synthesized netlist, outside CI. The reset check runs the netlist
+# from unknown state in Icarus with the cell models of the PDK. The smoke test runs the
+# top-level testbench on a copy that Yosys flattened with the cell functions of the Liberty
+# view, because Verilator cannot take the cell models as they are.
+GL_DIR = $(BUILD)/gl
+GL_NETLIST ?= $(BUILD)/synth/netlist.v
+GL_TEST ?= top_smoke
+GL_OPT ?= -O1
+GL_TIMEOUT ?= 14400
+STDCELL_VERILOG = $(SG13G2)/sg13g2_stdcell/verilog
+STDCELL_MODELS = $(STDCELL_VERILOG)/sg13g2_stdcell.v $(STDCELL_VERILOG)/sg13g2_udp.v
+GL_SRAM_MODELS = $(shell cat dv/gl/sram.f)
+GL_TB_FILES = $(filter %.sv %.svh %.vlt,$(shell cat dv/gl/tb.f)) $(wildcard dv/gl/*.svh dv/tb/*.svh)
+
+gl:
+	@status=0; \
+	for part in gl-sram gl-reset gl-smoke; do \
+		$(MAKE) $$part || { echo "gl: $$part FAIL"; status=1; }; \
+	done; \
+	test $$status -eq 0 || { echo "gl: FAIL"; exit 1; }; \
+	echo "gl: PASS"
+
+# Check the SRAM macro models against the operation table of the macro datasheets
+gl-sram:
+	@mkdir -p $(GL_DIR)/sram
+	@echo "gl-sram: checking the SRAM macro models in Icarus"
+	@iverilog -g2012 -s tb_gl_sram -o $(GL_DIR)/sram/tb_gl_sram.vvp dv/gl/tb_gl_sram.sv -f dv/gl/sram.f
+	@vvp -n $(GL_DIR)/sram/tb_gl_sram.vvp 2>&1 | tee $(GL_DIR)/sram/sim.log
+	@grep -q '^PASS tb_gl_sram$$' $(GL_DIR)/sram/sim.log || { echo "gl-sram: no PASS line in $(GL_DIR)/sram/sim.log"; exit 1; }
+	@echo "gl-sram: PASS"
+
+# Refuse a missing or stale netlist and missing cell models
+gl-check:
+	$(call check_pdk,gl)
+	@test -f $(GL_NETLIST) || { echo "gl: $(GL_NETLIST) not found, run make synth first"; exit 1; }
+	@stale=$$(find $(RTL_LIST) rtl syn/synth.tcl -type f -newer $(GL_NETLIST) -print -quit); \
+	test -z "$$stale" || { echo "gl: $$stale is newer than $(GL_NETLIST), run make synth again"; exit 1; }
+	@for model in $(STDCELL_MODELS); do \
+		test -f $$model || { echo "gl: cell models $$model not found"; exit 1; }; \
+	done
+
+# Give the netlist's top module a wrapper with the buses of the RTL ports
+$(GL_DIR)/bth_top_wrapper.v $(GL_DIR)/bth_top_gates.v &: $(GL_NETLIST) dv/gl/gl_wrapper.py
+	@mkdir -p $(GL_DIR)
+	@python3 dv/gl/gl_wrapper.py --netlist $(GL_NETLIST) --top $(TOP) --gates $(GL_DIR)/bth_top_gates.v \
+		--wrapper $(GL_DIR)/bth_top_wrapper.v
+
+gl-reset: gl-check $(GL_DIR)/bth_top_wrapper.v
+	@mkdir -p $(GL_DIR)/reset
+	@cycles=$$(sed -n -E 's/^ *localparam int unsigned RESET_CYCLES_MIN = ([0-9]+);.*/\1/p' rtl/pkg/bth_pkg.sv); \
+	test -n "$$cycles" || { echo "gl-reset: RESET_CYCLES_MIN not found in rtl/pkg/bth_pkg.sv"; exit 1; }; \
+	echo "gl-reset: compiling the netlist with the IHP SG13G2 cell models in Icarus"; \
+	start=$$(date +%s); \
+	iverilog -g2012 -gno-specify -DRESET_CYCLES_MIN=$$cycles -s tb_gl_reset -o $(GL_DIR)/reset/tb_gl_reset.vvp \
+		dv/gl/tb_gl_reset.sv $(GL_DIR)/bth_top_wrapper.v $(GL_DIR)/bth_top_gates.v -f dv/gl/sram.f \
+		$(STDCELL_MODELS) > $(GL_DIR)/reset/build.log 2>&1 \
+		|| { tail -n 20 $(GL_DIR)/reset/build.log; echo "gl-reset: compile failed, see $(GL_DIR)/reset/build.log"; exit 1; }; \
+	echo "gl-reset: compiled in $$(( $$(date +%s) - start )) s"; \
+	start=$$(date +%s); \
+	timeout $(GL_TIMEOUT) vvp -n $(GL_DIR)/reset/tb_gl_reset.vvp 2>&1 | tee $(GL_DIR)/reset/sim.log; \
+	echo "gl-reset: ran in $$(( $$(date +%s) - start )) s"; \
+	grep -q '^PASS tb_gl_reset$$' $(GL_DIR)/reset/sim.log || { echo "gl-reset: no PASS line in $(GL_DIR)/reset/sim.log"; exit 1; }; \
+	! grep -q -E '^(ERROR|FAIL)' $(GL_DIR)/reset/sim.log || { echo "gl-reset: errors in $(GL_DIR)/reset/sim.log"; exit 1; }
+	@echo "gl-reset: the same bench without reset must see unknown control outputs"
+	@timeout $(GL_TIMEOUT) vvp -n $(GL_DIR)/reset/tb_gl_reset.vvp +RESET_CYCLES=0 > $(GL_DIR)/reset/no_reset.log 2>&1 || true
+	@grep -q '^FAIL tb_gl_reset' $(GL_DIR)/reset/no_reset.log || { echo "gl-reset: the run without reset did not fail, see $(GL_DIR)/reset/no_reset.log"; exit 1; }
+	@echo "gl-reset: $$(grep -c '^ERROR' $(GL_DIR)/reset/no_reset.log) errors without reset, as expected"
+	@echo "gl-reset: PASS"
+
+# Inline the cell functions for Verilator
+$(GL_DIR)/bth_top_flat.v: $(GL_DIR)/bth_top_gates.v dv/gl/gl_flatten.tcl
+	@echo "gl-smoke: flattening the netlist with the cell functions, log in $(GL_DIR)/flatten.log"
+	@start=$$(date +%s); \
+	TMPDIR=/tmp GL_TOP=$(TOP)_gates GL_GATES=$(GL_DIR)/bth_top_gates.v GL_OUT=$@ \
+		STDCELL_LIB=$(STDCELL_SLOW_LIB) SRAM_LIBS="$(SRAM_SLOW_LIBS)" \
+		yosys -q -l $(GL_DIR)/flatten.log -c dv/gl/gl_flatten.tcl; \
+	echo "gl-smoke: flattened in $$(( $$(date +%s) - start )) s"
+
+$(GL_DIR)/obj/Vtb_top: $(GL_DIR)/bth_top_flat.v $(GL_DIR)/bth_top_wrapper.v $(GL_SRAM_MODELS) $(GL_TB_FILES) \
+		dv/gl/tb.f dv/gl/sram.f rtl/pkg/bth_pkg.sv
+	@echo "gl-smoke: building tb_top on the netlist with C++ $(GL_OPT), log in $(GL_DIR)/build.log"
+	@start=$$(date +%s); \
+	$(VERILATOR_SIM) -MAKEFLAGS OPT_FAST=$(GL_OPT) --top-module tb_top --Mdir $(GL_DIR)/obj rtl/pkg/bth_pkg.sv \
+		$(GL_DIR)/bth_top_wrapper.v $(GL_DIR)/bth_top_flat.v -f dv/gl/sram.f $(addprefix -v ,$(STDCELL_MODELS)) \
+		-f dv/gl/tb.f > $(GL_DIR)/build.log 2>&1 \
+		|| { tail -n 40 $(GL_DIR)/build.log; echo "gl-smoke: build failed, see $(GL_DIR)/build.log"; exit 1; }; \
+	echo "gl-smoke: built in $$(( $$(date +%s) - start )) s"
+
+gl-smoke: gl-check $(GL_DIR)/obj/Vtb_top
+	@$(MAKE) top-gen TEST=$(GL_TEST) BUILD=$(GL_DIR)
+	@echo "gl-smoke: running $(GL_TEST) on the netlist (seed $(SEED))"
+	@start=$$(date +%s); \
+	timeout $(GL_TIMEOUT) $(GL_DIR)/obj/Vtb_top +SCENARIO=$(GL_DIR)/top/$(GL_TEST) $(SIM_ARGS) 2>&1 \
+		| tee $(GL_DIR)/top/$(GL_TEST)/sim.log; \
+	echo "gl-smoke: ran in $$(( $$(date +%s) - start )) s"
+	@grep -q -E '^PASS $(GL_TEST)$$' $(GL_DIR)/top/$(GL_TEST)/sim.log || { echo "gl-smoke: no PASS line in $(GL_DIR)/top/$(GL_TEST)/sim.log"; exit 1; }
+	@! grep -q -E '%(Error|Fatal)' $(GL_DIR)/top/$(GL_TEST)/sim.log || { echo "gl-smoke: errors in $(GL_DIR)/top/$(GL_TEST)/sim.log"; exit 1; }
+	@echo "gl-smoke: $(GL_TEST) PASS"
 
 # Mutants, built with little C++ optimization because each model runs for seconds only
 mutants:
