@@ -5,6 +5,9 @@ lint_off -file "*/gl/bth_top_flat.v"
 lint_off -file "*/gl/bth_top_wrapper.v"
 lint_off -file "*/sg13g2_stdcell/verilog/*"
 
+// Timing is not simulated, so the specify blocks of the cell models are left out
+lint_off -rule SPECIFYIGN -file "*/sg13g2_stdcell/verilog/*"
+
 // Port B of a one-port macro model is left open
 lint_off -rule PINCONNECTEMPTY -file "*dv/gl/RM_IHPSG13_1P_*"
 

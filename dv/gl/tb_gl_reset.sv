@@ -1,6 +1,6 @@
 // Gate-level reset from unknown state
 
-`timescale 1ns / 1ps
+`timescale 1ns / 100fs
 
 module tb_gl_reset;
 
