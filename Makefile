@@ -78,7 +78,7 @@ STDCELL_SLOW_LIB = $(SG13G2)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.l
 SRAM_SLOW_LIBS = $(wildcard $(SG13G2)/sg13g2_sram/lib/RM_IHPSG13_*_slow_1p08V_125C.lib)
 
 .PHONY: help lint lint-rtl lint-macros lint-header elab test test-top unit-test unit-gen \
-	unit-build unit-run top-build top-test top-gen top-run formal synth pnr gl gl-sram gl-check gl-reset gl-smoke mutants mutant-eqy coverage \
+	unit-build unit-run top-build top-test top-gen top-run formal synth pnr gl gl-sram gl-check gl-reset gl-smoke gl-run mutants mutant-eqy coverage \
 	perf-hard perf-soft perf-resume perf-toggle test-models clean
 
 help:
@@ -347,7 +347,7 @@ pnr:
 # view, because Verilator cannot take the cell models as they are.
 GL_DIR = $(BUILD)/gl
 GL_NETLIST ?= $(BUILD)/synth/netlist.v
-GL_TEST ?= top_smoke
+GL_TESTS ?= top_smoke top_reset_first_access top_reset_traffic top_qchannel_reset
 GL_OPT ?= -O1
 GL_TIMEOUT ?= 14400
 STDCELL_VERILOG = $(SG13G2)/sg13g2_stdcell/verilog
@@ -430,6 +430,15 @@ $(GL_DIR)/obj/Vtb_top: $(GL_DIR)/bth_top_flat.v $(GL_DIR)/bth_top_wrapper.v $(GL
 	echo "gl-smoke: built in $$(( $$(date +%s) - start )) s"
 
 gl-smoke: gl-check $(GL_DIR)/obj/Vtb_top
+	@failed=0; \
+	for test in $(GL_TESTS); do \
+		$(MAKE) gl-run GL_TEST=$$test || failed=$$((failed + 1)); \
+	done; \
+	test $$failed -eq 0 || { echo "gl-smoke: $$failed of $(words $(GL_TESTS)) tests failed"; exit 1; }; \
+	echo "gl-smoke: $(words $(GL_TESTS)) tests PASS"
+
+gl-run:
+	@test -x $(GL_DIR)/obj/Vtb_top || { echo "gl-smoke: $(GL_DIR)/obj/Vtb_top not built"; exit 1; }
 	@$(MAKE) top-gen TEST=$(GL_TEST) BUILD=$(GL_DIR)
 	@echo "gl-smoke: running $(GL_TEST) on the netlist (seed $(SEED))"
 	@start=$$(date +%s); \

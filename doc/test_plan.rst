@@ -552,6 +552,9 @@ against the model, and the link monitor matches every soft pass.
    * - synth
      - ``make synth``
      -
+   * - gl
+     - ``make gl``
+     - finding 6 (reset of the netlist from X, see Gate-level runs)
 
 ``make perf-toggle`` builds tb_top a second time with Verilator toggle
 coverage and runs perf_toggle_hard (error-free words, policy 1),
@@ -596,9 +599,102 @@ longer holds the expected loop. Figures taken before this fix (19.5% to
 20.4%) counted the upper words of wide registers such as the input beat of
 bth_dma several times over.
 
-The gate-level run gl_reset_from_x starts the synthesized netlist from X in
-Icarus, checks that every control output is known after reset, and runs
-top_smoke. It belongs to ``make pnr`` and covers finding 6.
+
+Gate-level runs
+---------------
+
+``make gl`` runs the netlist that ``make synth`` writes, outside CI. It
+fails when the netlist is missing or older than a file of the RTL, when the
+IHP SG13G2 cell models are missing, or when any of its three runs fails.
+The clock gates run the cell library's own model of ``sg13g2_slgcp_1`` in
+both simulators. The SRAM macros run the behavioral models in ``dv/gl``,
+which follow the pin lists of the Liberty views and the operation tables of
+the macro datasheets. A macro model makes a read of a word that the other
+port writes on the same edge unknown, because the macros have no conflict
+handling, and it takes an unknown enable as a possible access.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 18 66
+
+   * - Run
+     - Make target
+     - Checks
+   * - tb_gl_sram
+     - ``make gl-sram``
+     - The macro models alone, in Icarus: 2,000 random edges of writes on
+       port A and reads on port B against an array in the bench, then
+       write-through, an output that holds after a plain write, a read of
+       the row written on the edge before, a same-edge conflict, an unknown
+       enable that spoils its own row only, and the bit mask.
+   * - tb_gl_reset
+     - ``make gl-reset``
+     - The netlist in Icarus with the cell models (``-gno-specify``), so
+       that every flop, latch and SRAM word starts at X. Every input is
+       idle and ``i_qreqn`` high, and ``i_rst_n`` is held low for exactly
+       RESET_CYCLES_MIN (8) cycles with the clock running. At the end of
+       reset every control output must be 0 or 1 and at its reset value,
+       and it must stay known for the 64 idle cycles after reset. The same
+       bench then runs without reset and must fail.
+   * - top_smoke and others
+     - ``make gl-smoke``
+     - The top-level tests of ``GL_TESTS`` on the netlist in Verilator,
+       from random initial state, with the same scenarios, models and
+       checks as on the RTL. The default list is top_smoke,
+       top_reset_first_access, top_reset_traffic and top_qchannel_reset.
+
+The control outputs are ``o_awvalid``, ``o_wvalid``, ``o_arvalid``,
+``o_bready``, ``o_rready``, ``o_pready``, ``o_pslverr``, ``o_irq``,
+``o_qacceptn``, ``o_qdeny`` and ``o_qactive``. Their reset values come from
+the Reset section of the specification (``o_qacceptn`` high, the others
+low). ``o_pslverr`` and ``o_qactive`` are expected low as well, because no
+APB access is in progress and a block in reset is quiescent.
+
+Verilator cannot take the cell models as they are, so the smoke run first
+has Yosys replace every cell by its Liberty function and flatten the
+netlist. A wrapper written by ``dv/gl/gl_wrapper.py`` joins the port bits
+that synthesis split back into the buses of ``bth_top``. The cover points,
+the link monitor and the soft-idle monitor are bound into units of the RTL,
+so the gate-level build leaves them out. The latency and race probes also
+look inside ``bth_top``, and ``dv/gl`` holds versions of them that fail the
+test when a scenario calls them. Only scenarios without those commands can
+therefore run on the netlist.
+
+The results below are from the netlist of 455,427 cells (53,157 flops, 36
+SRAM macros and 2 clock gates) that ``make synth`` wrote.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Run
+     - Result
+     - Time
+   * - tb_gl_sram
+     - passes, 485 reads checked
+     - under a second
+   * - tb_gl_reset
+     - passes. Every control output is known and at its reset value from
+       the first reset edge on, and stays known for the 64 cycles after
+       reset. Without reset the bench fails with 459 errors.
+     - 74 to 151 s to compile, 61 s to run, on a shared machine
+   * - top_smoke
+     - passes, 2 cases checked in 1,133 cycles
+     - 439 s to flatten, 1,368 s to build at ``-O1`` (9.6 GB), 0.4 s to
+       run
+   * - top_reset_first_access, top_reset_traffic, top_qchannel_reset
+     - pass
+     - 1 to 3 s each
+
+Every other top-level test was also run once on this netlist with ``make
+gl-smoke GL_TESTS=<test>``. 30 of the 68 pass, among them perf_hard at
+0.985 symbols per cycle, the same figure as on the RTL. top_short_codes
+misses its rate at 0.962 symbols per cycle, as on the RTL, and is listed in
+``dv/known_failing.txt``. 32
+tests of the soft path match every status record and buffer with the model
+but fail, because the check of the soft passes on the link needs the link
+monitor. perf_soft, perf_resume and the three race tests fail on their
+latency and race commands.
 
 
 Proofs

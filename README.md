@@ -82,7 +82,7 @@ on its own, `make coverage` first runs every test with coverage builds.
 `make formal` runs the SymbiYosys proofs in about five to eight minutes.
 
 You can also run one part, for example `make test-hdd`, `make test-top
-TESTS=top_smoke` or `make perf-hard`. `make synth` and `make pnr` run
+TESTS=top_smoke` or `make perf-hard`. `make synth`, `make gl` and `make pnr` run
 outside CI. Pass `PYTHON=<python>` to use another environment with the same
 packages.
 
@@ -115,6 +115,27 @@ table now holds all 30. The draw leaves the existing rows alone and appends
 the new ones, as `python3 scripts/mutants_draw.py --unit sel --count 3` did
 for the last three. A row whose line an edit moves follows its line.
 
+### Gate-level runs
+
+`make gl` runs the netlist of `make synth` (`build/synth/netlist.v`), so
+run `make synth` first. It stays outside CI and fails when the netlist is
+missing or older than the RTL, or when the IHP SG13G2 cell models are not
+under `PDK_ROOT`. `make gl-sram` checks the SRAM macro models of `dv/gl`
+alone. `make gl-reset` starts the netlist from X in Icarus with the cell
+models of the PDK, holds `i_rst_n` low for the minimum of 8 cycles with
+every input idle, and checks that every control output is known and at its
+reset value, then stays known for 64 cycles. `make gl-smoke` runs
+`top_smoke` and three reset and Q-Channel tests with the top-level
+testbench on a copy of the netlist that Yosys has flattened with the cell
+functions of the Liberty view, in Verilator. Set `GL_TESTS` to run other
+tests. The test plan, section Gate-level runs, gives the details.
+
+On the netlist of 455,427 cells, the reset check passes, with every control
+output at its reset value from the first reset edge on, and `top_smoke`
+passes in 1,133 cycles. The first `make gl` takes about 35 minutes, most of
+it the Verilator build (1,368 s at `-O1`, 9.6 GB) and the flattening (439
+s). Once they are built, `make gl` takes about 4 minutes.
+
 ## Measured results
 
 | Figure | Target | Measured | Make target |
@@ -131,6 +152,7 @@ for the last three. A row whose line an edit moves follows its line.
 | Output beats of 8 symbols taken by the packer, no backpressure | one a cycle | 1.000 cycles a beat | `make test-dma` |
 | Resume request from the last RESUME data beat, d-1 = 32 and 8 symbols | part of the resume latency | 11 to 28 cycles | `make test-ctxres` |
 | Line and branch coverage of the RTL, after the listed exclusions, and the test plan's 37 cover points | >= 90% each, every point hit | lines 99.2% (3,425 of 3,453), branches 99.2% (1,354 of 1,365), 37 of 37 points hit | `make coverage` |
+| Reset of the synthesized netlist from X, every input idle, in Icarus | every control output known within 8 cycles | known and at its reset value from the first reset edge, and for the 64 cycles after | `make gl` |
 | Synthesis of `bth_top` at 64 MHz, slow corner (1.08 V, 125 C), before placement | no negative setup slack | +4.188 ns worst setup slack, 457,193 cells, 36 SRAM macros | `make synth` |
 
 ## Known issues
@@ -176,8 +198,7 @@ for the last three. A row whose line an edit moves follows its line.
   were counted twice (25.9% at seed 1) until they were renamed.
 - The hard-path hand-off to the soft queue carries the header and syndromes
   through the three stages of `bth_hdd`, about 1,100 flops.
-- `make pnr` has not completed a layout of the design, and no gate-level
-  simulation from X has run. A unit-level run of `bth_enc` reached global
+- `make pnr` has not completed a layout of the design. A unit-level run of `bth_enc` reached global
   route with +3.05 ns slack, but detailed route did not finish in the time
   allowed.
 - The hard path holds up to four words (syndromes, Berlekamp-Massey, Chien
@@ -195,6 +216,7 @@ for the last three. A row whose line an edit moves follows its line.
 | `rtl/` | RTL, one folder per unit, `rtl/bth.f` lists the shipped build |
 | `dv/unit/` | unit testbenches, one folder per unit |
 | `dv/tb/`, `dv/model/`, `dv/tests/cases/` | top-level testbench, Python reference model, test cases |
+| `dv/gl/` | gate-level benches, SRAM macro models and the netlist wrapper script of `make gl` |
 | `dv/algo/` | bit-exact algorithm model of the soft engine, used by its unit testbenches |
 | `dv/mutants/` | mutant table and waivers |
 | `dv/coverage_waivers.tsv`, `dv/coverage.vlt` | coverage exclusions, each with its reason, and the testbench files left out of the figures |
