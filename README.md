@@ -82,9 +82,9 @@ on its own, `make coverage` first runs every test with coverage builds.
 `make formal` runs the SymbiYosys proofs in about five to eight minutes.
 
 You can also run one part, for example `make test-hdd`, `make test-top
-TESTS=top_smoke` or `make perf-hard`. `make synth`, `make gl` and `make pnr` run
-outside CI. Pass `PYTHON=<python>` to use another environment with the same
-packages.
+TESTS=top_smoke` or `make perf-hard`. `make synth`, `make gl` and `make pnr`
+run outside CI. Pass `PYTHON=<python>` to use another environment with the
+same packages.
 
 ### Mutants
 
