@@ -4,7 +4,7 @@
 
 module bth_gl_sram #(
     parameter int ADDR_W = 10,
-    parameter int WIDTH = 32
+    parameter int WIDTH  = 32
 ) (
     input  logic              i_a_clk,
     input  logic              i_a_enable,
@@ -31,15 +31,15 @@ module bth_gl_sram #(
   localparam int DEPTH = 2 ** ADDR_W;
   localparam int CONFLICT_REPORTS = 10;
 
-  logic [WIDTH-1:0] mem_r      [DEPTH];
-  logic [WIDTH-1:0] data_r     [    2];
+  logic    [ WIDTH-1:0] mem_r     [DEPTH];
+  logic    [ WIDTH-1:0] data_r    [    2];
 
   // Last edge of each port, for the conflict check
-  realtime          seen_time  [    2];
-  logic             seen_write [    2];
-  logic             seen_read  [    2];
-  logic [ADDR_W-1:0] seen_addr [    2];
-  int               conflicts;
+  realtime              seen_time [    2];
+  logic                 seen_write[    2];
+  logic                 seen_read [    2];
+  logic    [ADDR_W-1:0] seen_addr [    2];
+  int                   conflicts;
 
   initial begin
     seen_time[0] = 0;
@@ -53,19 +53,21 @@ module bth_gl_sram #(
 
   // One port at its clock edge. An unknown enable, write or address is taken as a possible
   // access, and whatever that access could change becomes unknown.
-  task automatic port_edge(input bit port, input logic enable, input logic write,
-                           input logic read, input logic [ADDR_W-1:0] addr,
-                           input logic [WIDTH-1:0] data, input logic [WIDTH-1:0] mask,
-                           input logic delay, input logic bist);
+  task automatic port_edge(input bit port, input logic enable, input logic write, input logic read,
+                           input logic [ADDR_W-1:0] addr, input logic [WIDTH-1:0] data,
+                           input logic [WIDTH-1:0] mask, input logic delay, input logic bist);
     bit               other;
     logic [WIDTH-1:0] merged;
     logic             may_write;
     logic             may_read;
+    logic             same_row;
     other = !port;
 
     // Check the static pins
-    if (delay !== 1'b1) $error("%m: port %0d delay select is %b, it must be tied high", port, delay);
-    if (bist !== 1'b0) $error("%m: port %0d BIST enable is %b, BIST mode is not modeled", port, bist);
+    if (delay !== 1'b1)
+      $error("%m: port %0d delay select is %b, it must be tied high", port, delay);
+    if (bist !== 1'b0)
+      $error("%m: port %0d BIST enable is %b, BIST mode is not modeled", port, bist);
 
     // Write, masked by bit
     may_write = enable !== 1'b0 && write !== 1'b0;
@@ -90,15 +92,16 @@ module bth_gl_sram #(
 
     // Resolve a conflict with the other port on the same edge. The macro has no conflict
     // handling, so a read of a word being written and a double write are undefined.
-    if (seen_time[other] == $realtime && (may_write || seen_write[other]) &&
-        (may_read || may_write) && (seen_read[other] || seen_write[other]) &&
-        (addr === seen_addr[other] || $isunknown(addr) || $isunknown(seen_addr[other]))) begin
+    same_row = addr === seen_addr[other] || $isunknown(addr) || $isunknown(seen_addr[other]);
+    if (seen_time[other] == $realtime && same_row && (may_write || seen_write[other]) &&
+        (may_read || may_write) && (seen_read[other] || seen_write[other])) begin
       if (may_read && seen_write[other]) data_r[port] <= 'x;
       if (may_write && seen_read[other]) data_r[other] <= 'x;
       if (may_write && seen_write[other]) mem_r[addr] <= 'x;
       conflicts++;
       if (conflicts <= CONFLICT_REPORTS) begin
-        $display("%m: ports conflict on address %h at %0.3f ns, the data is undefined", addr, $realtime);
+        $display("%m: ports conflict on address %h at %0.3f ns, the data is undefined", addr,
+                 $realtime);
       end
     end
 

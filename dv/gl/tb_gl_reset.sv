@@ -4,71 +4,79 @@
 
 module tb_gl_reset;
 
-`ifndef RESET_CYCLES_MIN
-  `error "define RESET_CYCLES_MIN to the package value"
-`endif
-
   localparam int RESET_CYCLES = `RESET_CYCLES_MIN;
   localparam int AFTER_CYCLES = 64;
   localparam int CONTROLS = 11;
   localparam realtime CLOCK_HALF = 7.8125ns;
 
-  logic        clk;
-  logic        rst_n;
+  logic                 clk;
+  logic                 rst_n;
 
   // Control outputs, in the order of the names below
-  logic        pready;
-  logic        pslverr;
-  logic        awvalid;
-  logic        wvalid;
-  logic        bready;
-  logic        arvalid;
-  logic        rready;
-  logic        irq;
-  logic        qacceptn;
-  logic        qdeny;
-  logic        qactive;
+  logic                 pready;
+  logic                 pslverr;
+  logic                 awvalid;
+  logic                 wvalid;
+  logic                 bready;
+  logic                 arvalid;
+  logic                 rready;
+  logic                 irq;
+  logic                 qacceptn;
+  logic                 qdeny;
+  logic                 qactive;
 
   // Other outputs
-  logic [31:0] prdata;
-  logic [ 3:0] awid;
-  logic [31:0] awaddr;
-  logic [ 7:0] awlen;
-  logic [ 2:0] awsize;
-  logic [ 1:0] awburst;
-  logic        awlock;
-  logic [ 3:0] awcache;
-  logic [ 2:0] awprot;
-  logic [ 3:0] awqos;
-  logic [63:0] wdata;
-  logic [ 7:0] wstrb;
-  logic        wlast;
-  logic [ 3:0] arid;
-  logic [31:0] araddr;
-  logic [ 7:0] arlen;
-  logic [ 2:0] arsize;
-  logic [ 1:0] arburst;
-  logic        arlock;
-  logic [ 3:0] arcache;
-  logic [ 2:0] arprot;
-  logic [ 3:0] arqos;
+  logic  [        31:0] prdata;
+  logic  [         3:0] awid;
+  logic  [        31:0] awaddr;
+  logic  [         7:0] awlen;
+  logic  [         2:0] awsize;
+  logic  [         1:0] awburst;
+  logic                 awlock;
+  logic  [         3:0] awcache;
+  logic  [         2:0] awprot;
+  logic  [         3:0] awqos;
+  logic  [        63:0] wdata;
+  logic  [         7:0] wstrb;
+  logic                 wlast;
+  logic  [         3:0] arid;
+  logic  [        31:0] araddr;
+  logic  [         7:0] arlen;
+  logic  [         2:0] arsize;
+  logic  [         1:0] arburst;
+  logic                 arlock;
+  logic  [         3:0] arcache;
+  logic  [         2:0] arprot;
+  logic  [         3:0] arqos;
 
-  logic [CONTROLS-1:0] controls;
-  logic [CONTROLS-1:0] reset_values;
-  string               names[CONTROLS];
-  int                  errors;
-  int                  settled_edge;
-  int                  reset_cycles;
+  logic  [CONTROLS-1:0] controls;
+  logic  [CONTROLS-1:0] reset_values;
+  string                names        [CONTROLS];
+  int                   errors;
+  int                   settled_edge;
+  int                   reset_cycles;
 
-  assign controls = {pready, pslverr, awvalid, wvalid, bready, arvalid, rready, irq, qacceptn,
-                     qdeny, qactive};
+  assign controls = {
+    pready, pslverr, awvalid, wvalid, bready, arvalid, rready, irq, qacceptn, qdeny, qactive
+  };
 
   // Reset values from the Reset and Q-Channel sections of the specification
   assign reset_values = {1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0};
 
   initial begin
-    names = '{"o_pready", "o_pslverr", "o_awvalid", "o_wvalid", "o_bready", "o_arvalid",
-              "o_rready", "o_irq", "o_qacceptn", "o_qdeny", "o_qactive"};
+    names = '{
+        "o_pready",
+        "o_pslverr",
+        "o_awvalid",
+        "o_wvalid",
+        "o_bready",
+        "o_arvalid",
+        "o_rready",
+        "o_irq",
+        "o_qacceptn",
+        "o_qdeny",
+        "o_qactive"
+    };
   end
 
   initial begin
@@ -190,8 +198,8 @@ module tb_gl_reset;
     end
 
     if (settled_edge != 0) begin
-      $display("reset: every control output at its reset value from edge %0d of %0d",
-               settled_edge, RESET_CYCLES);
+      $display("reset: every control output at its reset value from edge %0d of %0d", settled_edge,
+               reset_cycles);
     end
     if (errors == 0) begin
       $display("PASS tb_gl_reset");

@@ -9,16 +9,16 @@ module tb_gl_sram;
   localparam int DEPTH = 2 ** ADDR_W;
   localparam int RANDOM_EDGES = 2000;
 
-  logic             clk;
-  logic             a_men;
-  logic             a_wen;
-  logic             a_ren;
+  logic              clk;
+  logic              a_men;
+  logic              a_wen;
+  logic              a_ren;
   logic [ADDR_W-1:0] a_addr;
   logic [ WIDTH-1:0] a_din;
   logic [ WIDTH-1:0] a_dout;
-  logic             b_men;
-  logic             b_wen;
-  logic             b_ren;
+  logic              b_men;
+  logic              b_wen;
+  logic              b_ren;
   logic [ADDR_W-1:0] b_addr;
   logic [ WIDTH-1:0] b_din;
   logic [ WIDTH-1:0] b_dout;
@@ -28,8 +28,8 @@ module tb_gl_sram;
 
   logic [ WIDTH-1:0] expected      [DEPTH];
   logic [ WIDTH-1:0] expected_dout;
-  int               errors;
-  int               reads;
+  int                errors;
+  int                reads;
 
   initial begin
     clk = 1'b0;
@@ -107,13 +107,13 @@ module tb_gl_sram;
 
     // Random writes on A and reads on B at different rows, checked a cycle later
     for (int step = 0; step < RANDOM_EDGES; step++) begin
-      a_men = $urandom_range(0, 1);
-      a_wen = $urandom_range(0, 1);
-      a_ren = 1'b0;
+      a_men  = $urandom_range(0, 1);
+      a_wen  = $urandom_range(0, 1);
+      a_ren  = 1'b0;
       a_addr = $urandom;
-      a_din = $urandom;
-      b_men = $urandom_range(0, 1);
-      b_ren = $urandom_range(0, 1);
+      a_din  = $urandom;
+      b_men  = $urandom_range(0, 1);
+      b_ren  = $urandom_range(0, 1);
       b_addr = $urandom;
       if (b_addr == a_addr) b_addr = b_addr + 1'b1;
       if (b_men && b_ren) expected_dout = expected[b_addr];
@@ -182,7 +182,7 @@ module tb_gl_sram;
     mask = '1;
     a_din = 32'hAAAA_AAAA;
     @(negedge clk);
-    mask = 32'h0000_FFFF;
+    mask  = 32'h0000_FFFF;
     a_din = 32'h5555_5555;
     @(negedge clk);
     {a_men, a_wen, a_ren} = 3'b101;

@@ -12,8 +12,7 @@ endfunction
 
 function automatic void latency_add(string label, runner_addr_t src_lo, runner_addr_t src_hi,
                                     runner_addr_t rel_lo, runner_addr_t rel_hi,
-                                    runner_addr_t dst_lo, runner_addr_t dst_hi,
-                                    runner_addr_t stat);
+                                    runner_addr_t dst_lo, runner_addr_t dst_hi, runner_addr_t stat);
   gate_level_unsupported($sformatf("lat_add %s", label));
 endfunction
 
