@@ -694,7 +694,8 @@ misses its rate at 0.962 symbols per cycle, as on the RTL, and is listed in
 tests of the soft path match every status record and buffer with the model
 but fail, because the check of the soft passes on the link needs the link
 monitor. perf_soft, perf_resume and the three race tests fail on their
-latency and race commands.
+latency and race commands. No macro model reported a same-edge conflict in
+any of the 68 runs.
 
 
 Proofs
