@@ -677,11 +677,11 @@ SRAM macros and 2 clock gates) that ``make synth`` wrote.
      - passes. Every control output is known and at its reset value from
        the first reset edge on, and stays known for the 64 cycles after
        reset. Without reset the bench fails with 459 errors.
-     - 74 to 151 s to compile, 61 s to run, on a shared machine
+     - 68 to 151 s to compile, 57 to 61 s to run, on a shared machine
    * - top_smoke
      - passes, 2 cases checked in 1,133 cycles
-     - 439 s to flatten, 1,368 s to build at ``-O1`` (9.6 GB), 0.4 s to
-       run
+     - 439 s to flatten, 1,177 to 1,368 s to build at ``-O1`` (9.6 GB),
+       0.4 s to run
    * - top_reset_first_access, top_reset_traffic, top_qchannel_reset
      - pass
      - 1 to 3 s each

@@ -133,8 +133,8 @@ tests. The test plan, section Gate-level runs, gives the details.
 On the netlist of 455,427 cells, the reset check passes, with every control
 output at its reset value from the first reset edge on, and `top_smoke`
 passes in 1,133 cycles. The first `make gl` takes about 35 minutes, most of
-it the Verilator build (1,368 s at `-O1`, 9.6 GB) and the flattening (439
-s). Once they are built, `make gl` takes about 4 minutes.
+it the Verilator build (1,177 to 1,368 s at `-O1`, 9.6 GB) and the
+flattening (439 s). Once they are built, `make gl` takes about 4 minutes.
 
 ## Measured results
 
