@@ -691,9 +691,9 @@ them by the symbols of the run. The following rules decide what counts:
 - A memory with a write port counts with all its bits, such as the storage
   of bth_fifo and the slot arrays of bth_cmdq_fetch. The case tables that
   proc turns into ROMs are not counted.
-- A bth_ram_sp or bth_ram_tp instance of more than 4,096 bits is an SRAM
-  macro in silicon, so neither its contents nor its read register are
-  counted. Every RAM instance in bth_top is such a macro.
+- A bth_ram_sp, bth_ram_sp_masked or bth_ram_tp instance of more than 4,096
+  bits is an SRAM macro in silicon, so neither its contents nor its read
+  register are counted. Every RAM instance in bth_top is such a macro.
 - Wires, ports that no flop drives and the testbench are never counted.
 
 Each Yosys module name carries its instance path, which is the Verilator

@@ -8,7 +8,7 @@ import sys
 
 WORKLOAD = re.compile(r"workload: (\d+) words, (\d+) symbols")
 FLOP_CELL = re.compile(r"\$(a|s|al)?dff(e|sr|sre|ce)?$")
-MACRO_MODULES = ("bth_ram_sp", "bth_ram_tp")
+MACRO_MODULES = ("bth_ram_sp", "bth_ram_sp_masked", "bth_ram_tp")
 MACRO_BITS = 4096
 
 
