@@ -453,8 +453,10 @@ module tb_gmd_link_mon
     end
   end
 
-  // Publish what is still open or unclaimed, which must be nothing once the scenario has drained
-  always @(posedge i_clk) begin
+  // Publish what is still open or unclaimed, which must be nothing once the scenario has drained.
+  // Sample on the free-running clock, because the soft clock stops right after a pass that
+  // bth_sel drops and would leave the count of the edge before it.
+  always @(posedge tb_top.clk) begin
     tb_top.link_left_open = open.size();
     tb_top.link_left_unclaimed = early_tails.size() + early_bodies.size() + early_ends.size();
   end
