@@ -147,8 +147,8 @@ is listed in ``dv/known_failing.txt``.
      - The reference is the same stream at the use-case-1 channel point with
        policy soft always, and soft always on error-free traffic is reported
        beside it.
-     - ``make perf-toggle`` with both references (passes at seeds 1 to 3,
-       run by hand and not in CI)
+     - ``make perf-toggle`` with both references, run at seed 1 by the test
+       stage of CI (passes)
    * - 14
      - For n = 256 the general position rule maps position 0 and the
        extension symbol both to x^0.
@@ -156,37 +156,6 @@ is listed in ``dv/known_failing.txt``.
      - The rule uses n' = min(n, 255) and position 255 is defined on its
        own.
      - top_n256 (passes)
-   * - 16
-     - The soft engine is in a pass and the soft queue holds words of queues
-       0 to 2. Queue 3 issues RESUMEs R1 and R2 of two contexts.
-       bth_ctx_resume holds R1 until bth_newt takes it, so R2's beats are
-       not taken, and queue 0's jobs behind R2 on the input stream wait for
-       every queued pass although stream slots are free.
-     - medium
-     - A RESUME's beats go down the decode stream. bth_syn writes the new
-       symbols into the context's slot at input rate, with a bit write mask
-       for the partial rows, and offers the request to the soft queue, which
-       holds one entry for every word store slot and never refuses a word.
-       bth_ctx_resume takes the request from the queue, reads the new
-       symbols back from the slot, and sends the hard decision request of a
-       policy 0 or 1 RESUME before its pass.
-     - perf_resume (passes, 259 and 266 cycles), the syn, sort, ctx and
-       ctxres unit tests (pass); top_resume_no_stall, top_resume_hard_first
-       and top_resume_policies (not yet run)
-   * - 17
-     - The FAILED_PARKED record is in memory before its write response
-       returns, and the context parks only at that response. A RESUME
-       posted as soon as the record is read can meet the context still busy
-       and complete CTX_NOT_FREE, and a driver that takes that as final
-       loses the word at expiry. A DECODE with ``PARK`` that reuses a
-       context after a success record meets the same race.
-     - medium
-     - bth_ctx holds a claim on a busy context whose owner's status write
-       has started until that write is answered, and then decides it on the
-       parked or free state. A claim that arrives before the write starts
-       still completes CTX_NOT_FREE at once.
-     - the held claims of the ctx unit test, one behind a 200-cycle write
-       response, and the ctx_owner proof (pass)
 
 A second review of the corrected plan found three more cases in the hard
 path, and the reference model found a fourth in the soft path.
@@ -359,7 +328,53 @@ specification, found these cases.
        the context slot and the positions still held back, bth_hdd decodes
        the record as a DECODE with PARK and posts a verdict for the tag, and
        bth_sel drops the pass when the hard path has completed the job.
-     - top_resume_hard_first, top_resume_policies and perf_resume; the
-       bth_hdd unit test (RESUME records beside a DECODE stream, pass) and
-       the bth_sel unit test (verdicts before and after the end beat, ok,
-       failed and aborted)
+     - top_resume_hard_first and top_resume_policies (pass, both fail on
+       the design before the fix), perf_resume (passes), the bth_hdd unit
+       test (RESUME records beside a DECODE stream, passes) and the bth_sel
+       unit test (verdicts before and after the end beat, ok, failed and
+       aborted, passes)
+   * - 16
+     - The soft engine is in a pass and the soft queue holds words of queues
+       0 to 2. Queue 3 issues RESUMEs R1 and R2 of two contexts.
+       bth_ctx_resume holds R1 until bth_newt takes it, so R2's beats are
+       not taken, and queue 0's jobs behind R2 on the input stream wait for
+       every queued pass although stream slots are free.
+     - medium
+     - A RESUME's beats go down the decode stream. bth_syn writes the new
+       symbols into the context's slot at input rate, with a bit write mask
+       for the partial rows, and offers the request to the soft queue, which
+       holds one entry for every word store slot and never refuses a word.
+       bth_ctx_resume takes the request from the queue, reads the new
+       symbols back from the slot, and sends the hard decision request of a
+       policy 0 or 1 RESUME before its pass.
+     - top_resume_no_stall (passes, fails on the design before the fix),
+       perf_resume (passes), and the syn, sort, ctx and ctxres unit tests
+       (pass)
+   * - 17
+     - The FAILED_PARKED record is in memory before its write response
+       returns, and the context parks only at that response. A RESUME
+       posted as soon as the record is read can meet the context still busy
+       and complete CTX_NOT_FREE, and a driver that takes that as final
+       loses the word at expiry. A DECODE with ``PARK`` that reuses a
+       context after a success record meets the same race.
+     - medium
+     - bth_ctx holds a claim on a busy context whose owner's status write
+       has started until that write is answered, and then decides it on the
+       parked or free state. A claim that arrives before the write starts
+       still completes CTX_NOT_FREE at once.
+     - top_park_race (passes, fails on the design before the fix), the
+       held claims of the ctx unit test, one behind a 200-cycle write
+       response, and the ctx_owner proof (pass)
+   * - 18
+     - A DECODE with ``PARK`` holds back all d-1 check symbols and RESUMEs
+       bring them a few at a time. A RESUME that adds no attempt runs no
+       body row, so the saved script length and the body bank must stay in
+       step across it, and no test parked with every check symbol held back
+       or chained RESUMEs of odd sizes.
+     - medium
+     - No fault was found. The chain is tested as the review asked, and the
+       assertion that the script length holds when no body row runs stays.
+     - top_resume_chain_full (passes): RS(255,223) with all 32 check
+       symbols held back, RESUMEs of 1, 1, 3 and 27 symbols under policies
+       1 and 2, and a chain that leaves one position held back, each
+       against the model
