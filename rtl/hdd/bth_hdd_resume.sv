@@ -36,18 +36,39 @@ module bth_hdd_resume
   localparam int unsigned ROW_ERASED_W = $clog2(WS_ROW_SYMS + 1);
 
   typedef logic [ROW_COUNT_W-1:0] row_count_t;
-  typedef logic [N_MAX-1:0] pos_map_t;
+  localparam int unsigned GROUP_W = 16;
+  localparam int unsigned GROUPS = N_MAX / GROUP_W;
+  localparam int unsigned GROUP_IDX_W = $clog2(GROUPS);
+  localparam int unsigned BIT_IDX_W = $clog2(GROUP_W);
 
-  // Index of the lowest set position, 0 when none is set
+  typedef logic [N_MAX-1:0] pos_map_t;
+  typedef logic [GROUP_IDX_W-1:0] group_idx_t;
+  typedef logic [BIT_IDX_W-1:0] bit_idx_t;
+
+  // Index of the lowest set position, 0 when none is set. The search runs over sixteen groups
+  // and then inside the chosen group, because one chain over 256 positions misses the clock.
   function automatic pos_t first_set(pos_map_t map);
-    pos_t index;
-    index = '0;
-    for (int t = int'(N_MAX) - 1; t >= 0; t--) begin
-      if (map[t]) begin
-        index = pos_t'(t);
+    logic [GROUPS-1:0] group_any;
+    logic [GROUP_W-1:0] group_bits;
+    group_idx_t group;
+    bit_idx_t bit_index;
+    for (int g = 0; g < int'(GROUPS); g++) begin
+      group_any[g] = |map[g*GROUP_W+:GROUP_W];
+    end
+    group = '0;
+    for (int g = int'(GROUPS) - 1; g >= 0; g--) begin
+      if (group_any[g]) begin
+        group = group_idx_t'(g);
       end
     end
-    return index;
+    group_bits = map[32'(group)*GROUP_W+:GROUP_W];
+    bit_index = '0;
+    for (int b = int'(GROUP_W) - 1; b >= 0; b--) begin
+      if (group_bits[b]) begin
+        bit_index = bit_idx_t'(b);
+      end
+    end
+    return {group, bit_index};
   endfunction
 
   state_e                   state_r;
@@ -77,6 +98,8 @@ module bth_hdd_resume
   chk_t                     factors_r;
   logic                     pick;
   pos_t                     pick_pos;
+  logic                     pick_valid_r;
+  pos_t                     pick_pos_r;
   logic                     factor_valid_r;
   sym_t                     factor_r;
   sym_t       [  CHK_MAX:1] loc_r;
@@ -222,18 +245,26 @@ module bth_hdd_resume
     end
   end
 
-  // Locator of the picked position, alpha^(n'-1-t)
+  // Locator of the picked position, alpha^(n'-1-t), a cycle after the pick
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      pick_valid_r   <= 1'b0;
       factor_valid_r <= 1'b0;
     end else begin
-      factor_valid_r <= pick;
+      pick_valid_r   <= pick;
+      factor_valid_r <= pick_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (pick) begin
-      factor_r <= gf_alpha_pow(sym_t'(cyclic_len_r - len_t'(1) - len_t'(pick_pos)));
+      pick_pos_r <= pick_pos;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pick_valid_r) begin
+      factor_r <= gf_alpha_pow(sym_t'(cyclic_len_r - len_t'(1) - len_t'(pick_pos_r)));
     end
   end
 
@@ -250,7 +281,7 @@ module bth_hdd_resume
   end
 
   // Finish once every row is in and every factor applied
-  assign scan_done = (rows_left_r == '0) && !pick && !factor_valid_r;
+  assign scan_done = (rows_left_r == '0) && !pick && !pick_valid_r && !factor_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

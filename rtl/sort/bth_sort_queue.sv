@@ -31,13 +31,13 @@ module bth_sort_queue
   entry_mask_t valid_nxt;
   entry_mask_t older_r      [DEPTH];
 
-  // Choice held while the consumer stalls
-  logic        lock_r;
-  entry_idx_t  lock_index_r;
+  // Offered word, out of the array
+  logic        head_valid_r;
+  soft_req_t   head_r;
+  logic        load;
 
   logic        push_word;
   logic        push_res;
-  logic        out_valid;
   logic        out_resume;
   logic        out_ready;
   logic        pop;
@@ -45,14 +45,13 @@ module bth_sort_queue
   entry_mask_t candidate;
   entry_mask_t winner;
   entry_idx_t  winner_index;
-  entry_idx_t  out_index;
 
   // Every slot has its own entry, so neither input is ever refused
   assign o_word_ready = i_rst_n;
   assign o_res_ready = i_rst_n;
   assign push_word = i_word_valid && o_word_ready;
   assign push_res = i_res_valid && o_res_ready;
-  assign o_busy = valid_r != '0;
+  assign o_busy = (valid_r != '0) || head_valid_r;
 
   // Find the highest-priority queue that has a word waiting
   always_comb begin
@@ -85,24 +84,30 @@ module bth_sort_queue
     end
   end
 
-  // Keep the offered word until it is taken, even if a more urgent one arrives. A RESUME goes
-  // to bth_ctx_resume and every other word to bth_sort.
-  assign out_index = lock_r ? lock_index_r : winner_index;
-  assign o_out = entry_r[out_index];
-  assign out_valid = i_rst_n && (valid_r != '0);
-  assign out_resume = o_out.hdr.op == OP_RESUME;
-  assign o_sort_valid = out_valid && !out_resume;
-  assign o_resume_valid = out_valid && out_resume;
+  // Move the winner into the head register, so that the consumers start from a register. The
+  // offered word stays there until it is taken, even if a more urgent one arrives. A RESUME
+  // goes to bth_ctx_resume and every other word to bth_sort.
+  assign load = (valid_r != '0) && (!head_valid_r || pop);
+  assign o_out = head_r;
+  assign out_resume = head_r.hdr.op == OP_RESUME;
+  assign o_sort_valid = i_rst_n && head_valid_r && !out_resume;
+  assign o_resume_valid = i_rst_n && head_valid_r && out_resume;
   assign out_ready = out_resume ? i_resume_ready : i_sort_ready;
-  assign pop = out_valid && out_ready;
+  assign pop = i_rst_n && head_valid_r && out_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      lock_r <= 1'b0;
-      lock_index_r <= '0;
-    end else begin
-      lock_r <= out_valid && !out_ready;
-      lock_index_r <= out_index;
+      head_valid_r <= 1'b0;
+    end else if (load) begin
+      head_valid_r <= 1'b1;
+    end else if (pop) begin
+      head_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load) begin
+      head_r <= entry_r[winner_index];
     end
   end
 
@@ -110,8 +115,8 @@ module bth_sort_queue
   // hard path's word then counts as the older one.
   always_comb begin
     valid_nxt = valid_r;
-    if (pop) begin
-      valid_nxt[out_index] = 1'b0;
+    if (load) begin
+      valid_nxt[winner_index] = 1'b0;
     end
     if (push_word) begin
       valid_nxt[i_word.slot] = 1'b1;
@@ -198,7 +203,7 @@ module bth_sort_queue
   assert property (p_inputs_distinct);
 
   property p_one_winner;
-    @(posedge i_clk) disable iff (!i_rst_n) out_valid |-> $onehot(
+    @(posedge i_clk) disable iff (!i_rst_n) load |-> $onehot(
         winner
     );
   endproperty
@@ -206,7 +211,7 @@ module bth_sort_queue
   assert property (p_one_winner);
 
   property p_out_stable;
-    @(posedge i_clk) disable iff (!i_rst_n) (out_valid && !out_ready) |=> (out_valid && $stable(
+    @(posedge i_clk) disable iff (!i_rst_n) (head_valid_r && !out_ready) |=> (head_valid_r && $stable(
         o_out
     ) && $stable(
         o_sort_valid
@@ -215,11 +220,12 @@ module bth_sort_queue
   a_out_stable :
   assert property (p_out_stable);
 
-  property p_offered_valid;
-    @(posedge i_clk) disable iff (!i_rst_n) out_valid |-> valid_r[out_index];
+  // The offered word has left the array, so its slot cannot be pushed again until it is taken
+  property p_head_slot_empty;
+    @(posedge i_clk) disable iff (!i_rst_n) head_valid_r |-> !valid_r[head_r.slot];
   endproperty
-  a_offered_valid :
-  assert property (p_offered_valid);
+  a_head_slot_empty :
+  assert property (p_head_slot_empty);
 `endif
 
 endmodule

@@ -34,7 +34,7 @@ module tb_sort_queue
   soft_req_t out_word;
   logic busy;
 
-  // Reference: waiting words, the word offered last cycle and the free slots
+  // Reference: words in the array, the word in the head register and the free slots
   entry_s waiting[$];
   int offered;
   int arrivals;
@@ -115,13 +115,17 @@ module tb_sort_queue
     waiting.push_back(entry);
   endfunction
 
-  // Check the offered word, then move the reference with the handshakes of this edge
+  // Check the offered word, then move the reference with the handshakes of this edge. The
+  // queue moves its best waiting word into its head register when the head is empty or taken,
+  // so a word is offered from the cycle after that choice until it is taken.
   task automatic step();
-    int expect_index;
+    int best;
     bit taken;
-    if (busy != (waiting.size() != 0) || (sort_valid || resume_valid) != (waiting.size() != 0)) begin
-      fail($sformatf("valid %0d/%0d busy %0d with %0d words waiting", sort_valid, resume_valid, busy,
-                     waiting.size()));
+    taken = 1'b0;
+    if (busy != (waiting.size() != 0 || offered >= 0) ||
+        (sort_valid || resume_valid) != (offered >= 0)) begin
+      fail($sformatf("valid %0d/%0d busy %0d with %0d words waiting and head %0d", sort_valid,
+                     resume_valid, busy, waiting.size(), offered));
     end
     if (sort_valid && resume_valid) begin
       fail("word offered on both outputs");
@@ -130,41 +134,36 @@ module tb_sort_queue
       fail("a word with its own slot is refused");
     end
     if (sort_valid || resume_valid) begin
-      expect_index = -1;
-      if (offered >= 0) begin
-        foreach (waiting[i]) begin
-          if (waiting[i].slot == offered) begin
-            expect_index = i;
-          end
-        end
-      end else begin
-        expect_index = best_entry();
-      end
-      if (expect_index < 0) begin
+      if (offered < 0) begin
         fail("no word to compare");
-      end else if (int'(out_word.slot) != waiting[expect_index].slot) begin
-        fail($sformatf("offers slot %0d (queue %0d), expected slot %0d (queue %0d)", out_word.slot,
-                       out_word.hdr.queue_id, waiting[expect_index].slot,
-                       waiting[expect_index].queue));
-      end else if (out_word != sent[waiting[expect_index].slot]) begin
+      end else if (int'(out_word.slot) != offered) begin
+        fail($sformatf("offers slot %0d (queue %0d), expected slot %0d", out_word.slot,
+                       out_word.hdr.queue_id, offered));
+      end else if (out_word != sent[offered]) begin
         fail($sformatf("slot %0d payload changed in the queue", out_word.slot));
       end else if (resume_valid != (out_word.hdr.op == OP_RESUME)) begin
         fail($sformatf("slot %0d offered on the wrong output", out_word.slot));
       end
       taken = resume_valid ? resume_ready : sort_ready;
       if (taken) begin
-        if (expect_index >= 0) begin
-          slot_free[waiting[expect_index].slot] = 1'b1;
-          waiting.delete(expect_index);
+        if (offered >= 0) begin
+          slot_free[offered] = 1'b1;
         end
-        offered = -1;
         served++;
         if (resume_valid) begin
           served_resumes++;
         end
         last_progress = cycle;
-      end else begin
-        offered = int'(out_word.slot);
+      end
+    end
+
+    // Move the best waiting word into the head, before this edge's arrivals
+    if (offered < 0 || taken) begin
+      offered = -1;
+      best = best_entry();
+      if (best >= 0) begin
+        offered = waiting[best].slot;
+        waiting.delete(best);
       end
     end
 
@@ -178,8 +177,8 @@ module tb_sort_queue
     if (word_valid && res_valid) begin
       both_pushed++;
     end
-    if (waiting.size() > max_waiting) begin
-      max_waiting = waiting.size();
+    if (waiting.size() + int'(offered >= 0) > max_waiting) begin
+      max_waiting = waiting.size() + int'(offered >= 0);
     end
   endtask
 
