@@ -237,7 +237,9 @@ stage never waits for the soft engine. The hard decision of a RESUME relies
 on this, because bth_sel waits for that decision. Both inputs can push in
 the same cycle, and the word from bth_hdd then counts as the older one. The
 queue offers a RESUME to bth_ctx_resume and every other word to bth_sort,
-so a RESUME is never sorted again.
+so a RESUME is never sorted again. The choice among 24 entries is moved into
+a head register, from which the word is offered until it is taken, because
+the choice and the consumers' logic behind it do not fit one cycle.
 
 bth_sort, bth_ctx_resume, bth_newt, bth_gmd and bth_sel run on the soft
 engine's clock, whose gate is enabled while the queue holds a word (which
