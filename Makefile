@@ -10,6 +10,9 @@ PYTHON ?= build/venv/bin/python
 BUILD ?= build
 TOP := bth_top
 PNR_TOP ?= $(TOP)
+SYNTH_DIR = $(BUILD)/synth/$(TOP)
+SYNTH_UNITS := bth_regs bth_cmdq bth_dma bth_enc bth_syn bth_hdd bth_sort bth_sort_queue bth_newt bth_gmd \
+	bth_sel bth_ctx bth_ctx_resume
 RTL_LIST := rtl/bth.f
 PKG_FILES := rtl/pkg/bth_pkg.sv rtl/pkg/bth_gf_tables_pkg.sv rtl/pkg/bth_gf_pkg.sv rtl/pkg/bth_gmd_pkg.sv
 JOBS := 4
@@ -78,13 +81,13 @@ STDCELL_SLOW_LIB = $(SG13G2)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.l
 SRAM_SLOW_LIBS = $(wildcard $(SG13G2)/sg13g2_sram/lib/RM_IHPSG13_*_slow_1p08V_125C.lib)
 
 .PHONY: help lint lint-rtl lint-macros lint-header elab test test-top unit-test unit-gen \
-	unit-build unit-run top-build top-test top-gen top-run formal synth pnr mutants mutant-eqy coverage \
+	unit-build unit-run top-build top-test top-gen top-run formal synth synth-units pnr pnr-report mutants mutant-eqy coverage \
 	perf-hard perf-soft perf-resume perf-toggle test-models clean
 
 help:
 	@echo "CI targets: lint test elab formal mutants coverage"
 	@echo "By hand:    mutant-eqy"
-	@echo "Sign-off:   synth pnr"
+	@echo "Sign-off:   synth synth-units pnr pnr-report"
 	@echo "One test:   test-<unit> (units: $(UNITS)), test-top TESTS='<test> ...', perf-hard, perf-soft, perf-resume, perf-toggle"
 
 define check_python
@@ -321,25 +324,39 @@ formal:
 # Yosys runs with TMPDIR=/tmp, because its abc can hang under a long TMPDIR.
 synth:
 	$(call check_pdk,synth)
-	@mkdir -p $(BUILD)/synth
-	@echo "synth: yosys on $(TOP) for IHP SG13G2, log in $(BUILD)/synth/yosys.log"
-	@TMPDIR=/tmp SYNTH_TOP=$(TOP) SYNTH_FILELIST=$(RTL_LIST) SYNTH_DIR=$(BUILD)/synth \
+	@mkdir -p $(SYNTH_DIR)
+	@echo "synth: yosys on $(TOP) for IHP SG13G2, log in $(SYNTH_DIR)/yosys.log"
+	@TMPDIR=/tmp SYNTH_TOP=$(TOP) SYNTH_FILELIST=$(RTL_LIST) SYNTH_DIR=$(SYNTH_DIR) \
 		STDCELL_LIB=$(STDCELL_SLOW_LIB) SRAM_LIBS="$(SRAM_SLOW_LIBS)" \
-		yosys -q -l $(BUILD)/synth/yosys.log -c syn/synth.tcl
+		yosys -q -l $(SYNTH_DIR)/yosys.log -c syn/synth.tcl
 	@echo "synth: OpenSTA at the slow corner"
-	@SYNTH_TOP=$(TOP) SYNTH_DIR=$(BUILD)/synth STDCELL_LIB=$(STDCELL_SLOW_LIB) SRAM_LIBS="$(SRAM_SLOW_LIBS)" \
-		sta -no_init -no_splash -exit syn/sta.tcl 2>&1 | tee $(BUILD)/synth/sta.log
+	@SYNTH_TOP=$(TOP) SYNTH_DIR=$(SYNTH_DIR) STDCELL_LIB=$(STDCELL_SLOW_LIB) SRAM_LIBS="$(SRAM_SLOW_LIBS)" \
+		sta -no_init -no_splash -exit syn/sta.tcl 2>&1 | tee $(SYNTH_DIR)/sta.log
 	@for section in "Worst setup slack" "Cell count"; do \
-		grep -q -E "^$$section: [-0-9.]+" $(BUILD)/synth/report.txt || { echo "synth: '$$section' missing from $(BUILD)/synth/report.txt"; exit 1; }; \
+		grep -q -E "^$$section: [-0-9.]+" $(SYNTH_DIR)/report.txt || { echo "synth: '$$section' missing from $(SYNTH_DIR)/report.txt"; exit 1; }; \
 	done
-	@cat $(BUILD)/synth/report.txt
+	@cat $(SYNTH_DIR)/report.txt
 
+# Each unit is laid out as its own design in build/pnr/<unit>
 pnr:
 	$(call check_pdk,pnr)
 	@test -n "$${FLOW_HOME:-}" || { echo "pnr: FLOW_HOME must point to the OpenROAD flow"; exit 1; }
-	@mkdir -p $(BUILD)/pnr
-	@$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/pnr \
+	@mkdir -p $(BUILD)/pnr/$(PNR_TOP)
+	@echo "pnr: OpenROAD flow on $(PNR_TOP), work folder $(BUILD)/pnr/$(PNR_TOP)"
+	@$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/pnr/$(PNR_TOP) \
 		DESIGN_HOME=$(CURDIR) DESIGN_NAME=$(PNR_TOP) finish
+
+# Synthesize every unit, three at a time
+synth-units:
+	@$(MAKE) -j3 $(addprefix synth-unit-,$(SYNTH_UNITS))
+
+synth-unit-%:
+	@$(MAKE) synth TOP=$* > $(BUILD)/synth-$*.log 2>&1 || { tail -20 $(BUILD)/synth-$*.log; exit 1; }
+	@echo "synth: $* done, log in $(BUILD)/synth-$*.log"
+
+# Tables of the synthesis and layout figures, from the reports in build/
+pnr-report:
+	@python3 scripts/pnr_report.py --build $(BUILD) --synth $(SYNTH_UNITS) $(TOP) --pnr $(PNR_UNITS)
 
 # Mutants, built with little C++ optimization because each model runs for seconds only
 mutants:

@@ -35,3 +35,9 @@ export PDN_TCL = $(BETHEL_ROOT)/syn/pdn.tcl
 
 export HOLD_SLACK_MARGIN = 0.2
 export TNS_END_PERCENT = 100
+
+# Decap cells break rule M1.b, so the rows are filled with fill cells only
+export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
+
+# Write the worst slack of each corner and the unrouted net count after the final report
+export POST_FINAL_REPORT_TCL = $(BETHEL_ROOT)/syn/final_checks.tcl

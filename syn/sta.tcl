@@ -19,11 +19,20 @@ report_checks -path_delay min -group_path_count 10 > $out_dir/hold_paths.txt
 set setup_slack [worst_slack -max]
 set cells [llength [get_cells *]]
 set macros [llength [get_cells -filter "ref_name =~ RM_IHPSG13_*" *]]
+set flops [llength [get_cells -filter "ref_name =~ sg13g2_*" [all_registers -cells]]]
+
+# Sum the library areas of the cells and macros
+set area 0.0
+foreach cell [get_cells *] {
+  set area [expr {$area + [get_property [get_property $cell liberty_cell] area]}]
+}
 
 set report [open $out_dir/report.txt w]
 puts $report "Design: $top at 64 MHz (15.625 ns), IHP SG13G2 slow corner 1.08 V 125 C"
 puts $report "Worst setup slack: [format %.3f $setup_slack] ns"
 puts $report "Cell count: $cells"
 puts $report "SRAM macros: $macros"
+puts $report "Flops: $flops"
+puts $report "Area: [format %.1f $area] um^2"
 close $report
 puts "sta: wrote $out_dir/report.txt"
