@@ -11,6 +11,8 @@ CORNERS = ("slow", "fast")
 CHECK_LINE = re.compile(r"Worst (setup|hold) slack, (\w+) corner: (-?\d+\.\d+) ns")
 COUNT_LINE = re.compile(r"(Signal nets|Unrouted nets): (\d+)")
 ELAPSED_LINE = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\.")
+DRT_LINE = re.compile(r"\[INFO DRT-0199\]   Number of violations = (\d+)\.")
+DRT_ITERATION = re.compile(r"\[INFO DRT-0195\] Start (\d+)(?:st|nd|rd|th) optimization iteration\.")
 SYNTH_LINES = {
     "Worst setup slack": r"(-?\d+\.\d+) ns",
     "Cell count": r"(\d+)",
@@ -21,10 +23,10 @@ SYNTH_LINES = {
 
 # Stages whose logs make up the run time, synthesis included
 STAGE_LOGS = (
-    "1_1_yosys_canonicalize", "1_2_yosys", "2_1_floorplan", "2_2_floorplan_macro",
+    "1_1_yosys_canonicalize", "1_2_yosys", "1_synth", "2_1_floorplan", "2_2_floorplan_macro",
     "2_3_floorplan_tapcell", "2_4_floorplan_pdn", "3_1_place_gp_skip_io", "3_2_place_iop",
     "3_3_place_gp", "3_4_place_resized", "3_5_place_dp", "4_1_cts", "5_1_grt", "5_2_route",
-    "5_3_fillcell", "6_report",
+    "5_3_fillcell", "6_1_fill", "6_report",
 )
 
 
@@ -118,6 +120,25 @@ def layout_row(work, unit, size, command):
     ]
 
 
+def partial_row(work, unit):
+    """Read the last finished stage of a unit whose run did not finish."""
+    logs = work / "logs" / PLATFORM / unit / "base"
+    finished = [stage for stage in STAGE_LOGS if (logs / f"{stage}.log").is_file()]
+    if not finished:
+        raise ReportError(f"{logs}: no finished stage")
+    seconds = sum(read_elapsed(logs / f"{stage}.log") for stage in finished)
+    violations = "not reached"
+    route_log = logs / "5_2_route.tmp.log"
+    if route_log.is_file():
+        counts = DRT_LINE.findall(read_text(route_log))
+        iterations = DRT_ITERATION.findall(read_text(route_log))
+        if counts:
+            violations = f"{int(counts[-1]):,} after iteration {int(iterations[len(counts) - 1])}"
+        else:
+            violations = "iteration 0 not finished"
+    return [f"`{unit}`", finished[-1], violations, f"{seconds / 60:.0f} min"]
+
+
 def synth_row(folder, unit):
     """Read one unit's synthesis figures into a table row."""
     text = read_text(folder / "report.txt")
@@ -152,6 +173,7 @@ def main():
         "--pnr", nargs="*", default=[], metavar="UNIT[:SIZE]",
         help="units laid out by make pnr, each with an optional size note (default full)",
     )
+    parser.add_argument("--partial", nargs="*", default=[], metavar="UNIT", help="units whose layout did not finish")
     args = parser.parse_args()
 
     try:
@@ -173,10 +195,17 @@ def main():
             print(table(("Unit", "Size", "Cells", "Area (um^2)", "Utilization",
                          "Setup slow (ns)", "Setup fast (ns)", "Hold slow (ns)", "Hold fast (ns)",
                          "Unrouted nets", "DRC", "Run time", "Command"), rows))
+        if args.partial:
+            rows = []
+            for unit in args.partial:
+                print(f"pnr report: unfinished layout of {unit}", file=sys.stderr)
+                rows.append(partial_row(args.build / "pnr" / unit, unit))
+            print()
+            print(table(("Unit", "Last finished stage", "Router violations", "Run time so far"), rows))
     except ReportError as error:
         print(f"pnr report: {error}", file=sys.stderr)
         return 1
-    if not args.synth and not args.pnr:
+    if not args.synth and not args.pnr and not args.partial:
         print("pnr report: no units named", file=sys.stderr)
         return 1
     return 0

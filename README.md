@@ -133,6 +133,51 @@ for the last three. A row whose line an edit moves follows its line.
 | Line and branch coverage of the RTL, after the listed exclusions, and the test plan's 37 cover points | >= 90% each, every point hit | lines 99.2% (3,425 of 3,453), branches 99.2% (1,354 of 1,365), 37 of 37 points hit | `make coverage` |
 | Synthesis of `bth_top` at 64 MHz, slow corner (1.08 V, 125 C), before placement | no negative setup slack | +4.188 ns worst setup slack, 457,193 cells, 36 SRAM macros | `make synth` |
 
+## Synthesis and layout
+
+`make synth TOP=<unit>` synthesizes one unit, or the whole design with the
+default `TOP=bth_top`, for IHP SG13G2 and times the netlist at the slow corner
+(1.08 V, 125 C) against the 15.625 ns clock of `syn/constraints.sdc`. The
+results are in `build/synth/<unit>/report.txt`. `make synth-units` runs every
+unit, three at a time. Only data pins are timed at this step, because the
+reset is buffered only during layout. Note that `bth_ctx_resume` and
+`bth_sort_queue` are placed at the top level beside `bth_ctx` and `bth_sort`,
+so their figures are not part of those two units.
+
+| Unit | Cells | Flops | SRAM macros | Area (um^2) | Worst setup slack, slow (ns) | Command |
+|---|---|---|---|---|---|---|
+| `bth_top` | 455,427 | 53,157 | 36 | 9,851,861 | +4.155 | `make synth TOP=bth_top` |
+| `bth_regs` | 6,070 | 1,076 | 0 | 96,983 | +5.670 | `make synth TOP=bth_regs` |
+| `bth_cmdq` | 18,078 | 3,860 | 0 | 346,272 | +2.691 | `make synth TOP=bth_cmdq` |
+| `bth_dma` | 53,281 | 11,734 | 0 | 1,055,067 | +2.323 | `make synth TOP=bth_dma` |
+| `bth_enc` | 8,272 | 638 | 0 | 111,762 | +6.291 | `make synth TOP=bth_enc` |
+| `bth_syn` | 8,636 | 1,426 | 0 | 147,198 | +6.635 | `make synth TOP=bth_syn` |
+| `bth_hdd` | 50,977 | 5,167 | 0 | 762,883 | +5.575 | `make synth TOP=bth_hdd` |
+| `bth_sort` | 10,494 | 1,124 | 0 | 144,839 | +8.351 | `make synth TOP=bth_sort` |
+| `bth_sort_queue` | 12,731 | 3,139 | 0 | 268,565 | +6.531 | `make synth TOP=bth_sort_queue` |
+| `bth_newt` | 43,083 | 2,572 | 4 | 807,899 | +6.308 | `make synth TOP=bth_newt` |
+| `bth_gmd` | 172,863 | 11,739 | 12 | 3,378,318 | +6.514 | `make synth TOP=bth_gmd` |
+| `bth_sel` | 53,983 | 6,766 | 16 | 1,928,919 | +4.433 | `make synth TOP=bth_sel` |
+| `bth_ctx` | 15,844 | 2,699 | 3 | 679,325 | +6.394 | `make synth TOP=bth_ctx` |
+| `bth_ctx_resume` | 21,365 | 3,403 | 1 | 412,064 | +2.375 | `make synth TOP=bth_ctx_resume` |
+
+The sum of the units is about 4% above `bth_top`, because constants and
+unused outputs at the unit boundaries are removed only in the full build.
+
+`make pnr PNR_TOP=<unit> NUM_CORES=3` takes one unit through the OpenROAD
+flow from `syn/config.mk` and `syn/constraints.sdc`, with its work folder in
+`build/pnr/<unit>`. Every unit is its own design, with its ports on the die
+edge and the same input and output budgets (4.0 ns maximum, 0.5 ns minimum
+on inputs, 0.3 ns minimum on outputs). After the final report the flow runs
+`syn/final_checks.tcl`, which writes the worst setup and hold slack of the
+slow and fast corners and the count of unrouted signal nets. `make
+pnr-report PNR_UNITS="<unit> ..."` reads those figures, the router's
+violation count, the cell count, area, utilization and run time of each
+listed unit, and prints the tables below. It fails on a missing report or a
+line it cannot parse.
+
+LAYOUT_TABLE
+
 ## Known issues
 
 - A RESUME runs its tail row again rather than continuing a saved one, so
