@@ -26,7 +26,7 @@ STAGE_LOGS = (
     "1_1_yosys_canonicalize", "1_2_yosys", "1_synth", "2_1_floorplan", "2_2_floorplan_macro",
     "2_3_floorplan_tapcell", "2_4_floorplan_pdn", "3_1_place_gp_skip_io", "3_2_place_iop",
     "3_3_place_gp", "3_4_place_resized", "3_5_place_dp", "4_1_cts", "5_1_grt", "5_2_route",
-    "5_3_fillcell", "6_1_fill", "6_report",
+    "5_3_fillcell", "6_1_fill", "6_report", "6_1_merge",
 )
 
 
@@ -103,7 +103,14 @@ def layout_row(work, unit, size, command):
         ("finish__design__instance__count__stdcell", "finish__design__instance__area",
          "finish__design__instance__utilization"),
     )
-    drc = read_metrics(logs / "5_2_route.json", ("detailedroute__route__drc_errors",))
+    route = read_metrics(
+        logs / "5_2_route.json",
+        ("detailedroute__route__drc_errors", "detailedroute__antenna__violating__nets"),
+    )
+    drc = route["detailedroute__route__drc_errors"]
+    listed = read_text(reports / "5_route_drc.rpt").count("violation type:")
+    if listed != drc:
+        raise ReportError(f"{reports / '5_route_drc.rpt'}: lists {listed} violations, metrics give {drc}")
     slacks, counts = read_checks(reports / "6_checks.rpt")
     seconds = sum(read_elapsed(logs / f"{stage}.log") for stage in STAGE_LOGS)
     return [
@@ -114,7 +121,8 @@ def layout_row(work, unit, size, command):
         f"{100 * finish['finish__design__instance__utilization']:.1f}%",
         *(f"{slacks[check, corner]:+.3f}" for check in ("setup", "hold") for corner in CORNERS),
         f"{counts['Unrouted nets']} of {counts['Signal nets']:,}",
-        str(drc["detailedroute__route__drc_errors"]),
+        str(drc),
+        str(route["detailedroute__antenna__violating__nets"]),
         f"{seconds / 60:.0f} min",
         f"`{command}`",
     ]
@@ -194,7 +202,7 @@ def main():
                 rows.append(layout_row(args.build / "pnr" / unit, unit, size or "full", command))
             print(table(("Unit", "Size", "Cells", "Area (um^2)", "Utilization",
                          "Setup slow (ns)", "Setup fast (ns)", "Hold slow (ns)", "Hold fast (ns)",
-                         "Unrouted nets", "DRC", "Run time", "Command"), rows))
+                         "Unrouted nets", "DRC", "Antenna nets", "Run time", "Command"), rows))
         if args.partial:
             rows = []
             for unit in args.partial:

@@ -131,7 +131,7 @@ for the last three. A row whose line an edit moves follows its line.
 | Output beats of 8 symbols taken by the packer, no backpressure | one a cycle | 1.000 cycles a beat | `make test-dma` |
 | Resume request from the last RESUME data beat, d-1 = 32 and 8 symbols | part of the resume latency | 11 to 28 cycles | `make test-ctxres` |
 | Line and branch coverage of the RTL, after the listed exclusions, and the test plan's 37 cover points | >= 90% each, every point hit | lines 99.2% (3,425 of 3,453), branches 99.2% (1,354 of 1,365), 37 of 37 points hit | `make coverage` |
-| Synthesis of `bth_top` at 64 MHz, slow corner (1.08 V, 125 C), before placement | no negative setup slack | +4.188 ns worst setup slack, 457,193 cells, 36 SRAM macros | `make synth` |
+| Synthesis of `bth_top` at 64 MHz, slow corner (1.08 V, 125 C), before placement | no negative setup slack | +4.155 ns worst setup slack, 455,427 cells, 36 SRAM macros | `make synth` |
 
 ## Synthesis and layout
 
@@ -167,8 +167,8 @@ unused outputs at the unit boundaries are removed only in the full build.
 `make pnr PNR_TOP=<unit> NUM_CORES=3` takes one unit through the OpenROAD
 flow from `syn/config.mk` and `syn/constraints.sdc`, with its work folder in
 `build/pnr/<unit>`. Every unit is its own design, with its ports on the die
-edge and the same input and output budgets (4.0 ns maximum, 0.5 ns minimum
-on inputs, 0.3 ns minimum on outputs). After the final report the flow runs
+edge and the same budgets on every port (4.0 ns maximum input and output
+delay, 0.5 ns minimum input delay and 0.3 ns minimum output delay). After the final report the flow runs
 `syn/final_checks.tcl`, which writes the worst setup and hold slack of the
 slow and fast corners and the count of unrouted signal nets. `make
 pnr-report PNR_UNITS="<unit> ..."` reads those figures, the router's
@@ -177,6 +177,14 @@ listed unit, and prints the tables below. It fails on a missing report or a
 line it cannot parse.
 
 LAYOUT_TABLE
+
+Most of the run time is in routing. Pin access runs once in global route and
+again in detailed route, the detailed router needs about five iterations to
+reach zero violations, and when the antenna check after detailed route adds
+diodes, the detailed route runs again, pin access included. On an 8-core
+machine shared with other builds this takes about an hour for a unit of
+10,000 cells (`bth_enc`: 27 minutes of global route and 58 minutes of
+detailed route).
 
 ## Known issues
 
@@ -221,10 +229,9 @@ LAYOUT_TABLE
   were counted twice (25.9% at seed 1) until they were renamed.
 - The hard-path hand-off to the soft queue carries the header and syndromes
   through the three stages of `bth_hdd`, about 1,100 flops.
-- `make pnr` has not completed a layout of the design, and no gate-level
-  simulation from X has run. A unit-level run of `bth_enc` reached global
-  route with +3.05 ns slack, but detailed route did not finish in the time
-  allowed.
+- `make pnr` lays out units one by one, and only the units named as laid
+  out in Synthesis and layout have passed. No gate-level simulation from X
+  has run.
 - The hard path holds up to four words (syndromes, Berlekamp-Massey, Chien
   search and output), one more than the architecture planned.
 - A soft word that the queue has offered to `bth_sort` stays at its head
