@@ -13,7 +13,8 @@ PNR_TOP ?= $(TOP)
 SYNTH_DIR = $(BUILD)/synth/$(TOP)
 SYNTH_UNITS := bth_regs bth_cmdq bth_dma bth_enc bth_syn bth_hdd bth_sort bth_sort_queue bth_newt bth_gmd \
 	bth_sel bth_ctx bth_ctx_resume
-PNR_UNITS ?= bth_enc
+PNR_UNITS ?= bth_enc bth_regs bth_syn
+PNR_UNFINISHED ?= bth_sort bth_cmdq bth_sort_queue
 RTL_LIST := rtl/bth.f
 PKG_FILES := rtl/pkg/bth_pkg.sv rtl/pkg/bth_gf_tables_pkg.sv rtl/pkg/bth_gf_pkg.sv rtl/pkg/bth_gmd_pkg.sv
 JOBS := 4
@@ -357,7 +358,8 @@ synth-unit-%:
 
 # Tables of the synthesis and layout figures, from the reports in build/
 pnr-report:
-	@python3 scripts/pnr_report.py --build $(BUILD) --synth $(SYNTH_UNITS) $(TOP) --pnr $(PNR_UNITS)
+	@python3 scripts/pnr_report.py --build $(BUILD) --synth $(TOP) $(SYNTH_UNITS) --pnr $(PNR_UNITS) \
+		--partial $(PNR_UNFINISHED)
 
 # Mutants, built with little C++ optimization because each model runs for seconds only
 mutants:

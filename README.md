@@ -141,8 +141,8 @@ default `TOP=bth_top`, for IHP SG13G2 and times the netlist at the slow corner
 results are in `build/synth/<unit>/report.txt`. `make synth-units` runs every
 unit, three at a time. Only data pins are timed at this step, because the
 reset is buffered only during layout. Note that `bth_ctx_resume` and
-`bth_sort_queue` are placed at the top level beside `bth_ctx` and `bth_sort`,
-so their figures are not part of those two units.
+`bth_sort_queue` are instantiated in `bth_top` beside `bth_ctx` and
+`bth_sort`, so their figures are not part of those two units.
 
 | Unit | Cells | Flops | SRAM macros | Area (um^2) | Worst setup slack, slow (ns) | Command |
 |---|---|---|---|---|---|---|
@@ -161,30 +161,56 @@ so their figures are not part of those two units.
 | `bth_ctx` | 15,844 | 2,699 | 3 | 679,325 | +6.394 | `make synth TOP=bth_ctx` |
 | `bth_ctx_resume` | 21,365 | 3,403 | 1 | 412,064 | +2.375 | `make synth TOP=bth_ctx_resume` |
 
-The sum of the units is about 4% above `bth_top`, because constants and
-unused outputs at the unit boundaries are removed only in the full build.
+The units add up to about 4% more cells than `bth_top`, which is flattened
+and optimized across the unit boundaries.
 
 `make pnr PNR_TOP=<unit> NUM_CORES=3` takes one unit through the OpenROAD
 flow from `syn/config.mk` and `syn/constraints.sdc`, with its work folder in
 `build/pnr/<unit>`. Every unit is its own design, with its ports on the die
 edge and the same budgets on every port (4.0 ns maximum input and output
-delay, 0.5 ns minimum input delay and 0.3 ns minimum output delay). After the final report the flow runs
-`syn/final_checks.tcl`, which writes the worst setup and hold slack of the
-slow and fast corners and the count of unrouted signal nets. `make
-pnr-report PNR_UNITS="<unit> ..."` reads those figures, the router's
-violation count, the cell count, area, utilization and run time of each
-listed unit, and prints the tables below. It fails on a missing report or a
-line it cannot parse.
+delay, 0.5 ns minimum input delay and 0.3 ns minimum output delay). After
+the final report the flow runs `syn/final_checks.tcl`, which writes the
+worst setup and hold slack of the slow and fast corners and the count of
+unrouted signal nets. `make pnr-report PNR_UNITS="<unit> ..."` reads those
+figures, the router's violation and antenna counts, the cell count, area,
+utilization and run time of each listed unit, and prints the tables below.
+Units named in `PNR_UNFINISHED` get the last stage their run finished. The
+report fails on a missing report or a line it cannot parse.
 
-LAYOUT_TABLE
+The units below were laid out at full size. Each has every signal net
+routed, no violation left by the detailed router, no antenna violation and
+positive setup and hold slack at both corners. The cell count excludes fill
+cells and includes the buffers, clock tree and diodes that the flow added.
+
+| Unit | Size | Cells | Area (um^2) | Utilization | Setup slow (ns) | Setup fast (ns) | Hold slow (ns) | Hold fast (ns) | Unrouted nets | DRC | Antenna nets | Run time | Command |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `bth_enc` | full | 10,640 | 137,493 | 40.9% | +3.544 | +7.017 | +0.279 | +0.180 | 0 of 10,711 | 0 | 0 | 106 min | `make pnr PNR_TOP=bth_enc` |
+| `bth_regs` | full | 10,232 | 150,143 | 46.6% | +1.201 | +6.395 | +0.539 | +0.192 | 0 of 10,441 | 0 | 0 | 147 min | `make pnr PNR_TOP=bth_regs` |
+| `bth_syn` | full | 13,314 | 200,752 | 43.6% | +5.172 | +6.460 | +0.433 | +0.139 | 0 of 13,372 | 0 | 0 | 126 min | `make pnr PNR_TOP=bth_syn` |
+
+These runs had not finished when the figures were taken. The stage named is
+the last one finished.
+
+| Unit | Last finished stage | Router violations | Run time so far |
+|---|---|---|---|
+| `bth_sort` | 5_1_grt | iteration 0 not finished | 24 min |
+| `bth_cmdq` | 3_3_place_gp | not reached | 7 min |
+
+The other units have not been laid out, nor has `bth_top` as a whole
+(455,427 cells). `bth_ctx` (15,844 cells) and `bth_ctx_resume` (21,365
+cells) are within the size that `make pnr` takes whole. `bth_dma`,
+`bth_hdd`, `bth_newt` and `bth_sel` (43,083 to 53,983 cells) and `bth_gmd`
+(172,863 cells) are past 40,000 cells, so they are to be laid out at reduced
+sizes or by their own submodules. No reduced build of the package exists
+yet.
 
 Most of the run time is in routing. Pin access runs once in global route and
-again in detailed route, the detailed router needs about five iterations to
+again in detailed route, the detailed router needs four to six iterations to
 reach zero violations, and when the antenna check after detailed route adds
 diodes, the detailed route runs again, pin access included. On an 8-core
-machine shared with other builds this takes about an hour for a unit of
-10,000 cells (`bth_enc`: 27 minutes of global route and 58 minutes of
-detailed route).
+machine shared with other builds, `bth_enc` took 106 minutes, 27 of them in
+global route and 58 in detailed route. `bth_regs` took 147 minutes, because
+its detailed route ran three times for 13 diodes.
 
 ## Known issues
 
