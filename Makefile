@@ -353,6 +353,7 @@ synth-units:
 	@$(MAKE) -j3 $(addprefix synth-unit-,$(SYNTH_UNITS))
 
 synth-unit-%:
+	@mkdir -p $(BUILD)
 	@$(MAKE) synth TOP=$* > $(BUILD)/synth-$*.log 2>&1 || { tail -20 $(BUILD)/synth-$*.log; exit 1; }
 	@echo "synth: $* done, log in $(BUILD)/synth-$*.log"
 

@@ -209,7 +209,7 @@ def main():
                 print(f"pnr report: unfinished layout of {unit}", file=sys.stderr)
                 rows.append(partial_row(args.build / "pnr" / unit, unit))
             print()
-            print(table(("Unit", "Last finished stage", "Router violations", "Run time so far"), rows))
+            print(table(("Unit", "Last finished stage", "Router violations", "Time in finished stages"), rows))
     except ReportError as error:
         print(f"pnr report: {error}", file=sys.stderr)
         return 1
