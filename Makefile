@@ -14,7 +14,7 @@ SYNTH_DIR = $(BUILD)/synth/$(TOP)
 SYNTH_UNITS := bth_regs bth_cmdq bth_dma bth_enc bth_syn bth_hdd bth_sort bth_sort_queue bth_newt bth_gmd \
 	bth_sel bth_ctx bth_ctx_resume
 PNR_UNITS ?= bth_enc bth_regs bth_syn
-PNR_UNFINISHED ?= bth_sort bth_cmdq bth_sort_queue
+PNR_UNFINISHED ?= bth_sort bth_cmdq bth_sort_queue bth_ctx
 RTL_LIST := rtl/bth.f
 PKG_FILES := rtl/pkg/bth_pkg.sv rtl/pkg/bth_gf_tables_pkg.sv rtl/pkg/bth_gf_pkg.sv rtl/pkg/bth_gmd_pkg.sv
 JOBS := 4

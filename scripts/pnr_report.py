@@ -13,6 +13,8 @@ COUNT_LINE = re.compile(r"(Signal nets|Unrouted nets): (\d+)")
 ELAPSED_LINE = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\.")
 DRT_LINE = re.compile(r"\[INFO DRT-0199\]   Number of violations = (\d+)\.")
 DRT_ITERATION = re.compile(r"\[INFO DRT-0195\] Start (\d+)(?:st|nd|rd|th) optimization iteration\.")
+FAILED_LINE = "Command exited with non-zero status"
+ERROR_LINE = re.compile(r"^\[ERROR (\S+)\] (.*)$", re.MULTILINE)
 SYNTH_LINES = {
     "Worst setup slack": r"(-?\d+\.\d+) ns",
     "Cell count": r"(\d+)",
@@ -131,7 +133,22 @@ def layout_row(work, unit, size, command):
 def partial_row(work, unit):
     """Read the last finished stage of a unit whose run did not finish."""
     logs = work / "logs" / PLATFORM / unit / "base"
-    finished = [stage for stage in STAGE_LOGS if (logs / f"{stage}.log").is_file()]
+    finished = []
+    stopped = "still running"
+    for stage in STAGE_LOGS:
+        path = logs / f"{stage}.log"
+        if not path.is_file():
+            break
+        text = read_text(path)
+        if FAILED_LINE in text:
+            errors = ERROR_LINE.findall(text)
+            if not errors:
+                raise ReportError(f"{path}: failed without an error line")
+            stopped = "{} ({}: {})".format(stage, *errors[-1])
+            break
+        if "Elapsed time:" not in text:
+            break
+        finished.append(stage)
     if not finished:
         raise ReportError(f"{logs}: no finished stage")
     seconds = sum(read_elapsed(logs / f"{stage}.log") for stage in finished)
@@ -144,7 +161,7 @@ def partial_row(work, unit):
             violations = f"{int(counts[-1]):,} after iteration {int(iterations[len(counts) - 1])}"
         else:
             violations = "iteration 0 not finished"
-    return [f"`{unit}`", finished[-1], violations, f"{seconds / 60:.0f} min"]
+    return [f"`{unit}`", finished[-1], stopped, violations, f"{seconds / 60:.0f} min"]
 
 
 def synth_row(folder, unit):
@@ -209,7 +226,8 @@ def main():
                 print(f"pnr report: unfinished layout of {unit}", file=sys.stderr)
                 rows.append(partial_row(args.build / "pnr" / unit, unit))
             print()
-            print(table(("Unit", "Last finished stage", "Router violations", "Time in finished stages"), rows))
+            print(table(("Unit", "Last finished stage", "Stopped by", "Router violations",
+                         "Time in finished stages"), rows))
     except ReportError as error:
         print(f"pnr report: {error}", file=sys.stderr)
         return 1

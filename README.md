@@ -188,29 +188,43 @@ cells and includes the buffers, clock tree and diodes that the flow added.
 | `bth_regs` | full | 10,232 | 150,143 | 46.6% | +1.201 | +6.395 | +0.539 | +0.192 | 0 of 10,441 | 0 | 0 | 147 min | `make pnr PNR_TOP=bth_regs` |
 | `bth_syn` | full | 13,314 | 200,752 | 43.6% | +5.172 | +6.460 | +0.433 | +0.139 | 0 of 13,372 | 0 | 0 | 126 min | `make pnr PNR_TOP=bth_syn` |
 
-These runs had not finished when the figures were taken. The stage named is
-the last one finished.
+These runs had not finished when the figures were taken, or stopped on an
+error. The stage named is the last one finished.
 
-| Unit | Last finished stage | Router violations | Run time so far |
-|---|---|---|---|
-| `bth_sort` | 5_1_grt | iteration 0 not finished | 24 min |
-| `bth_cmdq` | 3_3_place_gp | not reached | 7 min |
+| Unit | Last finished stage | Stopped by | Router violations | Time in finished stages |
+|---|---|---|---|---|
+| `bth_sort` | 5_1_grt | still running | 12,638 after iteration 0 | 24 min |
+| `bth_cmdq` | 4_1_cts | still running | not reached | 13 min |
+| `bth_sort_queue` | 3_5_place_dp | 4_1_cts (RSZ-0060: Max buffer count reached.) | not reached | 5 min |
+| `bth_ctx` | 2_4_floorplan_pdn | still running | not reached | 8 min |
+
+`bth_sort_queue` stopped in clock tree synthesis. Its hold repair, with the
+0.2 ns margin of `HOLD_SLACK_MARGIN`, found 3,137 endpoints below the
+margin, most of them entry registers loaded straight from the input port
+with its 0.5 ns minimum input delay, and reached the resizer's buffer limit
+after 2,946 hold buffers. The resizer gave the worst hold slack before
+repair as -0.243 ns.
+
+`bth_ctx` is the first unit with SRAM macros through floorplan. Macro
+placement aligned only 3 of the 188 pins of each of its three macros to the
+routing grid (MPL-0002), and the power grid left 45 places without a via
+from the Metal1 rails to TopMetal1 (PDN-0110). Both are warnings, and
+whether the router reaches the off-grid macro pins has not been seen yet.
 
 The other units have not been laid out, nor has `bth_top` as a whole
-(455,427 cells). `bth_ctx` (15,844 cells) and `bth_ctx_resume` (21,365
-cells) are within the size that `make pnr` takes whole. `bth_dma`,
-`bth_hdd`, `bth_newt` and `bth_sel` (43,083 to 53,983 cells) and `bth_gmd`
-(172,863 cells) are past 40,000 cells, so they are to be laid out at reduced
-sizes or by their own submodules. No reduced build of the package exists
-yet.
+(455,427 cells). `bth_ctx_resume` (21,365 cells) is within the size that
+`make pnr` takes whole. `bth_dma`, `bth_hdd`, `bth_newt` and `bth_sel`
+(43,083 to 53,983 cells) and `bth_gmd` (172,863 cells) are past 40,000
+cells, so they are to be laid out at reduced sizes or by their own
+submodules. No reduced build of the package exists yet.
 
 Most of the run time is in routing. Pin access runs once in global route and
 again in detailed route, the detailed router needs four to six iterations to
 reach zero violations, and when the antenna check after detailed route adds
 diodes, the detailed route runs again, pin access included. On an 8-core
 machine shared with other builds, `bth_enc` took 106 minutes, 27 of them in
-global route and 58 in detailed route. `bth_regs` took 147 minutes, because
-its detailed route ran three times for 13 diodes.
+global route and 58 in detailed route. `bth_regs` took 147 minutes, and its
+detailed route ran three times for 13 diodes.
 
 ## Known issues
 
