@@ -194,9 +194,9 @@ error. The stage named is the last one finished.
 | Unit | Last finished stage | Stopped by | Router violations | Time in finished stages |
 |---|---|---|---|---|
 | `bth_sort` | 5_1_grt | still running | 12,638 after iteration 0 | 24 min |
-| `bth_cmdq` | 4_1_cts | still running | not reached | 13 min |
+| `bth_cmdq` | 5_1_grt | still running | iteration 0 not finished | 33 min |
 | `bth_sort_queue` | 3_5_place_dp | 4_1_cts (RSZ-0060: Max buffer count reached.) | not reached | 5 min |
-| `bth_ctx` | 2_4_floorplan_pdn | still running | not reached | 8 min |
+| `bth_ctx` | 3_5_place_dp | still running | not reached | 17 min |
 
 `bth_sort_queue` stopped in clock tree synthesis. Its hold repair, with the
 0.2 ns margin of `HOLD_SLACK_MARGIN`, found 3,137 endpoints below the
