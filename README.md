@@ -126,7 +126,7 @@ for the last three. A row whose line an edit moves follows its line.
 
 ### Gate-level runs
 
-`make gl` runs the netlist of `make synth` (`build/synth/netlist.v`), so
+`make gl` runs the netlist of `make synth` (`build/synth/bth_top/netlist.v`), so
 run `make synth` first. It stays outside CI and fails when the netlist is
 missing or older than the RTL, or when the IHP SG13G2 cell models are not
 under `PDK_ROOT`. `make gl-sram` checks the SRAM macro models of `dv/gl`
@@ -166,6 +166,106 @@ flattening (439 s). Once they are built, `make gl` takes about 4 minutes.
 | Line and branch coverage of the RTL, after the listed exclusions, and the test plan's 37 cover points | >= 90% each, every point hit | lines 99.2% (3,425 of 3,453), branches 99.2% (1,354 of 1,365), 37 of 37 points hit | `make coverage` |
 | Reset of the synthesized netlist from X, every input idle, in Icarus | every control output known within 8 cycles | known and at its reset value from the first reset edge, and for the 64 cycles after | `make gl` |
 | Synthesis of `bth_top` at 64 MHz, slow corner (1.08 V, 125 C), before placement | no negative setup slack | +4.188 ns worst setup slack, 457,193 cells, 36 SRAM macros | `make synth` |
+
+## Synthesis and layout
+
+`make synth TOP=<unit>` synthesizes one unit, or the whole design with the
+default `TOP=bth_top`, for IHP SG13G2 and times the netlist at the slow corner
+(1.08 V, 125 C) against the 15.625 ns clock of `syn/constraints.sdc`. The
+results are in `build/synth/<unit>/report.txt`. `make synth-units` runs every
+unit, three at a time. Only data pins are timed at this step, because the
+reset is buffered only during layout. Note that `bth_ctx_resume` and
+`bth_sort_queue` are instantiated in `bth_top` beside `bth_ctx` and
+`bth_sort`, so their figures are not part of those two units. The unit rows
+and every layout below were made from the RTL as it stood before the hard
+decision of a RESUME, the RESUME stream path, the held context claims and the
+soft queue's head register were added. Those changes reach the RTL of
+every unit but `bth_regs`, `bth_newt` and `bth_gmd`, and of `bth_enc` only
+by the removal of a FIFO input that was tied low. The unit rows and layouts
+have not been repeated on the current RTL. The `bth_top` row is the current
+RTL's.
+
+| Unit | Cells | Flops | SRAM macros | Area (um^2) | Worst setup slack, slow (ns) | Command |
+|---|---|---|---|---|---|---|
+| `bth_top` | 455,427 | 53,157 | 36 | 9,851,861 | +4.155 | `make synth TOP=bth_top` |
+| `bth_regs` | 6,070 | 1,076 | 0 | 96,983 | +5.670 | `make synth TOP=bth_regs` |
+| `bth_cmdq` | 18,078 | 3,860 | 0 | 346,272 | +2.691 | `make synth TOP=bth_cmdq` |
+| `bth_dma` | 53,281 | 11,734 | 0 | 1,055,067 | +2.323 | `make synth TOP=bth_dma` |
+| `bth_enc` | 8,272 | 638 | 0 | 111,762 | +6.291 | `make synth TOP=bth_enc` |
+| `bth_syn` | 8,636 | 1,426 | 0 | 147,198 | +6.635 | `make synth TOP=bth_syn` |
+| `bth_hdd` | 50,977 | 5,167 | 0 | 762,883 | +5.575 | `make synth TOP=bth_hdd` |
+| `bth_sort` | 10,494 | 1,124 | 0 | 144,839 | +8.351 | `make synth TOP=bth_sort` |
+| `bth_sort_queue` | 12,731 | 3,139 | 0 | 268,565 | +6.531 | `make synth TOP=bth_sort_queue` |
+| `bth_newt` | 43,083 | 2,572 | 4 | 807,899 | +6.308 | `make synth TOP=bth_newt` |
+| `bth_gmd` | 172,863 | 11,739 | 12 | 3,378,318 | +6.514 | `make synth TOP=bth_gmd` |
+| `bth_sel` | 53,983 | 6,766 | 16 | 1,928,919 | +4.433 | `make synth TOP=bth_sel` |
+| `bth_ctx` | 15,844 | 2,699 | 3 | 679,325 | +6.394 | `make synth TOP=bth_ctx` |
+| `bth_ctx_resume` | 21,365 | 3,403 | 1 | 412,064 | +2.375 | `make synth TOP=bth_ctx_resume` |
+
+The units add up to about 4% more cells than `bth_top`, which is flattened
+and optimized across the unit boundaries.
+
+`make pnr PNR_TOP=<unit> NUM_CORES=3` takes one unit through the OpenROAD
+flow from `syn/config.mk` and `syn/constraints.sdc`, with its work folder in
+`build/pnr/<unit>`. Every unit is its own design, with its ports on the die
+edge and the same budgets on every port (4.0 ns maximum input and output
+delay, 0.5 ns minimum input delay and 0.3 ns minimum output delay). After
+the final report the flow runs `syn/final_checks.tcl`, which writes the
+worst setup and hold slack of the slow and fast corners and the count of
+unrouted signal nets. `make pnr-report PNR_UNITS="<unit> ..."` reads those
+figures, the router's violation and antenna counts, the cell count, area,
+utilization and run time of each listed unit, and prints the tables below.
+Units named in `PNR_UNFINISHED` get the last stage their run finished. The
+report fails on a missing report or a line it cannot parse.
+
+The units below were laid out at full size. Each has every signal net
+routed, no violation left by the detailed router, no antenna violation and
+positive setup and hold slack at both corners. The cell count excludes fill
+cells and includes the buffers, clock tree and diodes that the flow added.
+
+| Unit | Size | Cells | Area (um^2) | Utilization | Setup slow (ns) | Setup fast (ns) | Hold slow (ns) | Hold fast (ns) | Unrouted nets | DRC | Antenna nets | Run time | Command |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `bth_enc` | full | 10,640 | 137,493 | 40.9% | +3.544 | +7.017 | +0.279 | +0.180 | 0 of 10,711 | 0 | 0 | 106 min | `make pnr PNR_TOP=bth_enc` |
+| `bth_regs` | full | 10,232 | 150,143 | 46.6% | +1.201 | +6.395 | +0.539 | +0.192 | 0 of 10,441 | 0 | 0 | 147 min | `make pnr PNR_TOP=bth_regs` |
+| `bth_syn` | full | 13,314 | 200,752 | 43.6% | +5.172 | +6.460 | +0.433 | +0.139 | 0 of 13,372 | 0 | 0 | 126 min | `make pnr PNR_TOP=bth_syn` |
+
+These runs had not finished when the figures were taken, or stopped on an
+error. The stage named is the last one finished.
+
+| Unit | Last finished stage | Stopped by | Router violations | Time in finished stages |
+|---|---|---|---|---|
+| `bth_sort` | 5_1_grt | still running | 12,638 after iteration 0 | 24 min |
+| `bth_cmdq` | 5_1_grt | still running | iteration 0 not finished | 33 min |
+| `bth_sort_queue` | 3_5_place_dp | 4_1_cts (RSZ-0060: Max buffer count reached.) | not reached | 5 min |
+| `bth_ctx` | 3_5_place_dp | still running | not reached | 17 min |
+
+`bth_sort_queue` stopped in clock tree synthesis. Its hold repair, with the
+0.2 ns margin of `HOLD_SLACK_MARGIN`, found 3,137 endpoints below the
+margin, most of them entry registers loaded straight from the input port
+with its 0.5 ns minimum input delay, and reached the resizer's buffer limit
+after 2,946 hold buffers. The resizer gave the worst hold slack before
+repair as -0.243 ns.
+
+`bth_ctx` is the first unit with SRAM macros through floorplan. Macro
+placement aligned only 3 of the 188 pins of each of its three macros to the
+routing grid (MPL-0002), and the power grid left 45 places without a via
+from the Metal1 rails to TopMetal1 (PDN-0110). Both are warnings, and
+whether the router reaches the off-grid macro pins has not been seen yet.
+
+The other units have not been laid out, nor has `bth_top` as a whole
+(455,427 cells). `bth_ctx_resume` (21,365 cells) is within the size that
+`make pnr` takes whole. `bth_dma`, `bth_hdd`, `bth_newt` and `bth_sel`
+(43,083 to 53,983 cells) and `bth_gmd` (172,863 cells) are past 40,000
+cells, so they are to be laid out at reduced sizes or by their own
+submodules. No reduced build of the package exists yet.
+
+Most of the run time is in routing. Pin access runs once in global route and
+again in detailed route, the detailed router needs four to six iterations to
+reach zero violations, and when the antenna check after detailed route adds
+diodes, the detailed route runs again, pin access included. On an 8-core
+machine shared with other builds, `bth_enc` took 106 minutes, 27 of them in
+global route and 58 in detailed route. `bth_regs` took 147 minutes, and its
+detailed route ran three times for 13 diodes.
 
 ## Known issues
 
@@ -210,9 +310,8 @@ flattening (439 s). Once they are built, `make gl` takes about 4 minutes.
   status write and can be issued again while that pass is still in the soft
   engine, which is why the verdicts go to `bth_sel` through a queue in pass
   order rather than a table by tag.
-- `make pnr` has not completed a layout of the design. A unit-level run of `bth_enc` reached global
-  route with +3.05 ns slack, but detailed route did not finish in the time
-  allowed.
+- `make pnr` lays out units one by one, and only the units named as laid
+  out in Synthesis and layout have passed.
 - The hard path holds up to four words (syndromes, Berlekamp-Massey, Chien
   search and output), one more than the architecture planned.
 - A soft word that the queue has offered to `bth_sort` stays at its head
