@@ -165,7 +165,7 @@ flattening (439 s). Once they are built, `make gl` takes about 4 minutes.
 | Queue 0 DECODE behind back-to-back RESUMEs of queue 3 while the soft engine works through words of queues 1 and 2, doorbell to first AWVALID | at most 900 cycles (test plan) | 471 to 520 cycles | `make test-top TESTS=top_resume_no_stall` |
 | Line and branch coverage of the RTL, after the listed exclusions, and the test plan's 37 cover points | >= 90% each, every point hit | lines 99.2% (3,425 of 3,453), branches 99.2% (1,354 of 1,365), 37 of 37 points hit | `make coverage` |
 | Reset of the synthesized netlist from X, every input idle, in Icarus | every control output known within 8 cycles | known and at its reset value from the first reset edge, and for the 64 cycles after | `make gl` |
-| Synthesis of `bth_top` at 64 MHz, slow corner (1.08 V, 125 C), before placement | no negative setup slack | +4.188 ns worst setup slack, 457,193 cells, 36 SRAM macros | `make synth` |
+| Synthesis of `bth_top` at 64 MHz, slow corner (1.08 V, 125 C), before placement | no negative setup slack | +4.089 ns worst setup slack, 538,013 cells, 64,095 flops, 36 SRAM macros | `make synth` |
 
 ## Synthesis and layout
 
@@ -187,7 +187,7 @@ RTL's.
 
 | Unit | Cells | Flops | SRAM macros | Area (um^2) | Worst setup slack, slow (ns) | Command |
 |---|---|---|---|---|---|---|
-| `bth_top` | 455,427 | 53,157 | 36 | 9,851,861 | +4.155 | `make synth TOP=bth_top` |
+| `bth_top` | 538,013 | 64,095 | 36 | 10,965,219 | +4.089 | `make synth TOP=bth_top` |
 | `bth_regs` | 6,070 | 1,076 | 0 | 96,983 | +5.670 | `make synth TOP=bth_regs` |
 | `bth_cmdq` | 18,078 | 3,860 | 0 | 346,272 | +2.691 | `make synth TOP=bth_cmdq` |
 | `bth_dma` | 53,281 | 11,734 | 0 | 1,055,067 | +2.323 | `make synth TOP=bth_dma` |
@@ -202,8 +202,9 @@ RTL's.
 | `bth_ctx` | 15,844 | 2,699 | 3 | 679,325 | +6.394 | `make synth TOP=bth_ctx` |
 | `bth_ctx_resume` | 21,365 | 3,403 | 1 | 412,064 | +2.375 | `make synth TOP=bth_ctx_resume` |
 
-The units add up to about 4% more cells than `bth_top`, which is flattened
-and optimized across the unit boundaries.
+On the older RTL the units added up to about 4% more cells than `bth_top`
+(455,427 cells then), which is flattened and optimized across the unit
+boundaries.
 
 `make pnr PNR_TOP=<unit> NUM_CORES=3` takes one unit through the OpenROAD
 flow from `syn/config.mk` and `syn/constraints.sdc`, with its work folder in
@@ -289,7 +290,10 @@ detailed route ran three times for 13 diodes.
   claim runs as an expected failure.
 - The soft queue holds one entry for every word store slot (24), each with
   the word's header and syndromes in flops, about 9,800 flops against 3,100
-  for the eight entries before. A RESUME's entry carries no syndromes, which
+  for the eight entries before. With the choice among 24 entries it
+  synthesizes to 64,917 cells against 12,731 (`make synth
+  TOP=bth_sort_queue`), most of the growth of `bth_top` from 455,427 to
+  538,013 cells. A RESUME's entry carries no syndromes, which
   `bth_ctx_resume` forms later, so most of the context entries' flops hold
   the syndromes of DECODE words with `PARK`.
 - A RESUME's Horner run starts at its first new position, so a RESUME whose
