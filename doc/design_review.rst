@@ -76,9 +76,10 @@ is listed in ``dv/known_failing.txt``.
      - Every clock gate is forced open during reset, the Q-Channel leaves
        reset in its run state, and the minimum reset length is 8 cycles.
      - top_reset_traffic and top_reset_soft_pass (pass). On the
-       synthesized netlist, the reset from X in ``make gl`` (passes, every
-       control output known and at its reset value from the first of the 8
-       reset cycles) and top_reset_traffic in ``make gl`` (passes)
+       synthesized netlist, the reset from X in ``make gl`` (passes on the
+       current RTL, every control output known and at its reset value from
+       the first of the 8 reset cycles) and top_reset_traffic in ``make gl``
+       (passed on the netlist of the RTL before the RESUME changes)
    * - 7
      - With one cached set of column multipliers, a resume after another
        profile's pass re-derives them (255 cycles or more) and breaks the

@@ -794,7 +794,11 @@ test when a scenario calls them. Only scenarios without those commands can
 therefore run on the netlist.
 
 The results below are from the netlist of 455,427 cells (53,157 flops, 36
-SRAM macros and 2 clock gates) that ``make synth`` wrote.
+SRAM macros and 2 clock gates) that ``make synth`` wrote for the RTL before
+the hard decision of a RESUME, the RESUME stream path, the held context
+claims and the soft queue's head register were added. On the netlist of the
+current RTL (538,013 cells) only ``make gl-reset`` has run again, and it
+passes.
 
 .. list-table::
    :header-rows: 1

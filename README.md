@@ -139,9 +139,12 @@ testbench on a copy of the netlist that Yosys has flattened with the cell
 functions of the Liberty view, in Verilator. Set `GL_TESTS` to run other
 tests. The test plan, section Gate-level runs, gives the details.
 
-On the netlist of 455,427 cells, the reset check passes, with every control
-output at its reset value from the first reset edge on, and `top_smoke`
-passes in 1,133 cycles. The first `make gl` takes about 35 minutes, most of
+On the netlist of the current RTL (538,013 cells), `make gl-reset` passes,
+with every control output at its reset value from the first reset edge on.
+`make gl-smoke` ran on the netlist of the RTL before the RESUME changes
+(455,427 cells), where `top_smoke` and the three reset and Q-Channel tests
+passed, and `top_smoke` took 1,133 cycles. It has not been repeated on the
+current netlist. The first `make gl` takes about 35 minutes, most of
 it the Verilator build (1,177 to 1,368 s at `-O1`, 9.6 GB) and the
 flattening (439 s). Once they are built, `make gl` takes about 4 minutes.
 
