@@ -88,7 +88,11 @@ run before any stage starts. The test stage runs as `make test COVERAGE=1`,
 so every test is built once with line and branch coverage and leaves its
 data behind, and the coverage stage only merges and checks those data. Run
 on its own, `make coverage` first runs every test with coverage builds.
-`make formal` runs the SymbiYosys proofs in about five to eight minutes.
+The test stage also runs `make perf-toggle` at seed 1 in a build of its own,
+beside the other tests. `make formal` runs the SymbiYosys proofs in about
+five to eight minutes. On this machine with 8 cores a clean run took 2,203 s
+(test 1,341 s, formal 328 s, mutants 364 s), above the half hour that CI
+aims at.
 
 You can also run one part, for example `make test-hdd`, `make test-top
 TESTS=top_smoke` or `make perf-hard`. `make synth`, `make gl` and `make pnr`
@@ -166,7 +170,7 @@ flattening (439 s). Once they are built, `make gl` takes about 4 minutes.
 | Hard decision request of such a RESUME from its request, policy 0 or 1 | part of the resume latency | 26 to 40 cycles | `make test-ctxres` |
 | Back-to-back DECODE of short codes of one profile, 40-cycle memory | at most max(n, 2(d-1)+16, 32)/0.95 cycles per word | RS(16,14), RS(40,8) and RS(64,48) take 0.80, 0.80 and 1.04 times max(n, 2(d-1)+16, 32) cycles per word, against at most 1.05 | `make test-top TESTS=top_short_codes` |
 | Queue 0 DECODE behind back-to-back RESUMEs of queue 3 while the soft engine works through words of queues 1 and 2, doorbell to first AWVALID | at most 900 cycles (test plan) | 471 to 520 cycles | `make test-top TESTS=top_resume_no_stall` |
-| Line and branch coverage of the RTL, after the listed exclusions, and the test plan's 37 cover points | >= 90% each, every point hit | lines 99.2% (3,425 of 3,453), branches 99.2% (1,354 of 1,365), 37 of 37 points hit | `make coverage` |
+| Line and branch coverage of the RTL, after the listed exclusions, and the test plan's 37 cover points | >= 90% each, every point hit | lines 99.2% (3,680 of 3,709), branches 99.4% (1,467 of 1,476), 37 of 37 points hit | `make coverage` |
 | Reset of the synthesized netlist from X, every input idle, in Icarus | every control output known within 8 cycles | known and at its reset value from the first reset edge, and for the 64 cycles after | `make gl` |
 | Synthesis of `bth_top` at 64 MHz, slow corner (1.08 V, 125 C), before placement | no negative setup slack | +4.089 ns worst setup slack, 538,013 cells, 64,095 flops, 36 SRAM macros | `make synth` |
 
