@@ -446,21 +446,32 @@ module tb_hdd;
     $display("tb_hdd: loaded %0d RESUME records of set %s", resumes.size(), name);
   endtask
 
-  function automatic job_hdr_t make_hdr(int index);
+  // Build a job header from the fields that DECODE and RESUME records share
+  function automatic job_hdr_t job_hdr(op_e op, tag_t tag, len_t n, logic ext, chk_t check,
+                                       sym_t first_root, chk_mask_t punct, policy_e policy,
+                                       rel_t thresh, logic park, ctx_t ctx);
     job_hdr_t hdr;
     hdr = '0;
-    hdr.tag = tag_t'(words[index].tag);
-    hdr.op = OP_DECODE;
-    hdr.profile.n = len_t'(words[index].n);
-    hdr.profile.ext = words[index].ext[0];
-    hdr.profile.check = chk_t'(words[index].check);
-    hdr.profile.first_root = sym_t'(words[index].first_root);
-    hdr.profile.punct = words[index].punct;
-    hdr.profile.policy = policy_e'(words[index].policy);
-    hdr.profile.erase_thresh = rel_t'(words[index].thresh);
-    hdr.park = words[index].park[0];
-    hdr.ctx = ctx_t'(words[index].ctx);
+    hdr.tag = tag;
+    hdr.op = op;
+    hdr.profile.n = n;
+    hdr.profile.ext = ext;
+    hdr.profile.check = check;
+    hdr.profile.first_root = first_root;
+    hdr.profile.punct = punct;
+    hdr.profile.policy = policy;
+    hdr.profile.erase_thresh = thresh;
+    hdr.park = park;
+    hdr.ctx = ctx;
     return hdr;
+  endfunction
+
+  function automatic job_hdr_t make_hdr(int index);
+    return job_hdr(OP_DECODE, tag_t'(words[index].tag), len_t'(words[index].n),
+                   words[index].ext[0], chk_t'(words[index].check),
+                   sym_t'(words[index].first_root), words[index].punct,
+                   policy_e'(words[index].policy), rel_t'(words[index].thresh),
+                   words[index].park[0], ctx_t'(words[index].ctx));
   endfunction
 
   function automatic in_beat_t make_beat(int index, int beat);
@@ -881,20 +892,11 @@ module tb_hdd;
   endfunction
 
   function automatic job_hdr_t hard_hdr(int index);
-    job_hdr_t hdr;
-    hdr = '0;
-    hdr.tag = tag_t'(resumes[index].tag);
-    hdr.op = OP_RESUME;
-    hdr.profile.n = len_t'(resumes[index].n);
-    hdr.profile.ext = resumes[index].ext[0];
-    hdr.profile.check = chk_t'(resumes[index].check);
-    hdr.profile.first_root = sym_t'(resumes[index].first_root);
-    hdr.profile.punct = resumes[index].held;
-    hdr.profile.policy = policy_e'(resumes[index].policy);
-    hdr.profile.erase_thresh = rel_t'(resumes[index].thresh);
-    hdr.park = resumes[index].park[0];
-    hdr.ctx = ctx_t'(resumes[index].ctx);
-    return hdr;
+    return job_hdr(OP_RESUME, tag_t'(resumes[index].tag), len_t'(resumes[index].n),
+                   resumes[index].ext[0], chk_t'(resumes[index].check),
+                   sym_t'(resumes[index].first_root), resumes[index].held,
+                   policy_e'(resumes[index].policy), rel_t'(resumes[index].thresh),
+                   resumes[index].park[0], ctx_t'(resumes[index].ctx));
   endfunction
 
   // Load the context slot and offer the record, one pending RESUME a tag
