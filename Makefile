@@ -377,7 +377,7 @@ GL_OPT ?= -O1
 GL_TIMEOUT ?= 14400
 STDCELL_VERILOG = $(SG13G2)/sg13g2_stdcell/verilog
 STDCELL_MODELS = $(STDCELL_VERILOG)/sg13g2_stdcell.v $(STDCELL_VERILOG)/sg13g2_udp.v
-GL_SRAM_MODELS = $(shell cat dv/gl/sram.f)
+GL_SRAM_MODELS = $(filter %.sv,$(shell cat dv/gl/sram.f))
 GL_TB_FILES = $(filter %.sv %.svh %.vlt,$(shell cat dv/gl/tb.f)) $(wildcard dv/gl/*.svh dv/tb/*.svh)
 
 gl:

@@ -1,51 +1,6 @@
 // RM_IHPSG13_1P_512x32_c2_bm_bist model
 
 `timescale 1ns / 1ps
+`include "bth_gl_sram_1p.svh"
 
-module RM_IHPSG13_1P_512x32_c2_bm_bist (
-    input  logic        A_CLK,
-    input  logic        A_MEN,
-    input  logic        A_WEN,
-    input  logic        A_REN,
-    input  logic [ 8:0] A_ADDR,
-    input  logic [31:0] A_DIN,
-    input  logic        A_DLY,
-    output logic [31:0] A_DOUT,
-    input  logic [31:0] A_BM,
-    input  logic        A_BIST_CLK,
-    input  logic        A_BIST_EN,
-    input  logic        A_BIST_MEN,
-    input  logic        A_BIST_WEN,
-    input  logic        A_BIST_REN,
-    input  logic [ 8:0] A_BIST_ADDR,
-    input  logic [31:0] A_BIST_DIN,
-    input  logic [31:0] A_BIST_BM
-);
-
-  bth_gl_sram #(
-      .ADDR_W(9),
-      .WIDTH (32)
-  ) u_core (
-      .i_a_clk   (A_CLK),
-      .i_a_enable(A_MEN),
-      .i_a_write (A_WEN),
-      .i_a_read  (A_REN),
-      .i_a_addr  (A_ADDR),
-      .i_a_data  (A_DIN),
-      .i_a_mask  (A_BM),
-      .i_a_delay (A_DLY),
-      .i_a_bist  (A_BIST_EN),
-      .o_a_data  (A_DOUT),
-      .i_b_clk   (1'b0),
-      .i_b_enable(1'b0),
-      .i_b_write (1'b0),
-      .i_b_read  (1'b0),
-      .i_b_addr  ('0),
-      .i_b_data  ('0),
-      .i_b_mask  ('0),
-      .i_b_delay (1'b1),
-      .i_b_bist  (1'b0),
-      .o_b_data  ()
-  );
-
-endmodule
+`BTH_GL_SRAM_1P(RM_IHPSG13_1P_512x32_c2_bm_bist, 9, 32)
