@@ -442,6 +442,25 @@ def sweep_words(rng, count):
     return words
 
 
+def hex_bytes(values):
+    return " ".join(f"{value:02x}" for value in values)
+
+
+def job_line(kind, word, tag, abort, policy, park, ctx):
+    """Header line with the job fields that DECODE words and RESUME records share."""
+    code = word.code
+    return (f"{kind} {word.name} {tag} {code.n} {code.ext} {code.check} {code.first_root} "
+            f"{code.punct:08x} {code.thresh} {abort} {policy} {park} {ctx}")
+
+
+def expect_lines(word):
+    """Outcome of a word and its data, 32 symbols a line."""
+    lines = [f"expect {word.result:02x} {word.errors} {word.erasures} {len(word.data)}"]
+    for start in range(0, len(word.data), 32):
+        lines.append(hex_bytes(word.data[start : start + 32]))
+    return lines
+
+
 def write_words(path, words, tag_base=0, tags=16, contexts=16):
     lines = []
     parked = 0
@@ -455,19 +474,14 @@ def write_words(path, words, tag_base=0, tags=16, contexts=16):
         if word.park:
             ctx = parked % contexts
             parked += 1
-        lines.append(
-            f"word {word.name} {tag} {code.n} {code.ext} {code.check} {code.first_root} "
-            f"{code.punct:08x} {code.thresh} {word.abort} {word.policy} {word.park} {ctx} {len(sent)}"
-        )
+        lines.append(job_line("word", word, tag, word.abort, word.policy, word.park, ctx) + f" {len(sent)}")
         for position, t in enumerate(sent):
             err = 1 if position == word.err_at else 0
             lines.append(f"{word.received[t]:02x} {word.rel[t]:x} {err}")
         if word.soft:
-            lines.append("soft " + " ".join(f"{value:02x}" for value in word.synd))
+            lines.append("soft " + hex_bytes(word.synd))
         else:
-            lines.append(f"expect {word.result:02x} {word.errors} {word.erasures} {len(word.data)}")
-            for start in range(0, len(word.data), 32):
-                lines.append(" ".join(f"{value:02x}" for value in word.data[start : start + 32]))
+            lines += expect_lines(word)
     path.write_text("\n".join(lines) + "\n")
 
 
@@ -569,18 +583,12 @@ def write_resumes(path, resumes):
         code = resume.code
         word = resume.word
         tag = RESUME_TAGS[index % len(RESUME_TAGS)]
-        lines.append(
-            f"resume {word.name} {tag} {code.n} {code.ext} {code.check} {code.first_root} "
-            f"{code.punct:08x} {code.thresh} {resume.abort} {resume.policy} {resume.park} {tag}"
-        )
+        lines.append(job_line("resume", word, tag, resume.abort, resume.policy, resume.park, tag))
         for t in range(code.n):
             lines.append(f"{resume.slot_sym[t]:02x} {resume.slot_rel[t]:x}")
-        lines.append("synd " + " ".join(f"{value:02x}" for value in resume.synd))
-        lines.append(f"record {resume.count} {resume.ext_erased} "
-                     + " ".join(f"{value:02x}" for value in resume.locator))
-        lines.append(f"expect {word.result:02x} {word.errors} {word.erasures} {len(word.data)}")
-        for start in range(0, len(word.data), 32):
-            lines.append(" ".join(f"{value:02x}" for value in word.data[start : start + 32]))
+        lines.append("synd " + hex_bytes(resume.synd))
+        lines.append(f"record {resume.count} {resume.ext_erased} " + hex_bytes(resume.locator))
+        lines += expect_lines(word)
     path.write_text("\n".join(lines) + "\n")
 
 

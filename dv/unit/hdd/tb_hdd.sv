@@ -13,41 +13,7 @@ module tb_hdd;
   localparam real STREAM_RATE_MIN = 0.95;
   localparam int PAIRED_TAGS = 12;
 
-  typedef struct {
-    string name;
-    int tag;
-    int n;
-    int ext;
-    int check;
-    int first_root;
-    logic [31:0] punct;
-    int thresh;
-    int abort;
-    int policy;
-    int park;
-    int ctx;
-    bit handed;
-    byte unsigned synd[$];
-    byte unsigned sent_sym[$];
-    byte unsigned sent_rel[$];
-    bit sent_err[$];
-    byte unsigned full_sym[$];
-    byte unsigned full_rel[$];
-    int result;
-    int errors;
-    int erasures;
-    byte unsigned data[$];
-    int hdr_cycle;
-  } word_s;
-
-  typedef struct {
-    int due;
-    int slot;
-    int row;
-    bit hard;
-  } read_s;
-
-  // RESUME record and what must come of it
+  // Fields that DECODE words and RESUME records share, and the outcome they must give
   typedef struct {
     string name;
     int tag;
@@ -61,16 +27,39 @@ module tb_hdd;
     int policy;
     int park;
     int ctx;
-    byte unsigned slot_sym[$];
-    byte unsigned slot_rel[$];
     byte unsigned synd[$];
-    int count;
-    int ext_erased;
-    byte unsigned locator[$];
     int result;
     int errors;
     int erasures;
     byte unsigned data[$];
+  } job_s;
+
+  typedef struct {
+    job_s job;
+    bit handed;
+    byte unsigned sent_sym[$];
+    byte unsigned sent_rel[$];
+    bit sent_err[$];
+    byte unsigned full_sym[$];
+    byte unsigned full_rel[$];
+    int hdr_cycle;
+  } word_s;
+
+  typedef struct {
+    int due;
+    int slot;
+    int row;
+    bit hard;
+  } read_s;
+
+  // RESUME record and what must come of it
+  typedef struct {
+    job_s job;
+    byte unsigned slot_sym[$];
+    byte unsigned slot_rel[$];
+    int count;
+    int ext_erased;
+    byte unsigned locator[$];
     bit sent;
     int sent_cycle;
     bit verdict_taken;
@@ -254,6 +243,67 @@ module tb_hdd;
     return ($urandom % 100) < percent;
   endfunction
 
+  // Open one vector file of the folder
+  function automatic int open_vectors(string name);
+    int fd;
+    fd = $fopen({vec_dir, "/", name, ".vec"}, "r");
+    if (fd == 0) begin
+      $fatal(1, "FAIL: cannot open %s/%s.vec", vec_dir, name);
+    end
+    return fd;
+  endfunction
+
+  // Read the job fields at the start of a record
+  function automatic void read_job(int fd, string what, output job_s job);
+    job.synd.delete();
+    job.data.delete();
+    if ($fscanf(
+            fd,
+            "%s %d %d %d %d %d %h %d %d %d %d %d",
+            job.name,
+            job.tag,
+            job.n,
+            job.ext,
+            job.check,
+            job.first_root,
+            job.held,
+            job.thresh,
+            job.abort,
+            job.policy,
+            job.park,
+            job.ctx
+        ) != 12) begin
+      $fatal(1, "FAIL: bad job fields in %s", what);
+    end
+  endfunction
+
+  function automatic void read_keyword(int fd, string keyword, string what);
+    string token;
+    if ($fscanf(fd, "%s", token) != 1 || token != keyword) begin
+      $fatal(1, "FAIL: no %s line in %s", keyword, what);
+    end
+  endfunction
+
+  function automatic void read_bytes(int fd, int count, string what, output byte unsigned list[$]);
+    logic [7:0] value;
+    list.delete();
+    for (int i = 0; i < count; i++) begin
+      if ($fscanf(fd, "%h", value) != 1) begin
+        $fatal(1, "FAIL: short %s", what);
+      end
+      list.push_back(value);
+    end
+  endfunction
+
+  // Read the rest of an expect line and the data symbols after it
+  function automatic void read_outcome(int fd, string what, inout job_s job);
+    int count;
+    if ($fscanf(fd, "%h %d %d %d", job.result, job.errors, job.erasures, count) != 4) begin
+      $fatal(1, "FAIL: bad expect line in %s", what);
+    end
+    read_bytes(fd, count, {"data list in ", what}, job.data);
+  endfunction
+
   // Read one vector file
   task automatic load_set(string name);
     int fd;
@@ -262,49 +312,31 @@ module tb_hdd;
     logic [7:0] rel_value;
     int err_value;
     string token;
+    string what;
     word_s word;
     words.delete();
     set_name = name;
-    fd = $fopen({vec_dir, "/", name, ".vec"}, "r");
-    if (fd == 0) begin
-      $fatal(1, "FAIL: cannot open %s/%s.vec", vec_dir, name);
-    end
+    fd = open_vectors(name);
     while ($fscanf(
         fd, "%s", token
     ) == 1) begin
       if (token != "word") begin
         $fatal(1, "FAIL: bad vector line starting with %s", token);
       end
+      what = $sformatf("word %0d of %s", words.size(), name);
       word.sent_sym.delete();
       word.sent_rel.delete();
       word.sent_err.delete();
       word.full_sym.delete();
       word.full_rel.delete();
-      word.data.delete();
-      word.synd.delete();
       word.hdr_cycle = -1;
-      if ($fscanf(
-              fd,
-              "%s %d %d %d %d %d %h %d %d %d %d %d %d",
-              word.name,
-              word.tag,
-              word.n,
-              word.ext,
-              word.check,
-              word.first_root,
-              word.punct,
-              word.thresh,
-              word.abort,
-              word.policy,
-              word.park,
-              word.ctx,
-              count
-          ) != 13) begin
-        $fatal(1, "FAIL: bad word line %0d in %s", words.size(), name);
+      read_job(fd, what, word.job);
+      if ($fscanf(fd, "%d", count) != 1) begin
+        $fatal(1, "FAIL: no symbol count in %s", what);
       end
       for (int i = 0; i < count; i++) begin
         if ($fscanf(fd, "%h %h %d", value, rel_value, err_value) != 3) begin
-          $fatal(1, "FAIL: short symbol list in word %0d of %s", words.size(), name);
+          $fatal(1, "FAIL: short symbol list in %s", what);
         end
         word.sent_sym.push_back(value);
         word.sent_rel.push_back(rel_value);
@@ -313,33 +345,24 @@ module tb_hdd;
       void'($fscanf(fd, "%s", token));
       word.handed = token == "soft";
       if (word.handed) begin
-        word.result = -1;
-        word.errors = 0;
-        word.erasures = 0;
-        for (int j = 0; j < word.check; j++) begin
-          if ($fscanf(fd, "%h", value) != 1) begin
-            $fatal(1, "FAIL: short syndrome list in word %0d of %s", words.size(), name);
-          end
-          word.synd.push_back(value);
-        end
+        word.job.result   = -1;
+        word.job.errors   = 0;
+        word.job.erasures = 0;
+        read_bytes(fd, word.job.check, {"syndrome list in ", what}, word.job.synd);
       end else begin
-        if (token != "expect" || $fscanf(
-                fd, "%h %d %d %d", word.result, word.errors, word.erasures, count
-            ) != 4) begin
-          $fatal(1, "FAIL: bad expect line in word %0d of %s", words.size(), name);
+        if (token != "expect") begin
+          $fatal(1, "FAIL: bad expect line in %s", what);
         end
-        for (int i = 0; i < count; i++) begin
-          void'($fscanf(fd, "%h", value));
-          word.data.push_back(value);
-        end
+        read_outcome(fd, what, word.job);
       end
 
       // Expand to every position, held-back ones as zero
       begin
         int sent;
         sent = 0;
-        for (int t = 0; t < word.n; t++) begin
-          if (t >= word.n - word.check && word.punct[t-(word.n-word.check)]) begin
+        for (int t = 0; t < word.job.n; t++) begin
+          if (t >= word.job.n - word.job.check &&
+              word.job.held[t-(word.job.n-word.job.check)]) begin
             word.full_sym.push_back(8'h00);
             word.full_rel.push_back(8'h00);
           end else begin
@@ -349,8 +372,7 @@ module tb_hdd;
           end
         end
         if (sent != word.sent_sym.size()) begin
-          $fatal(1, "FAIL: word %0d of %s sends %0d symbols, expected %0d", words.size(), name,
-                 word.sent_sym.size(), sent);
+          $fatal(1, "FAIL: %s sends %0d symbols, expected %0d", what, word.sent_sym.size(), sent);
         end
       end
       words.push_back(word);
@@ -362,84 +384,43 @@ module tb_hdd;
   // Read one file of RESUME records
   task automatic load_resumes(string name);
     int fd;
-    int count;
     logic [7:0] value;
     logic [7:0] rel_value;
     string token;
+    string what;
     resume_s word;
     resumes.delete();
-    fd = $fopen({vec_dir, "/", name, ".vec"}, "r");
-    if (fd == 0) begin
-      $fatal(1, "FAIL: cannot open %s/%s.vec", vec_dir, name);
-    end
+    fd = open_vectors(name);
     while ($fscanf(
         fd, "%s", token
     ) == 1) begin
       if (token != "resume") begin
         $fatal(1, "FAIL: bad RESUME line starting with %s", token);
       end
+      what = $sformatf("RESUME %0d of %s", resumes.size(), name);
       word.slot_sym.delete();
       word.slot_rel.delete();
-      word.synd.delete();
-      word.data.delete();
       word.sent = 1'b0;
       word.verdict_taken = 1'b0;
       word.outcome_seen = 1'b0;
       word.data_seen = 0;
-      if ($fscanf(
-              fd,
-              "%s %d %d %d %d %d %h %d %d %d %d %d",
-              word.name,
-              word.tag,
-              word.n,
-              word.ext,
-              word.check,
-              word.first_root,
-              word.held,
-              word.thresh,
-              word.abort,
-              word.policy,
-              word.park,
-              word.ctx
-          ) != 12) begin
-        $fatal(1, "FAIL: bad RESUME line %0d in %s", resumes.size(), name);
-      end
-      for (int t = 0; t < word.n; t++) begin
+      read_job(fd, what, word.job);
+      for (int t = 0; t < word.job.n; t++) begin
         if ($fscanf(fd, "%h %h", value, rel_value) != 2) begin
-          $fatal(1, "FAIL: short slot in RESUME %0d of %s", resumes.size(), name);
+          $fatal(1, "FAIL: short slot in %s", what);
         end
         word.slot_sym.push_back(value);
         word.slot_rel.push_back(rel_value);
       end
-      if ($fscanf(fd, "%s", token) != 1 || token != "synd") begin
-        $fatal(1, "FAIL: no syndromes in RESUME %0d of %s", resumes.size(), name);
+      read_keyword(fd, "synd", what);
+      read_bytes(fd, word.job.check, {"syndrome list in ", what}, word.job.synd);
+      read_keyword(fd, "record", what);
+      if ($fscanf(fd, "%d %d", word.count, word.ext_erased) != 2) begin
+        $fatal(1, "FAIL: bad record line in %s", what);
       end
-      for (int j = 0; j < word.check; j++) begin
-        if ($fscanf(fd, "%h", value) != 1) begin
-          $fatal(1, "FAIL: short syndrome list in RESUME %0d of %s", resumes.size(), name);
-        end
-        word.synd.push_back(value);
-      end
-      word.locator.delete();
-      if ($fscanf(fd, "%s", token) != 1 || token != "record" ||
-          $fscanf(fd, "%d %d", word.count, word.ext_erased) != 2) begin
-        $fatal(1, "FAIL: bad record line in RESUME %0d of %s", resumes.size(), name);
-      end
-      for (int i = 0; i <= int'(CHK_MAX); i++) begin
-        if ($fscanf(fd, "%h", value) != 1) begin
-          $fatal(1, "FAIL: short locator in RESUME %0d of %s", resumes.size(), name);
-        end
-        word.locator.push_back(value);
-      end
-      if ($fscanf(fd, "%s", token) != 1 || token != "expect" || $fscanf(
-              fd, "%h %d %d %d", word.result, word.errors, word.erasures, count
-          ) != 4) begin
-        $fatal(1, "FAIL: bad expect line in RESUME %0d of %s", resumes.size(), name);
-      end
-      for (int i = 0; i < count; i++) begin
-        void'($fscanf(fd, "%h", value));
-        word.data.push_back(value);
-      end
+      read_bytes(fd, int'(CHK_MAX) + 1, {"locator in ", what}, word.locator);
+      read_keyword(fd, "expect", what);
+      read_outcome(fd, what, word.job);
       resumes.push_back(word);
     end
     $fclose(fd);
@@ -447,31 +428,21 @@ module tb_hdd;
   endtask
 
   // Build a job header from the fields that DECODE and RESUME records share
-  function automatic job_hdr_t job_hdr(op_e op, tag_t tag, len_t n, logic ext, chk_t check,
-                                       sym_t first_root, chk_mask_t punct, policy_e policy,
-                                       rel_t thresh, logic park, ctx_t ctx);
+  function automatic job_hdr_t job_hdr(op_e op, job_s job);
     job_hdr_t hdr;
     hdr = '0;
-    hdr.tag = tag;
+    hdr.tag = tag_t'(job.tag);
     hdr.op = op;
-    hdr.profile.n = n;
-    hdr.profile.ext = ext;
-    hdr.profile.check = check;
-    hdr.profile.first_root = first_root;
-    hdr.profile.punct = punct;
-    hdr.profile.policy = policy;
-    hdr.profile.erase_thresh = thresh;
-    hdr.park = park;
-    hdr.ctx = ctx;
+    hdr.profile.n = len_t'(job.n);
+    hdr.profile.ext = job.ext[0];
+    hdr.profile.check = chk_t'(job.check);
+    hdr.profile.first_root = sym_t'(job.first_root);
+    hdr.profile.punct = job.held;
+    hdr.profile.policy = policy_e'(job.policy);
+    hdr.profile.erase_thresh = rel_t'(job.thresh);
+    hdr.park = job.park[0];
+    hdr.ctx = ctx_t'(job.ctx);
     return hdr;
-  endfunction
-
-  function automatic job_hdr_t make_hdr(int index);
-    return job_hdr(OP_DECODE, tag_t'(words[index].tag), len_t'(words[index].n),
-                   words[index].ext[0], chk_t'(words[index].check),
-                   sym_t'(words[index].first_root), words[index].punct,
-                   policy_e'(words[index].policy), rel_t'(words[index].thresh),
-                   words[index].park[0], ctx_t'(words[index].ctx));
   endfunction
 
   function automatic in_beat_t make_beat(int index, int beat);
@@ -490,8 +461,8 @@ module tb_hdd;
         if (first_hdr_cycle < 0) begin
           first_hdr_cycle = cycle;
         end
-        if (words[send_index].abort == 1) begin
-          abort_tags[words[send_index].tag] <= 1'b1;
+        if (words[send_index].job.abort == 1) begin
+          abort_tags[words[send_index].job.tag] <= 1'b1;
         end
         beat_index = 0;
       end else begin
@@ -515,7 +486,7 @@ module tb_hdd;
     end else begin
       in_valid <= 1'b1;
       in_beat <= (beat_index < 0) ? in_hdr_beat(
-          make_hdr(send_index)
+          job_hdr(OP_DECODE, words[send_index].job)
       ) : make_beat(
           send_index, beat_index
       );
@@ -547,13 +518,13 @@ module tb_hdd;
     park_offered = in_valid && in_beat.is_hdr && beat_hdr(in_beat.payload).park;
     if (alloc_valid && park_offered) begin
       fail($sformatf("%s (word %0d): stream slot requested for a word with PARK",
-                     words[send_index].name, send_index));
+                     words[send_index].job.name, send_index));
     end
     if (alloc_valid && alloc_ready) begin
       open_slot(int'(alloc_slot));
     end
     if (park_offered && in_ready) begin
-      open_slot(SLOT_COUNT + words[send_index].ctx);
+      open_slot(SLOT_COUNT + words[send_index].job.ctx);
       park_headers++;
       if (!alloc_ready) begin
         park_headers_unoffered++;
@@ -576,7 +547,7 @@ module tb_hdd;
                      8'(wr.rel) != words[index].full_rel[pos]) begin
           fail($sformatf(
                "write of %s position %0d is %02x/%0d, expected %02x/%0d",
-               words[index].name,
+               words[index].job.name,
                pos,
                wr.sym,
                wr.rel,
@@ -584,7 +555,7 @@ module tb_hdd;
                words[index].full_rel[pos]
                ));
         end
-        if (wr.last != (pos == words[index].n - 1)) begin
+        if (wr.last != (pos == words[index].job.n - 1)) begin
           fail($sformatf("last flag wrong at position %0d", pos));
         end
         if (wr.partial || wr.row_last != (wr.last || pos % 8 == 7)) begin
@@ -702,7 +673,7 @@ module tb_hdd;
   // Words that leave on the soft stream skip the output stream, unless an abort at the header
   // completes them in the hard path
   function automatic bit leaves_soft(int index);
-    return words[index].handed && words[index].abort != 1;
+    return words[index].handed && words[index].job.abort != 1;
   endfunction
 
   function automatic void skip_soft_outputs();
@@ -728,26 +699,28 @@ module tb_hdd;
         int index;
         index = soft_index;
         slot  = int'(soft_req.slot);
-        if (int'(soft_req.hdr.tag) != words[index].tag ||
-            int'(soft_req.hdr.profile.n) != words[index].n ||
-            int'(soft_req.hdr.profile.check) != words[index].check ||
-            int'(soft_req.hdr.profile.policy) != words[index].policy ||
-            int'(soft_req.hdr.park) != words[index].park ||
+        if (int'(soft_req.hdr.tag) != words[index].job.tag ||
+            int'(soft_req.hdr.profile.n) != words[index].job.n ||
+            int'(soft_req.hdr.profile.check) != words[index].job.check ||
+            int'(soft_req.hdr.profile.policy) != words[index].job.policy ||
+            int'(soft_req.hdr.park) != words[index].job.park ||
             soft_req.hdr.op != OP_DECODE) begin
-          fail($sformatf("%s (word %0d): soft request header differs", words[index].name, index));
+          fail($sformatf("%s (word %0d): soft request header differs", words[index].job.name,
+                         index));
         end
         if (slot >= STORE_SLOTS || !slot_used[slot] || !slot_done[slot] || slot_word[slot] != index) begin
-          fail($sformatf("%s (word %0d): soft request names slot %0d", words[index].name, index, slot));
+          fail($sformatf("%s (word %0d): soft request names slot %0d", words[index].job.name,
+                         index, slot));
         end
-        for (int j = 0; j < words[index].check; j++) begin
-          if (soft_req.synd[j] != words[index].synd[j]) begin
+        for (int j = 0; j < words[index].job.check; j++) begin
+          if (soft_req.synd[j] != words[index].job.synd[j]) begin
             fail($sformatf(
                  "%s (word %0d): S_%0d is %02x, expected %02x",
-                 words[index].name,
+                 words[index].job.name,
                  index,
                  j,
                  soft_req.synd[j],
-                 words[index].synd[j]
+                 words[index].job.synd[j]
                  ));
           end
         end
@@ -788,6 +761,53 @@ module tb_hdd;
     return want;
   endfunction
 
+  // Data beat of a job, which must not come after an abort at the header
+  function automatic int check_data_beat(job_s job, string label, int first);
+    if (job.abort == 1 || first >= job.data.size()) begin
+      fail($sformatf(
+           "%s: data beat %0d beyond %0d", label, first, (job.abort == 1) ? 0 : job.data.size()));
+    end
+    return check_row(job.name, job.data, first);
+  endfunction
+
+  // Outcome beat of a job after data_count data symbols
+  function automatic void check_outcome(job_s job, string label, int data_count);
+    outcome_t outcome;
+    bit aborted;
+    int result;
+    int errors;
+    int erasures;
+    outcome = outcome_t'(out_beat.payload);
+
+    // An abort wins unless it came after every data beat had left
+    aborted = job.abort == 1 || (job.abort == 2 && (data_count < job.data.size() ||
+                                                    outcome.result == RES_ABORTED));
+    result   = aborted ? int'(RES_ABORTED) : job.result;
+    errors   = aborted ? 0 : job.errors;
+    erasures = aborted ? 0 : job.erasures;
+    if (int'(outcome.result) != result || int'(outcome.errors) != errors ||
+        int'(outcome.erasures) != erasures) begin
+      fail($sformatf(
+           "%s, n %0d, d-1 %0d: outcome %02x errors %0d erasures %0d, expected %02x %0d %0d",
+           label,
+           job.n,
+           job.check,
+           outcome.result,
+           outcome.errors,
+           outcome.erasures,
+           result,
+           errors,
+           erasures
+           ));
+    end
+    if (outcome.detail != '0 || outcome.soft_path || outcome.parked || outcome.gd != '0) begin
+      fail($sformatf("%s: outcome has soft-path fields set", label));
+    end
+    if (job.abort == 0 && data_count != job.data.size()) begin
+      fail($sformatf("%s: %0d data beats, expected %0d", label, data_count, job.data.size()));
+    end
+  endfunction
+
   // Output checker
   task automatic check_output();
     skip_soft_outputs();
@@ -797,72 +817,24 @@ module tb_hdd;
       if (expect_index >= words.size()) begin
         fail("output beat with no word expected");
       end else begin
-        if (int'(out_beat.tag) != words[expect_index].tag) begin
-          fail($sformatf("tag %0d, expected %0d", out_beat.tag, words[expect_index].tag));
+        job_s  job;
+        string label;
+        job   = words[expect_index].job;
+        label = $sformatf("%s (word %0d)", job.name, expect_index);
+        if (int'(out_beat.tag) != job.tag) begin
+          fail($sformatf("tag %0d, expected %0d", out_beat.tag, job.tag));
         end
         if (out_beat.is_outcome && out_beat.count != '0) begin
           fail($sformatf("word %0d: outcome beat with a count of %0d", expect_index, out_beat.count));
         end
         if (!out_beat.is_outcome) begin
-          if (words[expect_index].abort == 1 || data_seen >= words[expect_index].data.size()) begin
-            fail($sformatf(
-                 "%s (word %0d): data beat %0d beyond %0d",
-                 words[expect_index].name,
-                 expect_index,
-                 data_seen,
-                 (words[expect_index].abort == 1) ? 0 : words[expect_index].data.size()
-                 ));
+          if (job.abort == 2 && data_seen == 0) begin
+            abort_tags[job.tag] <= 1'b1;
           end
-          if (words[expect_index].abort == 2 && data_seen == 0) begin
-            abort_tags[words[expect_index].tag] <= 1'b1;
-          end
-          data_seen += check_row(words[expect_index].name, words[expect_index].data, data_seen);
+          data_seen += check_data_beat(job, label, data_seen);
         end else begin
-          outcome_t outcome;
-          int result;
-          int errors;
-          int erasures;
-          outcome  = outcome_t'(out_beat.payload);
-          result   = words[expect_index].result;
-          errors   = words[expect_index].errors;
-          erasures = words[expect_index].erasures;
-
-          // An abort wins unless it came after every data beat had left
-          if (words[expect_index].abort == 1 || (words[expect_index].abort == 2 && (data_seen < words[expect_index].data.size() ||
-                                                      outcome.result == RES_ABORTED))) begin
-            result   = int'(RES_ABORTED);
-            errors   = 0;
-            erasures = 0;
-          end
-          if (int'(outcome.result) != result || int'(outcome.errors) != errors ||
-              int'(outcome.erasures) != erasures) begin
-            fail($sformatf(
-                 "%s (word %0d, n %0d, d-1 %0d): outcome %02x errors %0d erasures %0d, expected %02x %0d %0d",
-                 words[expect_index].name,
-                 expect_index,
-                 words[expect_index].n,
-                 words[expect_index].check,
-                 outcome.result,
-                 outcome.errors,
-                 outcome.erasures,
-                 result,
-                 errors,
-                 erasures
-                 ));
-          end
-          if (outcome.detail != '0 || outcome.soft_path || outcome.parked || outcome.gd != '0) begin
-            fail("outcome has soft-path fields set");
-          end
-          if (words[expect_index].abort == 0 && data_seen != words[expect_index].data.size()) begin
-            fail($sformatf(
-                 "%s (word %0d): %0d data beats, expected %0d",
-                 words[expect_index].name,
-                 expect_index,
-                 data_seen,
-                 words[expect_index].data.size()
-                 ));
-          end
-          abort_tags[words[expect_index].tag] <= 1'b0;
+          check_outcome(job, label, data_seen);
+          abort_tags[job.tag] <= 1'b0;
           data_seen = 0;
           expect_index++;
           checked_words++;
@@ -876,7 +848,7 @@ module tb_hdd;
   // Pending RESUME of a tag, -1 when none
   function automatic int resume_of_tag(int tag);
     for (int i = 0; i < resume_send; i++) begin
-      if (resumes[i].tag == tag && !resume_finished_at(i)) begin
+      if (resumes[i].job.tag == tag && !resume_finished_at(i)) begin
         return i;
       end
     end
@@ -884,19 +856,12 @@ module tb_hdd;
   endfunction
 
   function automatic bit resume_outputs(int index);
-    return resumes[index].result == int'(RES_OK) || resumes[index].result == int'(RES_CORRECTED);
+    return resumes[index].job.result == int'(RES_OK) ||
+        resumes[index].job.result == int'(RES_CORRECTED);
   endfunction
 
   function automatic bit resume_finished_at(int index);
     return resumes[index].verdict_taken && (resumes[index].outcome_seen || !resume_outputs(index));
-  endfunction
-
-  function automatic job_hdr_t hard_hdr(int index);
-    return job_hdr(OP_RESUME, tag_t'(resumes[index].tag), len_t'(resumes[index].n),
-                   resumes[index].ext[0], chk_t'(resumes[index].check),
-                   sym_t'(resumes[index].first_root), resumes[index].held,
-                   policy_e'(resumes[index].policy), rel_t'(resumes[index].thresh),
-                   resumes[index].park[0], ctx_t'(resumes[index].ctx));
   endfunction
 
   // Load the context slot and offer the record, one pending RESUME a tag
@@ -914,8 +879,8 @@ module tb_hdd;
     if (!resume_mode || running == 0 || resume_send >= resumes.size() || chance(gap_pct)) begin
       return;
     end
-    if (resume_of_tag(resumes[resume_send].tag) >= 0 ||
-        slot_release[SLOT_COUNT+resumes[resume_send].ctx]) begin
+    if (resume_of_tag(resumes[resume_send].job.tag) >= 0 ||
+        slot_release[SLOT_COUNT+resumes[resume_send].job.ctx]) begin
       return;
     end
     begin
@@ -923,28 +888,28 @@ module tb_hdd;
       resume_hard_t request;
       resume_s word;
       word = resumes[resume_send];
-      slot = SLOT_COUNT + word.ctx;
+      slot = SLOT_COUNT + word.job.ctx;
       if (slot_used[slot]) begin
-        fail($sformatf("%s: context slot %0d still held", word.name, slot));
+        fail($sformatf("%s: context slot %0d still held", word.job.name, slot));
       end
       slot_used[slot] = 1'b1;
       slot_done[slot] = 1'b1;
       slot_word[slot] = -1;
       for (int t = 0; t < int'(N_MAX); t++) begin
-        slot_sym[slot][t] = (t < word.n) ? word.slot_sym[t] : 8'($urandom);
-        slot_rel[slot][t] = (t < word.n) ? word.slot_rel[t] : 8'($urandom % 16);
+        slot_sym[slot][t] = (t < word.job.n) ? word.slot_sym[t] : 8'($urandom);
+        slot_rel[slot][t] = (t < word.job.n) ? word.slot_rel[t] : 8'($urandom % 16);
       end
       request = '0;
-      request.hdr = hard_hdr(resume_send);
+      request.hdr = job_hdr(OP_RESUME, word.job);
       request.slot = ws_slot_t'(slot);
-      request.held = word.held;
+      request.held = word.job.held;
       for (int j = 0; j < int'(CHK_MAX); j++) begin
-        request.synd[j] = (j < word.check) ? word.synd[j] : 8'($urandom);
+        request.synd[j] = (j < word.job.check) ? word.job.synd[j] : 8'($urandom);
       end
       hard_valid <= 1'b1;
       hard_req   <= request;
-      if (word.abort == 1) begin
-        abort_tags[word.tag] <= 1'b1;
+      if (word.job.abort == 1) begin
+        abort_tags[word.job.tag] <= 1'b1;
       end
     end
   endtask
@@ -965,27 +930,30 @@ module tb_hdd;
       return;
     end
     zero = 1'b1;
-    foreach (resumes[index].synd[j]) begin
-      zero = zero && (resumes[index].synd[j] == 0);
+    foreach (resumes[index].job.synd[j]) begin
+      zero = zero && (resumes[index].job.synd[j] == 0);
     end
-    if (int'(got.erasures) != resumes[index].count || got.too_many != (resumes[index].count > resumes[index].check) ||
+    if (int'(got.erasures) != resumes[index].count ||
+        got.too_many != (resumes[index].count > resumes[index].job.check) ||
         int'(got.ext_erased) != resumes[index].ext_erased || got.zero != zero || got.in_err ||
-        int'(got.slot) != SLOT_COUNT + resumes[index].ctx || got.hdr != hard_hdr(index)) begin
+        int'(got.slot) != SLOT_COUNT + resumes[index].job.ctx ||
+        got.hdr != job_hdr(OP_RESUME, resumes[index].job)) begin
       fail($sformatf("%s: record erasures %0d too_many %0d ext %0d zero %0d, expected %0d %0d %0d %0d",
-                     resumes[index].name, got.erasures, got.too_many, got.ext_erased, got.zero,
-                     resumes[index].count, resumes[index].count > resumes[index].check,
+                     resumes[index].job.name, got.erasures, got.too_many, got.ext_erased, got.zero,
+                     resumes[index].count, resumes[index].count > resumes[index].job.check,
                      resumes[index].ext_erased, zero));
     end
     for (int j = 0; j < int'(CHK_MAX); j++) begin
-      if (got.synd[j] != ((j < resumes[index].check) ? resumes[index].synd[j] : 8'h00)) begin
-        fail($sformatf("%s: record S_%0d is %02x", resumes[index].name, j, got.synd[j]));
+      if (got.synd[j] != ((j < resumes[index].job.check) ? resumes[index].job.synd[j] : 8'h00))
+      begin
+        fail($sformatf("%s: record S_%0d is %02x", resumes[index].job.name, j, got.synd[j]));
       end
     end
-    if (resumes[index].count <= resumes[index].check) begin
+    if (resumes[index].count <= resumes[index].job.check) begin
       for (int i = 0; i <= int'(CHK_MAX); i++) begin
         if (got.eras_loc[i] != resumes[index].locator[i]) begin
           fail($sformatf("%s: erasure locator coefficient %0d is %02x, expected %02x",
-                         resumes[index].name, i, got.eras_loc[i], resumes[index].locator[i]));
+                         resumes[index].job.name, i, got.eras_loc[i], resumes[index].locator[i]));
         end
       end
     end
@@ -999,7 +967,7 @@ module tb_hdd;
     if (rst_n && resume_mode && rd_pct == 100 && u_hdd.res_rec_valid && !res_rec_valid_r) begin
       int index;
       index = resume_of_tag(int'(u_hdd.res_rec.hdr.tag));
-      if (index >= 0 && resumes[index].n >= 248 &&
+      if (index >= 0 && resumes[index].job.n >= 248 &&
           cycle - resumes[index].sent_cycle > record_cycles_max) begin
         record_cycles_max = cycle - resumes[index].sent_cycle;
       end
@@ -1010,6 +978,7 @@ module tb_hdd;
   // Data and outcome beats of a RESUME that the hard path decides
   task automatic check_resume_beat();
     int index;
+    string label;
     index = resume_of_tag(int'(out_beat.tag));
     if (index < 0) begin
       fail($sformatf("output beat of tag %0d with no RESUME pending", out_beat.tag));
@@ -1017,44 +986,17 @@ module tb_hdd;
     end
     if (!resume_outputs(index) || resumes[index].outcome_seen) begin
       fail($sformatf("%s: output beat from a RESUME whose hard decision fails (result %02x)",
-                     resumes[index].name, resumes[index].result));
+                     resumes[index].job.name, resumes[index].job.result));
       return;
     end
+    label = $sformatf("%s (RESUME %0d)", resumes[index].job.name, index);
     if (!out_beat.is_outcome) begin
-      if (resumes[index].abort == 1 || resumes[index].data_seen >= resumes[index].data.size()) begin
-        fail($sformatf("%s: data beat %0d beyond the word", resumes[index].name, resumes[index].data_seen));
-      end
-      resumes[index].data_seen += check_row(resumes[index].name, resumes[index].data,
-                                            resumes[index].data_seen);
+      resumes[index].data_seen += check_data_beat(resumes[index].job, label,
+                                                  resumes[index].data_seen);
     end else begin
-      outcome_t outcome;
-      int result;
-      int errors;
-      int erasures;
-      outcome  = outcome_t'(out_beat.payload);
-      result   = resumes[index].result;
-      errors   = resumes[index].errors;
-      erasures = resumes[index].erasures;
-      if (resumes[index].abort == 1) begin
-        result   = int'(RES_ABORTED);
-        errors   = 0;
-        erasures = 0;
-      end
-      if (int'(outcome.result) != result || int'(outcome.errors) != errors ||
-          int'(outcome.erasures) != erasures) begin
-        fail($sformatf("%s (RESUME %0d, n %0d, d-1 %0d): outcome %02x errors %0d erasures %0d, expected %02x %0d %0d",
-                       resumes[index].name, index, resumes[index].n, resumes[index].check,
-                       outcome.result, outcome.errors, outcome.erasures, result, errors, erasures));
-      end
-      if (outcome.detail != '0 || outcome.soft_path || outcome.parked || outcome.gd != '0) begin
-        fail($sformatf("%s: outcome has soft-path fields set", resumes[index].name));
-      end
-      if (resumes[index].abort == 0 && resumes[index].data_seen != resumes[index].data.size()) begin
-        fail($sformatf("%s: %0d data beats, expected %0d", resumes[index].name,
-                       resumes[index].data_seen, resumes[index].data.size()));
-      end
+      check_outcome(resumes[index].job, label, resumes[index].data_seen);
       resumes[index].outcome_seen = 1'b1;
-      abort_tags[resumes[index].tag] <= 1'b0;
+      abort_tags[resumes[index].job.tag] <= 1'b0;
       checked_resumes++;
       if (resume_finished_at(index)) begin
         resume_finished++;
@@ -1076,19 +1018,19 @@ module tb_hdd;
       end
       if (!resume_mode || index < 0) begin
         fail($sformatf("verdict for tag %0d with no RESUME waiting for one", tag));
-      end else if (resumes[index].tag != tag) begin
-        fail($sformatf("verdict for tag %0d, expected %s on tag %0d first", tag, resumes[index].name,
-                       resumes[index].tag));
+      end else if (resumes[index].job.tag != tag) begin
+        fail($sformatf("verdict for tag %0d, expected %s on tag %0d first", tag,
+                       resumes[index].job.name, resumes[index].job.tag));
       end else begin
         ws_slot_t slot;
-        slot = ws_slot_t'(SLOT_COUNT + resumes[index].ctx);
+        slot = ws_slot_t'(SLOT_COUNT + resumes[index].job.ctx);
         if (verdict.ok != resume_outputs(index)) begin
-          fail($sformatf("%s: verdict ok %0d, expected %0d (result %02x)", resumes[index].name,
-                         verdict.ok, resume_outputs(index), resumes[index].result));
+          fail($sformatf("%s: verdict ok %0d, expected %0d (result %02x)", resumes[index].job.name,
+                         verdict.ok, resume_outputs(index), resumes[index].job.result));
         end
         if (!verdict.ok) begin
           if (!slot_used[slot]) begin
-            fail($sformatf("%s: failed RESUME freed its slot", resumes[index].name));
+            fail($sformatf("%s: failed RESUME freed its slot", resumes[index].job.name));
           end
           slot_release[slot] = 1'b1;
           abort_tags[tag] <= 1'b0;
@@ -1190,11 +1132,8 @@ module tb_hdd;
     rst_n = 1'b1;
   endtask
 
-  // Send a whole set and wait for every outcome
-  task automatic run_set(string name, int stop_after);
-    int start;
-    int progress;
-    load_set(name);
+  // Clear the stream counters and let the drivers start
+  task automatic start_set();
     send_index = 0;
     beat_index = -1;
     expect_index = 0;
@@ -1203,9 +1142,34 @@ module tb_hdd;
     first_hdr_cycle = -1;
     last_beat_cycle = -1;
     stall_cycles = 0;
+    running = 1;
+  endtask
+
+  // Stop the drivers, let the pair drain and check that nothing is left
+  task automatic finish_set();
+    running = 0;
+    repeat (40) @(negedge clk);
+    if (syn_busy || hdd_busy) begin
+      fail("busy after the last outcome");
+    end
+    if (verdict_valid) begin
+      fail("a verdict is left after the set");
+    end
+    for (int s = 0; s < STORE_SLOTS; s++) begin
+      if (slot_used[s]) begin
+        fail($sformatf("slot %0d still held after the set", s));
+      end
+    end
+  endtask
+
+  // Send a whole set and wait for every outcome
+  task automatic run_set(string name, int stop_after);
+    int start;
+    int progress;
+    load_set(name);
+    start_set();
     start = cycle;
     progress = cycle;
-    running = 1;
     while (expect_index < words.size() || soft_index < words.size()) begin
       int seen_before;
       seen_before = expect_index + soft_index;
@@ -1224,16 +1188,7 @@ module tb_hdd;
         return;
       end
     end
-    running = 0;
-    repeat (40) @(negedge clk);
-    if (syn_busy || hdd_busy) begin
-      fail("busy after the last outcome");
-    end
-    for (int s = 0; s < STORE_SLOTS; s++) begin
-      if (slot_used[s]) begin
-        fail($sformatf("slot %0d still held after the set", s));
-      end
-    end
+    finish_set();
     $display("tb_hdd: [%s] %0d words out in %0d cycles", name, words.size(), cycle - start);
   endtask
 
@@ -1248,17 +1203,9 @@ module tb_hdd;
     resume_send = 0;
     resume_finished = 0;
     hard_before = resume_hard_done;
-    send_index = 0;
-    beat_index = -1;
-    expect_index = 0;
-    soft_index = 0;
-    data_seen = 0;
-    first_hdr_cycle = -1;
-    last_beat_cycle = -1;
-    stall_cycles = 0;
+    start_set();
     start = cycle;
     progress = cycle;
-    running = 1;
     while (expect_index < words.size() || soft_index < words.size() ||
            resume_finished < resumes.size()) begin
       int seen_before;
@@ -1272,19 +1219,7 @@ module tb_hdd;
                name, WATCHDOG_CYCLES, expect_index, words.size(), resume_finished, resumes.size());
       end
     end
-    running = 0;
-    repeat (40) @(negedge clk);
-    if (syn_busy || hdd_busy) begin
-      fail("busy after the last outcome");
-    end
-    if (verdict_valid) begin
-      fail("a verdict is left after the set");
-    end
-    for (int s = 0; s < STORE_SLOTS; s++) begin
-      if (slot_used[s]) begin
-        fail($sformatf("slot %0d still held after the set", s));
-      end
-    end
+    finish_set();
     resume_mode = 1'b0;
     $display("tb_hdd: [%s] %0d RESUME records (%0d decided hard) beside %0d DECODE words in %0d cycles",
              name, resumes.size(), resume_hard_done - hard_before, words.size(), cycle - start);
@@ -1317,11 +1252,11 @@ module tb_hdd;
       int n;
       int check;
       first = index;
-      while (index < words.size() && words[index].name == words[first].name) begin
+      while (index < words.size() && words[index].job.name == words[first].job.name) begin
         index++;
       end
-      n = words[first].n;
-      check = words[first].check;
+      n = words[first].job.n;
+      check = words[first].job.check;
       period_x100 = 100 * (words[first+SWEEP_LAST].hdr_cycle - words[first+SWEEP_FIRST].hdr_cycle) /
           (SWEEP_LAST - SWEEP_FIRST);
       $display("tb_hdd: [sweep] n %3d d-1 %2d: %0d.%02d cycles per word, input needs %0d", n,
