@@ -13,6 +13,7 @@ import reedsolo
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import gmd_algo as algo  # noqa: E402
+from reference import extended_decode, reedsolo_decode  # noqa: E402
 
 GF = galois.GF(2**8, irreducible_poly=algo.PRIM, primitive_element=2)
 reedsolo.init_tables(prim=algo.PRIM, generator=2, c_exp=8)
@@ -53,51 +54,6 @@ def reference_syndromes(code, word):
     if code.ext:
         values[-1] ^= word[255]
     return values
-
-
-def reedsolo_decode(word, check, first_root, erased):
-    """reedsolo errors-and-erasures result within 2e+s <= d-1, else None."""
-    try:
-        data, parity, _ = reedsolo.rs_correct_msg(bytearray(word), check, fcr=first_root, erase_pos=sorted(erased))
-    except reedsolo.ReedSolomonError:
-        return None
-    corrected = list(data) + list(parity)
-    errors = sum(1 for t in range(len(word)) if corrected[t] != word[t] and t not in erased)
-    if 2 * errors + len(erased) > check:
-        return None
-    return corrected
-
-
-def extended_decode(code, word, erased):
-    """Bounded-distance result for n = 256 through reedsolo on the cyclic part, None when none exists.
-
-    A codeword whose extension differs from the received one, or lies in an erased place, is a
-    cyclic codeword with d-2 roots within reach. One whose extension agrees is found in the coset
-    of the code with d-1 roots that a scaled generator g0 of the d-2 roots picks out.
-    """
-    check = code.check
-    last_root = reedsolo.gf_pow(2, (code.first_root + check - 1) % 255)
-    cyclic_erased = {t for t in erased if t != 255}
-    found = []
-    cyclic = reedsolo_decode(word[:255], check - 1, code.first_root, cyclic_erased)
-    if cyclic is not None:
-        found.append(cyclic + [gf_eval(cyclic, last_root)])
-    if 255 not in erased:
-        generator = list(reedsolo.rs_generator_poly(check - 1, fcr=code.first_root))
-        offset = [0] * (255 - len(generator)) + generator
-        scale = reedsolo.gf_div(word[255], gf_eval(offset, last_root)) if word[255] else 0
-        offset = [reedsolo.gf_mul(scale, value) for value in offset]
-        shifted = reedsolo_decode([a ^ b for a, b in zip(word[:255], offset)], check, code.first_root, cyclic_erased)
-        if shifted is not None:
-            found.append([a ^ b for a, b in zip(shifted, offset)] + [word[255]])
-    within = []
-    for corrected in found:
-        errors = sum(1 for t in range(256) if corrected[t] != word[t] and t not in erased)
-        if 2 * errors + len(erased) <= check and corrected not in within:
-            within.append(corrected)
-    if len(within) > 1:
-        raise AssertionError("two codewords within reach of one attempt")
-    return within[0] if within else None
 
 
 # ---------------------------------------------------------------- random words
