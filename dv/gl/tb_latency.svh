@@ -23,3 +23,11 @@ endfunction
 function automatic void latency_check_io(longint unsigned target);
   gate_level_unsupported("lat_check_io");
 endfunction
+
+function automatic void latency_posted();
+  gate_level_unsupported("lat_posted");
+endfunction
+
+function automatic void latency_check_posted(longint unsigned target);
+  gate_level_unsupported("lat_check_posted");
+endfunction
