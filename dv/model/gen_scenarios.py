@@ -400,6 +400,10 @@ def run_step(scenario, step, state):
                      step.get("ctx_expired", False))
     elif kind == "abort":
         sc.abort(step["queue"], step.get("after_seq"), step.get("after_cycles"), step.get("must_abort", []))
+    elif kind == "attempts":
+        sc.check_attempts()
+        if sc.attempt_counts["passes"] < step.get("min_passes", 1):
+            raise GenerationError(f"only {sc.attempt_counts['passes']} soft passes were checked against reedsolo")
     elif kind == "resume_rounds":
         resume_rounds(sc, step)
     elif kind == "resume_old_winner":
@@ -534,6 +538,10 @@ def write_case(case, out_dir, seed, records=False):
     if scenario.attempt_words:
         print(f"gen_scenarios: {case['name']}: the decision returns the word sent for {scenario.attempt_corrected} "
               f"of {scenario.attempt_words} words that one attempt corrects")
+    if scenario.attempt_counts["passes"]:
+        counts = scenario.attempt_counts
+        print(f"gen_scenarios: {case['name']}: {counts['attempts']} attempts of {counts['passes']} soft passes match "
+              f"reedsolo, {counts['decoded']} of them with a codeword")
     if scenario.resume_counts:
         print(f"gen_scenarios: {case['name']}: RESUME outcomes "
               + ", ".join(f"{key} {value}" for key, value in sorted(scenario.resume_counts.items())))

@@ -56,6 +56,7 @@ class Expected:
             word, rel, order = combined.word, combined.rel, combined.order
         self.kind = KIND_RESUME if desc.op == rec.OP_RESUME and combined is None else KIND_FIRST
         self.result = None
+        self.order = order
         self.base_cps = 0
         if self.kind == KIND_FIRST:
             if order is None:
@@ -72,6 +73,7 @@ class Expected:
                 self.word[position] = 0
                 self.rel[position] = 0
             if order is None:
+                self.order = algo.newton_order(self.code, self.rel)
                 self.result = algo.soft_pass(self.code, self.word, self.rel)
             else:
                 self.result = algo.soft_pass_ordered(self.code, self.word, self.rel, order)

@@ -165,6 +165,8 @@ class Scenario:
         self.attempt_words = 0
         self.attempt_corrected = 0
         self.resume_counts = {}
+        self.attempts_checked = set()
+        self.attempt_counts = {"passes": 0, "attempts": 0, "decoded": 0}
         self.emit("name", name)
 
     # Raw commands
@@ -371,9 +373,13 @@ class Scenario:
         elif (claim := self.claim_context(desc, queue_index)) is not None:
             job.status = self.status_for(desc, ring_index, claim[0], claim[1])
             job.needs_soft = False
+        elif desc.op == rec.OP_RESUME and fault in ("src_read", "rel_read"):
+            # A RESUME that cannot read its symbols runs no pass and frees its context
+            job.status = self.status_for(desc, ring_index, rec.RES_DATA_READ_ERR)
+            self.contexts.drop(desc.ctx)
         elif desc.op == rec.OP_RESUME:
             if fault:
-                raise GenerationError(f"{label}: faults on RESUME are not generated")
+                raise GenerationError(f"{label}: only read faults are generated on RESUME")
             before = self.contexts.contexts[desc.ctx].parked
 
             # The soft pass of a RESUME sees the positions still held back as the profile's puncture mask
@@ -527,6 +533,37 @@ class Scenario:
             raise GenerationError(f"{job.label}: a candidate of the soft pass has GD {low}, the case wants "
                                   f"{floor} or more")
         self.note(f"{job.label}: {len(candidates)} valid soft candidates, lowest GD {low}, floor {floor}")
+
+    def check_attempts(self):
+        """Hold every attempt of every soft pass so far against reedsolo with the same positions erased."""
+        for expected in self.link_passes:
+            if expected.result is None or expected.label in self.attempts_checked:
+                continue
+            if expected.profile.ext:
+                raise GenerationError(f"{expected.label}: reedsolo has no extended codes, so n = 256 cannot be "
+                                      f"checked attempt by attempt")
+            code = expected.code
+            word = expected.word
+            for candidate in expected.result.candidates:
+                erased = set(expected.order[code.n - candidate.erasures:]) if candidate.erasures else set()
+                reference = xcheck.reedsolo_decode(expected.profile, word, erased)
+                where = f"{expected.label}: {code.describe()} attempt m={candidate.m} ({candidate.erasures} erasures)"
+                self.attempt_counts["attempts"] += 1
+                if reference is None:
+                    if candidate.valid:
+                        raise GenerationError(f"{where}: the model has a candidate, reedsolo none")
+                    continue
+                self.attempt_counts["decoded"] += 1
+                if not candidate.valid:
+                    raise GenerationError(f"{where}: reedsolo decodes, the model says {candidate.reason}")
+                errors = {t: word[t] ^ reference[t] for t in range(code.n) if t not in erased and word[t] != reference[t]}
+                erased_values = {t: word[t] ^ reference[t] for t in erased}
+                if candidate.word != reference or candidate.errors != errors or candidate.erased_values != erased_values:
+                    raise GenerationError(f"{where}: error positions or values differ from reedsolo")
+            self.attempts_checked.add(expected.label)
+        self.attempt_counts["passes"] = len(self.attempts_checked)
+        self.note(f"{self.attempt_counts['attempts']} attempts of {len(self.attempts_checked)} soft passes match "
+                  f"reedsolo, {self.attempt_counts['decoded']} of them with a codeword")
 
     def count_resume(self, decided):
         """Count the RESUME outcomes by the path that decided them."""
