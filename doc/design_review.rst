@@ -131,7 +131,8 @@ is listed in ``dv/known_failing.txt``.
        per access, so a row loads in two accesses and stores in two. The
        shadow register set overlaps them with the steps, and a RESUME loads
        its first row while the tail row runs.
-     - the gmd unit test (8 rows in 49 cycles) and perf_resume
+     - the gmd unit test, whose 8 body rows end 49 cycles after the tail
+       row, and perf_resume (pass)
    * - 12
      - Two adjacent words fail hard, the second waits about 800 cycles for the
        engine, and its latency reaches 1,779 cycles.
@@ -271,7 +272,7 @@ specification and the algorithm model, and found these cases.
      - The queue refused the next word and bth_hdd's output stage waited.
        Since finding 16 the queue holds one entry for every word store slot
        and never refuses a word.
-     - top_ctx_claims and top_ctx_all_parked
+     - top_ctx_claims and top_ctx_all_parked (pass)
    * - J
      - A RESUME decided by a full pass over the combined word takes about as
        long as a first soft decision, far above the 300-cycle target for 8
@@ -283,7 +284,7 @@ specification and the algorithm model, and found these cases.
        and bth_sel scores the old candidates from saved head parts. bth_sel
        also writes a word-store row a beat, so the first 16-beat burst is
        ready about 20 cycles after the decision instead of 124.
-     - perf_resume (passes, 259 and 266 cycles against 300 since finding 16)
+     - perf_resume (passes, at most 264 cycles against 300)
    * - K
      - The body rows keep only their values after the whole script, so an
        old attempt with head roots that wins after a RESUME has lost its

@@ -380,6 +380,8 @@ class Scenario:
         elif desc.op == rec.OP_RESUME:
             if fault:
                 raise GenerationError(f"{label}: only read faults are generated on RESUME")
+            if queue.error_seq >= 0:
+                raise GenerationError(f"{label}: a RESUME behind a failed status write may drain before its claim")
             before = self.contexts.contexts[desc.ctx].parked
 
             # The soft pass of a RESUME sees the positions still held back as the profile's puncture mask
@@ -423,7 +425,11 @@ class Scenario:
                 job.writes_data = False
                 parked = None
             if desc.op == rec.OP_DECODE and desc.park:
-                self.contexts.finish(desc.ctx, parked, codeword)
+                if fault == "status_write" or queue.error_seq >= 0:
+                    # Its status write fails, or it drains behind one that did, so the context is freed
+                    self.contexts.drop(desc.ctx)
+                else:
+                    self.contexts.finish(desc.ctx, parked, codeword)
         if job.needs_soft and job.status.result in (rec.RES_OK, rec.RES_CORRECTED, rec.RES_CORRECTED_SOFT,
                                                     rec.RES_FAILED, rec.RES_FAILED_PARKED):
             self.soft_jobs += 1
