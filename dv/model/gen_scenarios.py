@@ -350,6 +350,8 @@ def run_step(scenario, step, state):
         queue_index = step["queue"]
         sc.apbw(rec.reg_qctrl(queue_index), 0, strb=0x1)
         sc.poll(rec.reg_qstatus(queue_index), rec.QSTATE_DISABLED | rec.QSTATUS_DRAINED, 0x7, 100000)
+    elif kind == "apb_idle":
+        sc.emit("apb_idle", f"{step['cycles']:x}")
     elif kind == "err_clear":
         sc.emit("err_clear")
     elif kind == "irq_enable":
@@ -357,6 +359,14 @@ def run_step(scenario, step, state):
     elif kind == "post":
         queue_index = step["queue"]
         queue = sc.queues[queue_index]
+        if step.get("each"):
+            # Write PROD once for every descriptor, so the writes land while earlier ones are fetched
+            specs = [spec for spec in step["jobs"] for _ in range(spec.get("count", 1))]
+            sc.note(f"queue {queue_index}: posting {len(specs)} descriptors with a PROD write each")
+            for spec in specs:
+                sc.new_job(queue_index, spec)
+                sc.doorbell(queue_index)
+            return
         jobs = expand_jobs(sc, queue_index, step["jobs"], step.get("shuffle", False))
         sc.note(f"queue {queue_index}: posting {len(jobs)} descriptors")
         if step.get("latency"):
