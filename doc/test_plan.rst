@@ -239,8 +239,19 @@ Normal operation
      - Policies 1 and 2 beside policy 0 and hard-corrected words, with soft
        passes for exactly the words the policies send there
    * - top_soft_attempts
-     - Every attempt's candidate against reedsolo's errors-and-erasures
-       decoder with the same positions erased
+     - Every attempt of every soft pass against reedsolo's
+       errors-and-erasures decoder with the same least reliable positions
+       erased: the same codeword or none, the same error positions and
+       values, and the same values at the erased positions. The words are
+       channel words at 4.5 and 5.0 dB, constructed tails and reliability
+       ties on RS(255,223), RS(255,224), RS(128,112), RS(40,32), a
+       punctured RS(64,48) and b = 112, and a RESUME in its own order. The
+       generator checks the model's passes and refuses to write the
+       scenario on a mismatch or with fewer than 30 passes, and the link
+       monitor holds the block's values at every checkpoint to the same
+       passes. n = 256 is left out, because reedsolo has no extended code.
+       The algorithm model's own test covers it against an extension built
+       on reedsolo.
    * - top_resume
      - DECODE with ``PARK`` then RESUME, result against a fresh decode of
        the combined word in the same order, parking again on a second
@@ -377,9 +388,6 @@ The last column names the finding of the design review that the test covers.
    * - top_abort_soft_engine
      - Abort in mid soft pass, another queue undisturbed
      - 3
-   * - top_abort_parked
-     - Abort with a parked context and with a RESUME in flight
-     - 3
    * - top_ctx_abort
      - Abort with contexts parked, which stay parked and resume after the
        restart, and abort 200 cycles after a RESUME is posted, while it is
@@ -404,9 +412,6 @@ The last column names the finding of the design review that the test covers.
        it, RESUMEs of the old contexts CTX_NOT_FREE, the contexts parked and
        resumed again
      - 6
-   * - top_abort_race
-     - Abort in the cycle a job completes
-     -
    * - top_abort_status_err
      - Abort written once a record's status write is sent and 300 cycles
        before its error response. The queue drains to DISABLED with
@@ -418,7 +423,10 @@ The last column names the finding of the design review that the test covers.
      - ``ENABLE`` cleared with jobs in flight, then set again
      -
    * - top_prod_during_fetch
-     - ``PROD`` written in every cycle of a fetch
+     - ``PROD`` written once for every descriptor with no APB idle cycles
+       while earlier descriptors of the queue are read, with slow and
+       stalled reads, on two queues, and again with the ring wrapping.
+       Every descriptor must run exactly once.
      -
    * - top_irq_w1c_race
      - W1C of ``DONE[q]`` swept one cycle per job across the cycle the
@@ -449,12 +457,31 @@ The last column names the finding of the design review that the test covers.
        complete together at least once. Every record and the order of each
        queue are checked.
      -
-   * - top_resume_expiry_race
-     - RESUME accepted in the cycle its context expires
-     - 4
-   * - top_resume_release_race
-     - ``CTX_RELEASE`` in the cycle of a RESUME, and during it
-     - 4
+   * - top_resume_read_err
+     - SLVERR, DECERR and EXOKAY on the ``SRC`` or ``REL`` read of RESUMEs
+       under policies 1 and 2, some with positions still held back after
+       them, beside hard and soft traffic on another queue. Each completes
+       DATA_READ_ERR with nothing written and frees its context, although
+       the combined word of the policy 1 RESUMEs is hard-correctable. A later
+       RESUME of such a context completes CTX_NOT_FREE, and a DECODE with
+       ``PARK`` takes it again.
+     -
+   * - top_ctx_status_err
+     - Write responses 200 cycles late. A DECODE with ``PARK`` that would
+       park gets SLVERR on its status write, and a second one drains behind
+       it. Both contexts end free. Then a DECODE with ``PARK`` of another
+       queue is rung as soon as the record of the job that holds its
+       context is in memory, and that record's write fails. The held claim
+       must get the context, park, and resume.
+     - 17
+   * - top_abort_held_claim
+     - Write responses 300 cycles late. A RESUME rung as soon as the
+       FAILED_PARKED record is in memory, and later a DECODE with ``PARK``
+       rung as soon as the record of the hard-corrected word that held the
+       context is in memory, are held, and their queue is aborted 100
+       cycles after the doorbell. Each held job completes ABORTED and its
+       context ends free, while another queue completes its ENCODEs.
+     - 17
    * - top_resume_no_stall
      - Queue 3 posts RESUMEs of four parked contexts back to back while the
        soft queue holds six words of queues 1 and 2 that fail hard and
@@ -497,6 +524,16 @@ The last column names the finding of the design review that the test covers.
      - 6
 
 The findings on budgets (7, 8, 11, 12 and 13) are covered by the perf tests.
+
+Three cases of the specification's table of requests that meet depend on
+one exact cycle that a scenario cannot place: a RESUME in the cycle its
+context expires, a RESUME in the cycle its context is released, and an
+abort in the cycle a job completes. The first two are placed by the directed
+steps of the ctx unit test. The third is counted by
+cov_abort_complete_same_cycle, which top_abort_fetched, top_abort_hdd,
+top_abort_soft_queue, top_abort_status_err and top_random_mix hit, and
+every outcome is checked against the two results that the specification
+allows.
 
 Hard-path cases of the second review
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -713,14 +750,16 @@ script prints the signals named like registers that hold no flop.
 
 ``SEED`` (1 unless you set it) seeds the words of the three runs and the X
 initialization of the simulation. Every seed writes the same folders, so
-run one seed after another. The ratio is 18.7% at seed 1, 19.4% at seed 2
-and 19.6% at seed 3. The policy 1 count stays at 225.4 to 225.5 toggles per
-symbol, and the soft-always count moves from 1,149.8 to 1,203.0 toggles per
-symbol with the channel words, nearly all of it in ``u_gmd``. Against policy
-2 on error-free words the ratio is 73.2% at every seed. The figures before
-the flop list (18.3% to 19.2% at seeds 1 to 3) took every signal with an
-``_r`` suffix, the registers of the assertions included, and missed the
-flops named otherwise, such as ports and ``_q`` stages.
+run one seed after another. On the current RTL the ratio is 18.0% at seed
+1 (216.8 against 1,205.6 toggles per symbol, 783.9 of them in ``u_gmd``),
+and 69.9% against policy 2 on error-free words. Seeds 2 and 3 have not been
+run on the current RTL. On the RTL before the RESUME changes they gave 19.4%
+and 19.6%, against 18.7% at seed 1, with the policy 1 count at 225.4 to
+225.5 toggles per symbol and the soft-always count moving from 1,149.8 to
+1,203.0 with the channel words. The figures before the flop list (18.3% to
+19.2% at seeds 1 to 3) took every signal with an ``_r`` suffix, the
+registers of the assertions included, and missed the flops named otherwise,
+such as ports and ``_q`` stages.
 
 Verilator 5.052 counts the toggles of a signal wider than 64 bits wrongly.
 Its counter runs the bit loop of every 32-bit word to the end of the signal,
@@ -825,10 +864,10 @@ passes.
 
 Every other top-level test was also run once on this netlist with ``make
 gl-smoke GL_TESTS=<test>``. 30 of the 68 pass, among them perf_hard at
-0.985 symbols per cycle, the same figure as on the RTL. top_short_codes
-misses its rate at 0.962 symbols per cycle, as on the RTL, and is listed in
-``dv/known_failing.txt``. 32
-tests of the soft path match every status record and buffer with the model
+0.985 symbols per cycle, the same figure as on the RTL of that time.
+top_short_codes missed its rate at 0.962 symbols per cycle, as it then did
+on the RTL. It passes on the current RTL and is no longer in
+``dv/known_failing.txt``. 32 tests of the soft path match every status record and buffer with the model
 but fail, because the check of the soft passes on the link needs the link
 monitor. perf_soft, perf_resume and the three race tests fail on their
 latency and race commands. No macro model reported a same-edge conflict in
@@ -1000,6 +1039,11 @@ best candidate fail it. The report adds up the hits of every ``cover
 property`` of one name in any testbench under ``dv`` and prints, for each
 point, its count and the testbench files that hit it. A ``cover property``
 whose name is not in the table also fails the target.
+
+Note that cov_reset_soft_pass is also hit by the power-on reset of every
+top-level test, because the random initial state can leave bth_gmd outside
+``ST_IDLE`` while ``i_rst_n`` is low. Its count therefore does not show that
+top_reset_soft_pass resets the block in mid pass.
 
 In CI the test stage runs ``make test COVERAGE=1``, so every test is built
 once, with coverage, and leaves its data behind. The coverage stage then
