@@ -174,6 +174,91 @@ flattening (439 s). Once they are built, `make gl` takes about 4 minutes.
 | Reset of the synthesized netlist from X, every input idle, in Icarus | every control output known within 8 cycles | known and at its reset value from the first reset edge, and for the 64 cycles after | `make gl` |
 | Synthesis of `bth_top` at 64 MHz, slow corner (1.08 V, 125 C), before placement | no negative setup slack | +4.089 ns worst setup slack, 538,013 cells, 64,095 flops, 36 SRAM macros | `make synth` |
 
+## Release 1.0
+
+Release 1.0 is the design whose `VERSION` register reads 0x00010000. The
+first table lists every feature of the requirements with the top-level tests
+that cover it. Each test is an entry of `TOP_TESTS` in the Makefile, runs in
+`make test`, and can be run alone with `make test-top TESTS=<test>`. The
+entry `perf-toggle` of the test summary is `make perf-toggle`.
+
+| Feature | Top-level tests |
+|---|---|
+| APB4 register access, `o_pslverr` causes, byte strobes, reserved bits, `ID` and `VERSION` | top_regs_access, top_smoke |
+| Eight code profiles (n, k, b, extension, puncture mask, policy, `ERASE_THRESH`, `ACCEPT`) with `PSTATUS`, and the profile copy taken at acceptance | top_regs_access, top_encode, top_profile_rewrite, top_profile_copy_race |
+| Four queue rings, ring registers locked while a queue runs, rings that wrap | top_regs_access, top_priority_tags, top_prod_during_fetch |
+| `PROD` written while descriptors are fetched | top_prod_during_fetch |
+| Interrupts (`DONE`, `QERR`, `ABORT_DONE`, `CTX_EXPIRED`), `IRQ_ENABLE`, W1C and the `o_irq` level | top_irq_w1c_race, top_status_err_full, top_ctx_abort, top_ctx_claims, top_resume_read_err |
+| Q-Channel accept, deny with work, wake by `o_qactive`, held core writes while stopped, reset while stopped or denied | top_qchannel, top_qchannel_deny, top_qchannel_wake, top_qchannel_parked, top_qchannel_reset |
+| Strict priority of four queues, two descriptors prefetched per queue, 13 tags on one queue and all 16 in use | top_priority_tags |
+| Status records in descriptor order per queue, up to four in flight, and only after their data writes are answered | every top-level test (scoreboard and memory checker), top_priority_tags, top_data_write_err_last, top_queues_complete_race |
+| `ENABLE` cleared with jobs in flight | top_enable_clear |
+| Abort with descriptors fetched, with jobs in the hard path, in the soft queue and in the soft engine, with contexts parked and with a context claim held | top_abort_fetched, top_abort_hdd, top_abort_soft_queue, top_abort_soft_engine, top_ctx_abort, top_abort_held_claim |
+| Malformed descriptors, every reason and its precedence, `MAL_RESUME_MASK` | top_malformed, top_ctx_profile_rewrite, top_ctx_expiry_resume |
+| Status write errors: ERROR state, drain count, restart, error during an abort, contexts freed | top_status_err_full, top_abort_status_err, top_ctx_status_err |
+| AXI error responses (SLVERR, DECERR, EXOKAY) on descriptor, data and RESUME reads and on data writes | top_desc_read_err, top_data_read_err, top_data_write_err_last, top_resume_read_err, top_random_mix |
+| AXI4 bursts of 1 to 16 beats never across 4 KB, unaligned buffers, strobes, eight reads outstanding, `o_rready` and `o_bready` high | every top-level test (AXI monitor, buffers at random byte offsets, some across a 4 KB page), top_random_mix, top_prod_during_fetch |
+| ENCODE against reedsolo with random first roots, shortening and puncture masks | top_encode, top_random_mix |
+| RELEASE of held-back check symbols | top_release |
+| n = 256 with the extension symbol, in error, erased and held back | top_n256, top_soft_n256 |
+| Syndromes with erasure flags, threshold erasures and the early exit on a zero syndrome | top_hard_threshold, top_hard_zero_syndrome_erased |
+| Hard errors-and-erasures decoding and its failure rules | top_hard_random, top_hard_d1_error, top_hard_bm_length, top_hard_erased_right, top_hard_all_held, top_too_many_errors |
+| One symbol per cycle on back-to-back words | perf_hard, top_short_codes |
+| Soft-path policies 0, 1 and 2 | top_soft_policies, top_hard_d1_error_soft, top_resume_policies |
+| Soft queue by queue priority, input never dropped or blocked while the engine is busy | top_resume_no_stall, perf_soft, top_soft_attempts |
+| Stable counting sort, ties broken by position | top_soft_ties |
+| Column scaling and the Newton erasure decoder for any first root | top_soft_attempts, perf_soft |
+| Every GMD attempt in one pass, zero-discrepancy runs, odd d-1 | top_soft_attempts, top_soft_zero_disc, top_soft_odd_check |
+| Each attempt's errors and values equal to reedsolo with the same positions erased | top_soft_attempts |
+| Selection by generalized distance under `ACCEPT`, syndrome check, failures never written | top_soft_accept_limit, top_soft_accept_mid, top_soft_too_many, top_soft_tail_wrong, top_soft_correct, top_soft_d1_clean |
+| Soft engine clock gate shut and soft units idle on error-free hard traffic | perf-toggle |
+| 16 contexts, claims, `CTX_NOT_FREE`, `CTX_STATE` and `CTX_OWNER` | top_ctx_claims, top_ctx_all_parked |
+| Context timeout, `CTX_EXPIRED`, `CTX_RELEASE`, release of a busy context, timer stopped by the Q-Channel | top_ctx_claims, top_ctx_expiry_resume, top_ctx_release_busy, top_qchannel_parked |
+| RESUME equal to a fresh decode of the combined word, in batches, chains and reused contexts | top_resume, top_resume_batches, top_resume_chain, top_resume_chain_full, top_resume_reuse, top_resume_old_winner, top_resume_no_new_attempt |
+| Hard decision of a RESUME under policy 0 or 1 | top_resume_hard_first, top_resume_policies, perf_resume |
+| RESUME with the context's profile copy | top_ctx_profile_rewrite |
+| Claims held until the owner's status write is answered | top_park_race, top_ctx_status_err, top_abort_held_claim |
+| Reset under traffic, in a soft pass, with parked contexts, while stopped, and an APB access in the first cycle after it | top_reset_traffic, top_reset_soft_pass, top_ctx_reset, top_qchannel_reset, top_reset_first_access |
+
+These cases of the specification have no top-level test. A RESUME in the
+exact cycle of its context's expiry or release is placed only by the ctx
+unit test, because a scenario cannot place the claim cycle. Nothing tests a
+held RESUME whose context's status write fails, a held RESUME that meets a
+release or an expiry, a status write error in the cycle `QERR` is cleared,
+a DECODE with `PARK` in the cycle its context is freed by a drain, or a
+`PROD` write in the cycle a quiescence request is accepted. Operand
+isolation has no test of its own and shows only in the toggle count.
+
+The second table gives every target of the requirements with its figure.
+The figures of `make perf-hard`, `make perf-soft`, `make perf-resume`,
+`make perf-toggle` and the named tests were measured on the release RTL at
+seed 1. The coverage, mutant, proof and run-time figures are those of the
+clean CI run given in Running the tests. The gate-level figures are those of
+Gate-level runs above, and the synthesis and layout figures those of
+Synthesis and layout below.
+
+| Target | Required | Measured | Make target |
+|---|---|---|---|
+| Hard throughput, 200 back-to-back RS(255,223), 40-cycle memory | >= 0.95 symbols per cycle | 0.991 (51,000 symbols in 51,450 cycles) | `make perf-hard` |
+| Soft decision of a worst-case RS(255,223), last symbol in to decision | <= 1,200 cycles | 817 cycles at most from the last read beat to the first `o_awvalid`, over ten words of five profiles, interleaved | `make perf-soft` |
+| Resume with 8 more check symbols of RS(255,223) | <= 300 cycles | 262 and 264 cycles when the soft decision stands, 230 and 230 when the hard path corrects | `make perf-resume` |
+| Flop toggles per symbol, error-free words against all soft at Es/N0 = 5.0 dB | <= 20% | 18.0% (216.8 against 1,205.6), and 69.9% against policy 2 on error-free words | `make perf-toggle` |
+| Soft-path enables on error-free traffic | never rise | never raised over 200 words | `make perf-toggle` |
+| Attempts equal to reedsolo with the least reliable positions erased | every attempt | 395 attempts of 32 soft passes, 189 with a codeword | `make test-top TESTS=top_soft_attempts` |
+| Pattern with 2e+s < d at some attempt corrected | every word | 15 of 28 words, missed (see Known issues) | `make test-top TESTS=top_soft_correct` |
+| Output equal to the model, bit for bit | every job | every status record and `DST` byte of every top-level test | `make test` |
+| Resume equal to a fresh decode of the combined word | every RESUME | every RESUME of the RESUME tests | `make test` |
+| Codewords equal to reedsolo, punctured subsets as configured | every job | 24 ENCODE jobs of random profiles | `make test-top TESTS=top_encode` |
+| Coding gain, frame error rate | no figure given | not measured, because the requirements set no figure | none |
+| Clock of IHP SG13G2 | 64 MHz, no negative setup slack | +4.089 ns worst setup slack at the slow corner, before placement | `make synth` |
+| Layout, every net routed, no router DRC, no negative setup or hold slack at both corners | every unit or the whole block | met by `bth_enc`, `bth_regs` and `bth_syn`. The other units and `bth_top` are not measured, because their layouts have not finished or not started | `make pnr` |
+| Area | no figure given | 10,965,219 um^2 in synthesis, 538,013 cells and 36 SRAM macros | `make synth` |
+| Netlist passes one top-level test and leaves reset from X with every control output known | both | reset check passes on the current netlist. `top_smoke` passed on the netlist before the RESUME changes and has not run on the current one | `make gl` |
+| Line and branch coverage, test plan cover points | >= 90% each, every point | 99.2% of lines, 99.4% of branches, 37 of 37 points | `make coverage` |
+| Mutants, 30 one-line faults | every mutant killed or proved equivalent, at most 2 waived | stage passed with 30 rows, M010 and M011 proved equivalent by eqy, none waived | `make mutants` |
+| Proofs (order, ownership, Q-Channel, pass bound, field tables) | each proved | 5 of 5 pass, the pass bound at d-1 = 4 to 24 cycles | `make formal` |
+| CI run time once every unit runs at the top level | about half an hour | 2,203 s, missed | `.ci/run` |
+
 ## Synthesis and layout
 
 `make synth TOP=<unit>` synthesizes one unit, or the whole design with the
