@@ -482,6 +482,14 @@ The last column names the finding of the design review that the test covers.
        cycles after the doorbell. Each held job completes ABORTED and its
        context ends free, while another queue completes its ENCODEs.
      - 17
+   * - top_held_claim_release
+     - Write responses 300 cycles late. A ``CTX_RELEASE`` written 100
+       cycles after the doorbell of a held RESUME must find the context
+       busy and be ignored. A second held RESUME meets a ``CTX_TIMEOUT`` of 3
+       cycles and must still get its context, because the claim is decided
+       in the first cycle the context is parked. Both RESUMEs decode and
+       ``IRQ_STATUS.CTX_EXPIRED`` stays clear.
+     - 17
    * - top_resume_no_stall
      - Queue 3 posts RESUMEs of four parked contexts back to back while the
        soft queue holds six words of queues 1 and 2 that fail hard and
