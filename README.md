@@ -217,14 +217,14 @@ entry `perf-toggle` of the test summary is `make perf-toggle`.
 | RESUME equal to a fresh decode of the combined word, in batches, chains and reused contexts | top_resume, top_resume_batches, top_resume_chain, top_resume_chain_full, top_resume_reuse, top_resume_old_winner, top_resume_no_new_attempt |
 | Hard decision of a RESUME under policy 0 or 1 | top_resume_hard_first, top_resume_policies, perf_resume |
 | RESUME with the context's profile copy | top_ctx_profile_rewrite |
-| Claims held until the owner's status write is answered | top_park_race, top_ctx_status_err, top_abort_held_claim |
+| Claims held until the owner's status write is answered, and a release, a short timeout, a failed write or an abort meeting them | top_park_race, top_held_claim_release, top_ctx_status_err, top_abort_held_claim |
 | Reset under traffic, in a soft pass, with parked contexts, while stopped, and an APB access in the first cycle after it | top_reset_traffic, top_reset_soft_pass, top_ctx_reset, top_qchannel_reset, top_reset_first_access |
 
 These cases of the specification have no top-level test. A RESUME in the
 exact cycle of its context's expiry or release is placed only by the ctx
 unit test, because a scenario cannot place the claim cycle. Nothing tests a
-held RESUME whose context's status write fails, a held RESUME that meets a
-release or an expiry, a status write error in the cycle `QERR` is cleared,
+held RESUME whose context's status write fails, an expiry in the cycle a
+held claim is decided, a status write error in the cycle `QERR` is cleared,
 a DECODE with `PARK` in the cycle its context is freed by a drain, or a
 `PROD` write in the cycle a quiescence request is accepted. Operand
 isolation has no test of its own and shows only in the toggle count.
