@@ -366,7 +366,10 @@ specification, found these cases.
        still completes CTX_NOT_FREE at once.
      - top_park_race (passes, fails on the design before the fix), the
        held claims of the ctx unit test, one behind a 200-cycle write
-       response, and the ctx_owner proof (pass)
+       response, and the ctx_owner proof (pass). A release, a 3-cycle
+       timeout, a failed status write and an abort meeting a held claim
+       are run by top_held_claim_release, top_ctx_status_err and
+       top_abort_held_claim (pass)
    * - 18
      - A DECODE with ``PARK`` holds back all d-1 check symbols and RESUMEs
        bring them a few at a time. A RESUME that adds no attempt runs no
