@@ -466,6 +466,14 @@ The last column names the finding of the design review that the test covers.
        RESUME of such a context completes CTX_NOT_FREE, and a DECODE with
        ``PARK`` takes it again.
      -
+   * - top_resume_write_err
+     - SLVERR and DECERR on the whole ``DST`` buffer or its last burst of
+       RESUMEs that the hard path corrects, of RESUMEs that the soft
+       decision corrects, and of a soft-decided DECODE, beside hard DECODEs
+       on another queue. Each completes DATA_WRITE_ERR with one record after
+       its writes, its soft pass must still come on the link, and every
+       context ends free.
+     -
    * - top_ctx_status_err
      - Write responses 200 cycles late. A DECODE with ``PARK`` that would
        park gets SLVERR on its status write, and a second one drains behind

@@ -378,8 +378,8 @@ class Scenario:
             job.status = self.status_for(desc, ring_index, rec.RES_DATA_READ_ERR)
             self.contexts.drop(desc.ctx)
         elif desc.op == rec.OP_RESUME:
-            if fault:
-                raise GenerationError(f"{label}: only read faults are generated on RESUME")
+            if fault and fault not in ("dst_write", "dst_write_last"):
+                raise GenerationError(f"{label}: fault '{fault}' is not generated on RESUME")
             if queue.error_seq >= 0:
                 raise GenerationError(f"{label}: a RESUME behind a failed status write may drain before its claim")
             before = self.contexts.contexts[desc.ctx].parked
@@ -406,6 +406,11 @@ class Scenario:
                     raise GenerationError(f"{label}: a RESUME that meets its expiry must not park again")
                 job.expiry_race = True
                 self.irq_unsure |= 1 << rec.IRQ_CTX_EXPIRED
+            if fault:
+                if not job.writes_data:
+                    raise GenerationError(f"{label}: a write fault needs a RESUME that writes data")
+                job.status = self.status_for(desc, ring_index, rec.RES_DATA_WRITE_ERR)
+                job.writes_data = False
             self.contexts.finish(desc.ctx, parked, codeword)
         elif fault in ("src_read", "rel_read"):
             job.status = self.status_for(desc, ring_index, rec.RES_DATA_READ_ERR)
@@ -430,8 +435,10 @@ class Scenario:
                     self.contexts.drop(desc.ctx)
                 else:
                     self.contexts.finish(desc.ctx, parked, codeword)
-        if job.needs_soft and job.status.result in (rec.RES_OK, rec.RES_CORRECTED, rec.RES_CORRECTED_SOFT,
-                                                    rec.RES_FAILED, rec.RES_FAILED_PARKED):
+        # A write fault comes after the decision, so the job's soft pass still runs
+        if job.needs_soft and (job.status.result in (rec.RES_OK, rec.RES_CORRECTED, rec.RES_CORRECTED_SOFT,
+                                                     rec.RES_FAILED, rec.RES_FAILED_PARKED)
+                               or fault in ("dst_write", "dst_write_last")):
             self.soft_jobs += 1
             self.expect_pass(job, outcome if link_outcome is None else link_outcome, soft_input)
             if "expect_gd_min" in spec:

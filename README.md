@@ -196,7 +196,7 @@ entry `perf-toggle` of the test summary is `make perf-toggle`.
 | Abort with descriptors fetched, with jobs in the hard path, in the soft queue and in the soft engine, with contexts parked and with a context claim held | top_abort_fetched, top_abort_hdd, top_abort_soft_queue, top_abort_soft_engine, top_ctx_abort, top_abort_held_claim |
 | Malformed descriptors, every reason and its precedence, `MAL_RESUME_MASK` | top_malformed, top_ctx_profile_rewrite, top_ctx_expiry_resume |
 | Status write errors: ERROR state, drain count, restart, error during an abort, contexts freed | top_status_err_full, top_abort_status_err, top_ctx_status_err |
-| AXI error responses (SLVERR, DECERR, EXOKAY) on descriptor, data and RESUME reads and on data writes | top_desc_read_err, top_data_read_err, top_data_write_err_last, top_resume_read_err, top_random_mix |
+| AXI error responses (SLVERR, DECERR, EXOKAY) on descriptor, data and RESUME reads and on the data writes of every path | top_desc_read_err, top_data_read_err, top_data_write_err_last, top_resume_read_err, top_resume_write_err, top_random_mix |
 | AXI4 bursts of 1 to 16 beats never across 4 KB, unaligned buffers, strobes, eight reads outstanding, `o_rready` and `o_bready` high | every top-level test (AXI monitor, buffers at random byte offsets, some across a 4 KB page), top_random_mix, top_prod_during_fetch |
 | ENCODE against reedsolo with random first roots, shortening and puncture masks | top_encode, top_random_mix |
 | RELEASE of held-back check symbols | top_release |
