@@ -240,7 +240,7 @@ Synthesis and layout below.
 | Target | Required | Measured | Make target |
 |---|---|---|---|
 | Hard throughput, 200 back-to-back RS(255,223), 40-cycle memory | >= 0.95 symbols per cycle | 0.991 (51,000 symbols in 51,450 cycles) | `make perf-hard` |
-| Soft decision of a worst-case RS(255,223), last symbol in to decision | <= 1,200 cycles | 817 cycles at most from the last read beat to the first `o_awvalid`, over ten words of five profiles, interleaved | `make perf-soft` |
+| Soft decision of a worst-case RS(255,223), last symbol in to decision | <= 1,200 cycles | 817 cycles at most from the last read beat to the first `o_awvalid`, and 723 from the last symbol into `bth_syn` to the decision, over ten words of five profiles, interleaved | `make perf-soft` |
 | Resume with 8 more check symbols of RS(255,223) | <= 300 cycles | 262 and 264 cycles when the soft decision stands, 230 and 230 when the hard path corrects | `make perf-resume` |
 | Flop toggles per symbol, error-free words against all soft at Es/N0 = 5.0 dB | <= 20% | 18.0% (216.8 against 1,205.6), and 69.9% against policy 2 on error-free words | `make perf-toggle` |
 | Soft-path enables on error-free traffic | never rise | never raised over 200 words | `make perf-toggle` |
@@ -256,7 +256,7 @@ Synthesis and layout below.
 | Netlist passes one top-level test and leaves reset from X with every control output known | both | reset check passes on the current netlist. `top_smoke` passed on the netlist before the RESUME changes and has not run on the current one | `make gl` |
 | Line and branch coverage, test plan cover points | >= 90% each, every point | 99.2% of lines, 99.4% of branches, 37 of 37 points | `make coverage` |
 | Mutants, 30 one-line faults | every mutant killed or proved equivalent, at most 2 waived | stage passed with 30 rows, M010 and M011 proved equivalent by eqy, none waived | `make mutants` |
-| Proofs (order, ownership, Q-Channel, pass bound, field tables) | each proved | 5 of 5 pass, the pass bound at d-1 = 4 to 24 cycles | `make formal` |
+| Proofs (order, ownership, Q-Channel, pass bound, field tables) | each proved | 5 of 5 pass, the pass bound at d-1 = 4 to a depth of 24 cycles | `make formal` |
 | CI run time once every unit runs at the top level | about half an hour | 2,203 s, missed | `.ci/run` |
 
 ## Synthesis and layout
