@@ -480,7 +480,9 @@ The last column names the finding of the design review that the test covers.
        it. Both contexts end free. Then a DECODE with ``PARK`` of another
        queue is rung as soon as the record of the job that holds its
        context is in memory, and that record's write fails. The held claim
-       must get the context, park, and resume.
+       must get the context, park, and resume. A RESUME rung as soon as
+       the FAILED_PARKED record of its context is in memory, whose write
+       then fails, must get no context and run no soft pass.
      - 17
    * - top_abort_held_claim
      - Write responses 300 cycles late. A RESUME rung as soon as the

@@ -222,9 +222,9 @@ entry `perf-toggle` of the test summary is `make perf-toggle`.
 
 These cases of the specification have no top-level test. A RESUME in the
 exact cycle of its context's expiry or release is placed only by the ctx
-unit test, because a scenario cannot place the claim cycle. Nothing tests a
-held RESUME whose context's status write fails, an expiry in the cycle a
-held claim is decided, a status write error in the cycle `QERR` is cleared,
+unit test, because a scenario cannot place the claim cycle. Nothing tests
+an expiry in the cycle a held claim is decided, a status write error in the
+cycle `QERR` is cleared,
 a DECODE with `PARK` in the cycle its context is freed by a drain, or a
 `PROD` write in the cycle a quiescence request is accepted. Operand
 isolation has no test of its own and shows only in the toggle count.
