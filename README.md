@@ -224,10 +224,10 @@ These cases of the specification have no top-level test. A RESUME in the
 exact cycle of its context's expiry or release is placed only by the ctx
 unit test, because a scenario cannot place the claim cycle. Nothing tests
 an expiry in the cycle a held claim is decided, a status write error in the
-cycle `QERR` is cleared,
-a DECODE with `PARK` in the cycle its context is freed by a drain, or a
-`PROD` write in the cycle a quiescence request is accepted. Operand
-isolation has no test of its own and shows only in the toggle count.
+cycle `QERR` is cleared, a DECODE with `PARK` in the cycle its context is
+freed by a drain, or a `PROD` write in the cycle a quiescence request is
+accepted. Operand isolation has no test of its own and shows only in the
+toggle count.
 
 The second table gives every target of the requirements with its figure.
 The figures of `make perf-hard`, `make perf-soft`, `make perf-resume`,
