@@ -350,6 +350,8 @@ def run_step(scenario, step, state):
         queue_index = step["queue"]
         sc.apbw(rec.reg_qctrl(queue_index), 0, strb=0x1)
         sc.poll(rec.reg_qstatus(queue_index), rec.QSTATE_DISABLED | rec.QSTATUS_DRAINED, 0x7, 100000)
+    elif kind == "apb_idle":
+        sc.emit("apb_idle", f"{step['cycles']:x}")
     elif kind == "err_clear":
         sc.emit("err_clear")
     elif kind == "irq_enable":
@@ -357,6 +359,14 @@ def run_step(scenario, step, state):
     elif kind == "post":
         queue_index = step["queue"]
         queue = sc.queues[queue_index]
+        if step.get("each"):
+            # Write PROD once for every descriptor, so the writes land while earlier ones are fetched
+            specs = [spec for spec in step["jobs"] for _ in range(spec.get("count", 1))]
+            sc.note(f"queue {queue_index}: posting {len(specs)} descriptors with a PROD write each")
+            for spec in specs:
+                sc.new_job(queue_index, spec)
+                sc.doorbell(queue_index)
+            return
         jobs = expand_jobs(sc, queue_index, step["jobs"], step.get("shuffle", False))
         sc.note(f"queue {queue_index}: posting {len(jobs)} descriptors")
         if step.get("latency"):
@@ -400,6 +410,10 @@ def run_step(scenario, step, state):
                      step.get("ctx_expired", False))
     elif kind == "abort":
         sc.abort(step["queue"], step.get("after_seq"), step.get("after_cycles"), step.get("must_abort", []))
+    elif kind == "attempts":
+        sc.check_attempts()
+        if sc.attempt_counts["passes"] < step.get("min_passes", 1):
+            raise GenerationError(f"only {sc.attempt_counts['passes']} soft passes were checked against reedsolo")
     elif kind == "resume_rounds":
         resume_rounds(sc, step)
     elif kind == "resume_old_winner":
@@ -534,6 +548,10 @@ def write_case(case, out_dir, seed, records=False):
     if scenario.attempt_words:
         print(f"gen_scenarios: {case['name']}: the decision returns the word sent for {scenario.attempt_corrected} "
               f"of {scenario.attempt_words} words that one attempt corrects")
+    if scenario.attempt_counts["passes"]:
+        counts = scenario.attempt_counts
+        print(f"gen_scenarios: {case['name']}: {counts['attempts']} attempts of {counts['passes']} soft passes match "
+              f"reedsolo, {counts['decoded']} of them with a codeword")
     if scenario.resume_counts:
         print(f"gen_scenarios: {case['name']}: RESUME outcomes "
               + ", ".join(f"{key} {value}" for key, value in sorted(scenario.resume_counts.items())))
