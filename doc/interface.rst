@@ -1208,6 +1208,8 @@ flight) or parked (owned by one queue, with its timer running).
      - The context becomes free when the status write is answered
    * - RESUME fails with held-back positions left
      - FAILED_PARKED, and the context is parked again with a new timer
+   * - Job holding a context completes DATA_READ_ERR or DATA_WRITE_ERR
+     - The context becomes free when the status write is answered
    * - Job holding a context is aborted, drains without a status write, or
        its status write fails
      - The context becomes free

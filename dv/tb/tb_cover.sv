@@ -334,9 +334,16 @@ module tb_cover
   cover property (@(posedge clk) disable iff (!rst_n) !tb_top.qacceptn && $rose(tb_top.qactive));
 
   // Reset
+  // Count only resets after the first release, because the power-on reset meets a random
+  // engine state
+  logic reset_released;
+  initial reset_released = 1'b0;
+  always @(posedge clk) if (rst_n) reset_released <= 1'b1;
+
   cov_reset_soft_pass :
   cover property (@(posedge clk)
-      !rst_n && (tb_top.u_dut.u_gmd.state_r != tb_top.u_dut.u_gmd.ST_IDLE || sel_in_pass));
+      reset_released && $fell(rst_n) &&
+      (tb_top.u_dut.u_gmd.state_r != tb_top.u_dut.u_gmd.ST_IDLE || sel_in_pass));
 
   cov_apb_after_reset :
   cover property (@(posedge clk) $rose(rst_n) && tb_top.psel);
