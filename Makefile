@@ -10,7 +10,7 @@ PYTHON ?= build/venv/bin/python
 BUILD ?= build
 TOP := bth_top
 PNR_TOP ?= $(TOP)
-SYNTH_DIR = $(BUILD)/synth/$(TOP)
+SYNTH_DIR = $(BUILD)/synth/$(TOP)$(SIZE_SUFFIX)
 SYNTH_UNITS := bth_regs bth_cmdq bth_dma bth_enc bth_syn bth_hdd bth_sort bth_sort_queue bth_newt bth_gmd \
 	bth_sel bth_ctx bth_ctx_resume
 PNR_UNITS ?= bth_enc bth_regs bth_syn
@@ -54,12 +54,27 @@ TOGGLE_MAX_WIDTH ?= 65536
 TOGGLE_LIMIT ?= 0.20
 RUN_ARGS ?=
 
+# Build at full size, or with the smaller check count, lanes and buffers of BTH_REDUCED for
+# unit layouts. Every reduced build has its own folders.
+SIZE ?= full
+ifeq ($(SIZE),reduced)
+SIZE_DEFINES := BTH_REDUCED
+SIZE_SUFFIX := -reduced
+else ifeq ($(SIZE),full)
+SIZE_DEFINES :=
+SIZE_SUFFIX :=
+else
+$(error SIZE must be full or reduced, not $(SIZE))
+endif
+DEFINE_ARGS := $(addprefix -D,$(SIZE_DEFINES))
+
 UNITS := $(notdir $(patsubst %/,%,$(wildcard dv/unit/*/)))
 FORMAL_JOBS := $(basename $(notdir $(wildcard formal/*.sby)))
 
-VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP) lint/verilator.vlt
+VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP) $(DEFINE_ARGS) lint/verilator.vlt
 VERILATOR_SIM := verilator --binary --assert --timing $(SIM_WARNINGS) --timescale 1ns/1ps \
-	--x-assign unique --x-initial unique -j $(JOBS) -CFLAGS -I$(CURDIR)/sw/include lint/verilator.vlt
+	--x-assign unique --x-initial unique -j $(JOBS) -CFLAGS -I$(CURDIR)/sw/include $(DEFINE_ARGS) \
+	lint/verilator.vlt
 SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 # Pass options to the make run that compiles the model, for example OPT_FAST=-O0
@@ -69,13 +84,13 @@ VERILATOR_SIM += $(addprefix -MAKEFLAGS ,$(SIM_MAKE_ARGS))
 # Coverage builds go to their own folders
 ifeq ($(COVERAGE),1)
 VERILATOR_SIM += --coverage-line --coverage-user dv/coverage.vlt
-OBJ := obj-coverage
+OBJ := obj-coverage$(SIZE_SUFFIX)
 else ifeq ($(COVERAGE),toggle)
 VERILATOR_SIM += --coverage-toggle --coverage-max-width $(TOGGLE_MAX_WIDTH) \
 	-MAKEFLAGS VERILATOR_ROOT=$(abspath $(BUILD)/verilator-root)
-OBJ := obj-toggle
+OBJ := obj-toggle$(SIZE_SUFFIX)
 else
-OBJ := obj
+OBJ := obj$(SIZE_SUFFIX)
 endif
 
 # IHP SG13G2 views, from the installed PDK unless PDK_ROOT names another
@@ -117,7 +132,7 @@ lint-rtl:
 	echo "lint: verilator -Wall on $(TOP)"; \
 	$(VERILATOR_LINT) -f $(RTL_LIST) || status=1; \
 	echo "lint: slang on $(TOP)"; \
-	slang --top $(TOP) -f $(RTL_LIST) || status=1; \
+	slang --top $(TOP) $(DEFINE_ARGS) -f $(RTL_LIST) || status=1; \
 	exit $$status
 
 # Lint the silicon build against cell and macro stubs written from the Liberty views
@@ -132,7 +147,8 @@ lint-macros:
 	$(VERILATOR_LINT) $(BUILD)/lint/cells.vlt -DBTH_SRAM_MACROS -DBTH_IHP_CELLS -f $(RTL_LIST) \
 		-v $(BUILD)/lint/cells.v || status=1; \
 	echo "lint: slang on $(TOP) with SRAM macros and clock gate cells"; \
-	slang --top $(TOP) -DBTH_SRAM_MACROS -DBTH_IHP_CELLS -f $(RTL_LIST) -v $(BUILD)/lint/cells.v || status=1; \
+	slang --top $(TOP) -DBTH_SRAM_MACROS -DBTH_IHP_CELLS $(DEFINE_ARGS) -f $(RTL_LIST) -v $(BUILD)/lint/cells.v \
+		|| status=1; \
 	exit $$status
 
 # Include the header twice to check its guard as well
@@ -143,10 +159,12 @@ lint-header:
 	@printf '#include "bth_regs.h"\n#include "bth_regs.h"\n' | g++ -std=c++17 -Wall -Wextra -Werror -fsyntax-only -Isw/include -x c++ -
 
 # Elaboration checks
+ELAB_DIR = $(BUILD)/elab$(SIZE_SUFFIX)
+
 elab:
-	@mkdir -p $(BUILD)/elab
-	@ELAB_TOP=$(TOP) ELAB_FILELIST=$(RTL_LIST) ELAB_DIR=$(BUILD)/elab \
-		yosys -q -l $(BUILD)/elab/yosys.log -c scripts/elab.tcl
+	@mkdir -p $(ELAB_DIR)
+	@ELAB_TOP=$(TOP) ELAB_FILELIST=$(RTL_LIST) ELAB_DIR=$(ELAB_DIR) ELAB_DEFINES="$(SIZE_DEFINES)" \
+		yosys -q -l $(ELAB_DIR)/yosys.log -c scripts/elab.tcl
 
 # Tests
 test: test-models
@@ -210,7 +228,7 @@ test-%:
 
 # A unit test compiles the packages, rtl/common, its own unit list and its tb.f. The tb.f
 # names only testbench files and the lists of any other units it needs.
-UNIT_DIR = $(BUILD)/unit/$(UNIT)
+UNIT_DIR = $(BUILD)/unit/$(UNIT)$(SIZE_SUFFIX)
 UNIT_RTL = $(PKG_FILES) -f rtl/common/common.f $(if $(wildcard rtl/$(UNIT)/bth_$(UNIT).f),-f rtl/$(UNIT)/bth_$(UNIT).f)
 
 unit-test: unit-gen unit-build unit-run
@@ -346,7 +364,7 @@ synth:
 	$(call check_pdk,synth)
 	@mkdir -p $(SYNTH_DIR)
 	@echo "synth: yosys on $(TOP) for IHP SG13G2, log in $(SYNTH_DIR)/yosys.log"
-	@TMPDIR=/tmp SYNTH_TOP=$(TOP) SYNTH_FILELIST=$(RTL_LIST) SYNTH_DIR=$(SYNTH_DIR) \
+	@TMPDIR=/tmp SYNTH_TOP=$(TOP) SYNTH_FILELIST=$(RTL_LIST) SYNTH_DIR=$(SYNTH_DIR) SYNTH_DEFINES="$(SIZE_DEFINES)" \
 		STDCELL_LIB=$(STDCELL_SLOW_LIB) SRAM_LIBS="$(SRAM_SLOW_LIBS)" \
 		yosys -q -l $(SYNTH_DIR)/yosys.log -c syn/synth.tcl
 	@echo "synth: OpenSTA at the slow corner"
@@ -357,14 +375,16 @@ synth:
 	done
 	@cat $(SYNTH_DIR)/report.txt
 
-# Each unit is laid out as its own design in build/pnr/<unit>
+# Each unit is laid out as its own design in build/pnr/<unit>, or build/pnr/<unit>-reduced
+PNR_DIR = $(BUILD)/pnr/$(PNR_TOP)$(SIZE_SUFFIX)
+
 pnr:
 	$(call check_pdk,pnr)
 	@test -n "$${FLOW_HOME:-}" || { echo "pnr: FLOW_HOME must point to the OpenROAD flow"; exit 1; }
-	@mkdir -p $(BUILD)/pnr/$(PNR_TOP)
-	@echo "pnr: OpenROAD flow on $(PNR_TOP), work folder $(BUILD)/pnr/$(PNR_TOP)"
-	@$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/pnr/$(PNR_TOP) \
-		DESIGN_HOME=$(CURDIR) DESIGN_NAME=$(PNR_TOP) finish
+	@mkdir -p $(PNR_DIR)
+	@echo "pnr: OpenROAD flow on $(PNR_TOP) at $(SIZE) size, work folder $(PNR_DIR)"
+	@$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(PNR_DIR) \
+		DESIGN_HOME=$(CURDIR) DESIGN_NAME=$(PNR_TOP) BTH_DEFINES="$(SIZE_DEFINES)" finish
 
 # Gate-level runs of the synthesized netlist, outside CI. The reset check runs the netlist
 # from unknown state in Icarus with the cell models of the PDK. The smoke test runs the
@@ -480,8 +500,9 @@ synth-units:
 
 synth-unit-%:
 	@mkdir -p $(BUILD)
-	@$(MAKE) synth TOP=$* > $(BUILD)/synth-$*.log 2>&1 || { tail -20 $(BUILD)/synth-$*.log; exit 1; }
-	@echo "synth: $* done, log in $(BUILD)/synth-$*.log"
+	@log=$(BUILD)/synth-$*$(SIZE_SUFFIX).log; \
+	$(MAKE) synth TOP=$* > $$log 2>&1 || { tail -20 $$log; exit 1; }; \
+	echo "synth: $* done, log in $$log"
 
 # Tables of the synthesis and layout figures, from the reports in build/
 pnr-report:

@@ -4,6 +4,13 @@ yosys -import
 set top $::env(ELAB_TOP)
 set filelist $::env(ELAB_FILELIST)
 set out_dir $::env(ELAB_DIR)
+set defines [expr {[info exists ::env(ELAB_DEFINES)] ? [string trim $::env(ELAB_DEFINES)] : ""}]
+set define_args {}
+foreach define [split $defines] {
+  if {$define ne ""} {
+    lappend define_args -D $define
+  }
+}
 set latch_types {t:$dlatch t:$adlatch t:$dlatchsr t:$_DLATCH_* t:$_DLATCHSR_*}
 set failures 0
 
@@ -14,8 +21,8 @@ proc report_failure {message} {
 }
 
 # Read and elaborate the design as synthesis sees it
-puts "elab: reading $top from $filelist"
-read_slang -D SYNTHESIS --keep-hierarchy --top $top -f $filelist
+puts "elab: reading $top from $filelist with defines SYNTHESIS $defines"
+read_slang -D SYNTHESIS {*}$define_args --keep-hierarchy --top $top -f $filelist
 hierarchy -check -top $top
 yosys proc
 

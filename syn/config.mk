@@ -12,7 +12,9 @@ SRAM_VIEWS = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 expand_list = $(foreach entry,$(shell sed 's/^-f //' $(BETHEL_ROOT)/$(1)),$(if $(filter %.f,$(entry)),$(call expand_list,$(entry)),$(BETHEL_ROOT)/$(entry)))
 
 export VERILOG_FILES = $(call expand_list,rtl/bth.f)
-export VERILOG_DEFINES = -D BTH_SRAM_MACROS -D BTH_IHP_CELLS
+# Take the size defines of the make call, for example BTH_REDUCED
+BTH_DEFINES ?=
+export VERILOG_DEFINES = -D BTH_SRAM_MACROS -D BTH_IHP_CELLS $(foreach define,$(BTH_DEFINES),-D $(define))
 export SDC_FILE = $(BETHEL_ROOT)/syn/constraints.sdc
 export ABC_CLOCK_PERIOD_IN_PS = 15625
 

@@ -8,6 +8,13 @@ set stdcell_lib $::env(STDCELL_LIB)
 set sram_libs $::env(SRAM_LIBS)
 set dont_use {sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2}
 set clock_period_ps 15625
+set defines [expr {[info exists ::env(SYNTH_DEFINES)] ? [string trim $::env(SYNTH_DEFINES)] : ""}]
+set define_args {}
+foreach define [split $defines] {
+  if {$define ne ""} {
+    lappend define_args -D $define
+  }
+}
 
 # Read the cells and SRAM macros as black boxes
 read_liberty -lib $stdcell_lib
@@ -16,8 +23,9 @@ foreach lib $sram_libs {
 }
 
 # Read the design with the macro tilings and the library clock gate
-puts "synth: reading $top"
-read_slang -D SYNTHESIS -D BTH_SRAM_MACROS -D BTH_IHP_CELLS --ignore-assertions --top $top -f $filelist
+puts "synth: reading $top with defines SYNTHESIS BTH_SRAM_MACROS BTH_IHP_CELLS $defines"
+read_slang -D SYNTHESIS -D BTH_SRAM_MACROS -D BTH_IHP_CELLS {*}$define_args --ignore-assertions --top $top \
+  -f $filelist
 hierarchy -check -top $top
 
 # Map to generic gates, with Kogge-Stone carry chains for the adders

@@ -73,6 +73,7 @@ module bth_cmdq_check
   logic uses_ctx;
   logic reserved_set;
   chk_mask_t below_check;
+  logic mask_beyond;
   malformed_e fault;
   logic needs_claim;
 
@@ -140,6 +141,10 @@ module bth_cmdq_check
       || ((is_encode || is_decode) && (desc_r.word0.mask != '0))
       || ((is_encode || is_release) && ((desc_r.rel != '0) || desc_r.rel_high));
 
+  // Reject mask bits above CHK_MAX here, because the job keeps only CHK_MAX of them. They
+  // exist only in builds with fewer check symbols than the descriptor field has bits.
+  assign mask_beyond = (desc_r.word0.mask >> CHK_MAX) != '0;
+
   always_comb begin
     if (!(is_encode || is_release || is_decode || is_resume)) begin
       fault = MAL_OPCODE;
@@ -152,9 +157,11 @@ module bth_cmdq_check
     end else if ((is_release || is_resume) && (desc_r.word0.mask == '0)) begin
       fault = MAL_MASK_EMPTY;
     end else if (is_release
-        && (((desc_r.word0.mask & ~profile.punct) != '0)
-        || ((desc_r.word0.mask & ~below_check) != '0))) begin
+        && (((desc_r.word0.mask & ~desc_mask_t'(profile.punct)) != '0)
+        || ((desc_r.word0.mask & ~desc_mask_t'(below_check)) != '0))) begin
       fault = MAL_MASK_NOT_HELD;
+    end else if (is_resume && mask_beyond) begin
+      fault = MAL_RESUME_MASK;
     end else begin
       fault = MAL_NONE;
     end
@@ -193,7 +200,7 @@ module bth_cmdq_check
           job_nxt.profile = profile;
           job_nxt.park = desc_r.word0.park;
           job_nxt.ctx = desc_r.word0.ctx;
-          job_nxt.mask = desc_r.word0.mask;
+          job_nxt.mask = chk_mask_t'(desc_r.word0.mask);
           job_nxt.src = desc_r.src;
           job_nxt.rel = desc_r.rel;
           job_nxt.dst = desc_r.dst;

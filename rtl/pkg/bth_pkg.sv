@@ -2,6 +2,19 @@
 
 package bth_pkg;
 
+  // Sizes of the reduced build for unit layouts
+`ifdef BTH_REDUCED
+  localparam int unsigned CHK_MAX = 16;
+  localparam int unsigned LANES = 16;
+  localparam int unsigned STREAM_SLOTS = 4;
+  localparam int unsigned AXI_BURST_MAX = 8;
+`else
+  localparam int unsigned CHK_MAX = 32;
+  localparam int unsigned LANES = 32;
+  localparam int unsigned STREAM_SLOTS = 8;
+  localparam int unsigned AXI_BURST_MAX = 16;
+`endif
+
   // Field and code limits
   localparam int unsigned SYM_W = 8;
   localparam int unsigned FIELD_POLY = 'h11D;
@@ -13,10 +26,8 @@ package bth_pkg;
   localparam int unsigned N_W = 9;
   localparam int unsigned POS_W = 8;
   localparam int unsigned CHK_MIN = 2;
-  localparam int unsigned CHK_MAX = 32;
-  localparam int unsigned CHK_W = 6;
-  localparam int unsigned CHK_IDX_W = 5;
-  localparam int unsigned LANES = 32;
+  localparam int unsigned CHK_W = $clog2(CHK_MAX + 1);
+  localparam int unsigned CHK_IDX_W = $clog2(CHK_MAX);
   localparam int unsigned GD_W = 13;
   localparam int unsigned GD_ALWAYS = (1 << GD_W) - 1;
 
@@ -31,9 +42,8 @@ package bth_pkg;
   localparam int unsigned PROFILE_W = 3;
   localparam int unsigned NUM_CTX = 16;
   localparam int unsigned CTX_W = 4;
-  localparam int unsigned STREAM_SLOTS = 8;
   localparam int unsigned WS_SLOTS = STREAM_SLOTS + NUM_CTX;
-  localparam int unsigned WS_SLOT_W = 5;
+  localparam int unsigned WS_SLOT_W = $clog2(WS_SLOTS);
   localparam int unsigned WS_ROW_SYMS = 8;
   localparam int unsigned WS_ROWS_PER_SLOT = N_MAX / WS_ROW_SYMS;
   localparam int unsigned WS_ROW_W = $clog2(WS_ROWS_PER_SLOT);
@@ -51,7 +61,7 @@ package bth_pkg;
   localparam int unsigned AXI_ID_W = 4;
   localparam int unsigned AXI_LEN_W = 8;
   localparam int unsigned AXI_READS_MAX = 8;
-  localparam int unsigned AXI_BURST_MAX = 16;
+  localparam int unsigned DMA_STREAM_BYTES = AXI_BURST_MAX * AXI_STRB_W;
 
   // Minimum reset length in clock cycles
   localparam int unsigned RESET_CYCLES_MIN = 8;
@@ -145,7 +155,7 @@ package bth_pkg;
   localparam profile_t PROFILE_RESET = '{
       n: len_t'(255),
       ext: 1'b0,
-      check: chk_t'(32),
+      check: chk_t'(CHK_MAX),
       first_root: '0,
       punct: '0,
       policy: POLICY_SOFT_ON_FAIL,
@@ -156,9 +166,12 @@ package bth_pkg;
   // Descriptor in memory, four little-endian 64-bit words
   localparam int unsigned DESC_BYTES = 32;
   localparam int unsigned DESC_BEATS = DESC_BYTES / 8;
+  localparam int unsigned DESC_MASK_W = 32;
+
+  typedef logic [DESC_MASK_W-1:0] desc_mask_t;
 
   typedef struct packed {
-    logic [31:0]  mask;
+    desc_mask_t   mask;
     logic [15:0]  user_tag;
     logic [3:0]   reserved;
     ctx_t         ctx;
