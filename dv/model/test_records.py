@@ -9,7 +9,7 @@ import rscode
 from records import Descriptor, Status
 
 PACKAGE = pathlib.Path(__file__).resolve().parents[2] / "rtl" / "pkg" / "bth_pkg.sv"
-TYPE_WIDTHS = {"ctx_t": 4, "profile_idx_t": 3, "logic": 1}
+TYPE_WIDTHS = {"ctx_t": 4, "profile_idx_t": 3, "desc_mask_t": 32, "logic": 1}
 
 
 def struct_fields(text, name):

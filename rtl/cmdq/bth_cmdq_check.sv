@@ -141,8 +141,8 @@ module bth_cmdq_check
       || ((is_encode || is_decode) && (desc_r.word0.mask != '0))
       || ((is_encode || is_release) && ((desc_r.rel != '0) || desc_r.rel_high));
 
-  // Reject mask bits above CHK_MAX here, because the job keeps only CHK_MAX of them. They
-  // exist only in builds with fewer check symbols than the descriptor field has bits.
+  // Reject a RESUME's mask bits at or above CHK_MAX here, because the job keeps only CHK_MAX
+  // of them. They exist only in the reduced build, so at full size this never fires.
   assign mask_beyond = (desc_r.word0.mask >> CHK_MAX) != '0;
 
   always_comb begin
@@ -160,10 +160,8 @@ module bth_cmdq_check
         && (((desc_r.word0.mask & ~desc_mask_t'(profile.punct)) != '0)
         || ((desc_r.word0.mask & ~desc_mask_t'(below_check)) != '0))) begin
       fault = MAL_MASK_NOT_HELD;
-    end else if (is_resume && mask_beyond) begin
-      fault = MAL_RESUME_MASK;
     end else begin
-      fault = MAL_NONE;
+      fault = (is_resume && mask_beyond) ? MAL_RESUME_MASK : MAL_NONE;
     end
   end
 
