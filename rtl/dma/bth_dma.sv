@@ -3,7 +3,7 @@
 module bth_dma
   import bth_pkg::*;
 #(
-    parameter int unsigned STREAM_BYTES = DMA_STREAM_BYTES,
+    parameter int unsigned STREAM_BYTES = 128,
     parameter int unsigned READ_BURST_BEATS = 8,
     parameter int unsigned RES_BEAT_DEPTH = 2
 ) (

@@ -61,7 +61,6 @@ package bth_pkg;
   localparam int unsigned AXI_ID_W = 4;
   localparam int unsigned AXI_LEN_W = 8;
   localparam int unsigned AXI_READS_MAX = 8;
-  localparam int unsigned DMA_STREAM_BYTES = AXI_BURST_MAX * AXI_STRB_W;
 
   // Minimum reset length in clock cycles
   localparam int unsigned RESET_CYCLES_MIN = 8;

@@ -273,27 +273,34 @@ symbols (`CHK_MAX`) on 16 lanes, 4 stream slots in the word store and write
 bursts of at most 8 beats, and every size derived from these follows. The
 tail row of the soft engine holds exactly `CHK_MAX` lanes, so `LANES` must
 equal `CHK_MAX`, and 16 is the smallest value that leaves `bth_sel` two lanes
-per check group. Results go to folders with a `-reduced` suffix, for example
-`build/synth/bth_gmd-reduced` and `build/pnr/bth_gmd-reduced`. A reduced
-build rejects descriptor mask bits at or above bit 16, with
+per check group. The DMA stream buffers keep their 128 bytes, because with
+64 bytes `make test-dma SIZE=reduced` measured 0.469 input symbols per cycle
+against its minimum of 0.95. Results go to folders with a `-reduced` suffix,
+for example `build/synth/bth_gmd-reduced` and `build/pnr/bth_gmd-reduced`. A
+reduced build rejects descriptor mask bits at or above bit 16, with
 `MAL_MASK_NOT_HELD` on a RELEASE and `MAL_RESUME_MASK` on a RESUME.
 
 | Unit | Cells | Flops | SRAM macros | Area (um^2) | Worst setup slack, slow (ns) | Command |
 |---|---|---|---|---|---|---|
-| `bth_dma` | 42,653 | 8,869 | 0 | 816,768 | +1.633 | `make synth TOP=bth_dma SIZE=reduced` |
+| `bth_dma` | 46,034 | 9,775 | 0 | 894,835 | +2.764 | `make synth TOP=bth_dma SIZE=reduced` |
 | `bth_hdd` | 38,388 | 3,977 | 0 | 562,273 | +5.102 | `make synth TOP=bth_hdd SIZE=reduced` |
 | `bth_sort_queue` | 32,328 | 5,063 | 0 | 476,163 | +6.458 | `make synth TOP=bth_sort_queue SIZE=reduced` |
 | `bth_newt` | 20,126 | 1,335 | 2 | 380,570 | +6.292 | `make synth TOP=bth_newt SIZE=reduced` |
 | `bth_gmd` | 87,128 | 6,049 | 6 | 2,039,569 | +6.621 | `make synth TOP=bth_gmd SIZE=reduced` |
 | `bth_sel` | 50,518 | 8,158 | 2 | 1,102,461 | +4.369 | `make synth TOP=bth_sel SIZE=reduced` |
 
-`bth_gmd` and `bth_sel` stay well above 30,000 cells at the reduced size.
-Most of `bth_gmd` is in `bth_gmd_body`, with its two `bth_gmd_body_step`
-arrays, and in `bth_gmd_tail`, which are the submodules to lay out one by
-one. `bth_sel` shrinks little, because its candidate table and summary RAMs
-fall to 4,096 bits or fewer, below which the RAM wrappers build flops
-instead of an SRAM macro. Its largest
-submodule is `bth_sel_fix`.
+`bth_dma`, `bth_gmd` and `bth_sel` stay well above 30,000 cells at the
+reduced size, so their submodules are to be laid out one by one. Most of
+`bth_dma` is in `bth_dma_wr` and the four `bth_dma_pack` instances. Most of
+`bth_gmd` is in `bth_gmd_body`, with its two `bth_gmd_body_step` arrays, and
+in `bth_gmd_tail`. `bth_sel` shrinks little, because its candidate table and
+summary RAMs fall to 4,096 bits or fewer, below which the RAM wrappers build
+flops instead of an SRAM macro. Its largest submodule is `bth_sel_fix`.
+
+Of the unit tests, only `make test-dma SIZE=reduced` runs and passes at the
+reduced size. The testbenches and vector generators of `bth_sort`,
+`bth_hdd`, `bth_newt`, `bth_gmd` and `bth_sel` are written for 32 check
+symbols on 32 lanes, so their reduced builds stop on width warnings.
 
 Most of the run time is in routing. Pin access runs once in global route and
 again in detailed route, the detailed router needs four to six iterations to
