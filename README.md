@@ -288,14 +288,22 @@ reduced build rejects descriptor mask bits at or above bit 16, with
 | `bth_newt` | 20,126 | 1,335 | 2 | 380,570 | +6.292 | `make synth TOP=bth_newt SIZE=reduced` |
 | `bth_gmd` | 87,128 | 6,049 | 6 | 2,039,569 | +6.621 | `make synth TOP=bth_gmd SIZE=reduced` |
 | `bth_sel` | 50,518 | 8,158 | 2 | 1,102,461 | +4.369 | `make synth TOP=bth_sel SIZE=reduced` |
+| `bth_dma_wr` | 10,616 | 1,871 | 0 | 180,318 | +5.062 | `make synth TOP=bth_dma_wr SIZE=reduced` |
+| `bth_dma_pack` | 6,484 | 1,378 | 0 | 126,206 | +4.316 | `make synth TOP=bth_dma_pack SIZE=reduced` |
+| `bth_gmd_tail` | 29,189 | 1,593 | 0 | 368,348 | +4.361 | `make synth TOP=bth_gmd_tail SIZE=reduced` |
+| `bth_gmd_body` | 49,661 | 2,342 | 6 | 1,500,826 | +3.189 | `make synth TOP=bth_gmd_body SIZE=reduced` |
+| `bth_gmd_body_step` | 15,903 | 0 | 0 | 167,564 | +3.201 | `make synth TOP=bth_gmd_body_step SIZE=reduced` |
+| `bth_sel_fix` | 16,907 | 1,380 | 0 | 228,128 | +7.706 | `make synth TOP=bth_sel_fix SIZE=reduced` |
 
-`bth_dma`, `bth_gmd` and `bth_sel` stay well above 30,000 cells at the
-reduced size, so their submodules are to be laid out one by one. Most of
-`bth_dma` is in `bth_dma_wr` and the four `bth_dma_pack` instances. Most of
-`bth_gmd` is in `bth_gmd_body`, with its two `bth_gmd_body_step` arrays, and
-in `bth_gmd_tail`. `bth_sel` shrinks little, because its candidate table and
-summary RAMs fall to 4,096 bits or fewer, below which the RAM wrappers build
-flops instead of an SRAM macro. Its largest submodule is `bth_sel_fix`.
+The last six rows are submodules. `bth_dma`, `bth_gmd` and `bth_sel` stay
+well above 30,000 cells at the reduced size, so their submodules are to be
+laid out one by one. Most of `bth_dma` is in `bth_dma_wr` and the four
+`bth_dma_pack` instances (one of them outcome-only and smaller than the row
+above). `bth_gmd` is mostly `bth_gmd_tail` and `bth_gmd_body`, and two
+`bth_gmd_body_step` arrays, which hold no flops, make up most of the body.
+`bth_sel` shrinks little, because its candidate table and summary RAMs fall
+to 4,096 bits or fewer, below which the RAM wrappers build flops instead of
+an SRAM macro. Its largest submodule is `bth_sel_fix`.
 
 Of the unit tests, only `make test-dma SIZE=reduced` runs and passes at the
 reduced size. The testbenches and vector generators of `bth_sort`,
