@@ -13,6 +13,10 @@ PNR_TOP ?= $(TOP)
 SYNTH_DIR = $(BUILD)/synth/$(TOP)$(SIZE_SUFFIX)
 SYNTH_UNITS := bth_regs bth_cmdq bth_dma bth_enc bth_syn bth_hdd bth_sort bth_sort_queue bth_newt bth_gmd \
 	bth_sel bth_ctx bth_ctx_resume
+REDUCED_UNITS := bth_dma bth_hdd bth_sort_queue bth_newt bth_gmd bth_sel bth_dma_wr bth_dma_pack \
+	bth_gmd_tail bth_gmd_body bth_gmd_body_step bth_sel_fix
+
+# Layouts to report, each UNIT or UNIT:reduced
 PNR_UNITS ?= bth_enc bth_regs bth_syn
 PNR_UNFINISHED ?= bth_sort bth_cmdq bth_sort_queue bth_ctx
 RTL_LIST := rtl/bth.f
@@ -67,6 +71,7 @@ else
 $(error SIZE must be full or reduced, not $(SIZE))
 endif
 DEFINE_ARGS := $(addprefix -D,$(SIZE_DEFINES))
+SIZE_UNITS := $(if $(filter reduced,$(SIZE)),$(REDUCED_UNITS),$(TOP) $(SYNTH_UNITS))
 
 UNITS := $(notdir $(patsubst %/,%,$(wildcard dv/unit/*/)))
 FORMAL_JOBS := $(basename $(notdir $(wildcard formal/*.sby)))
@@ -494,9 +499,10 @@ gl-run:
 	@! grep -q -E '%(Error|Fatal)' $(GL_DIR)/top/$(GL_TEST)/sim.log || { echo "gl-smoke: errors in $(GL_DIR)/top/$(GL_TEST)/sim.log"; exit 1; }
 	@echo "gl-smoke: $(GL_TEST) PASS"
 
-# Synthesize every unit, three at a time
+# Synthesize every unit, or at the reduced size the large units and their largest submodules,
+# three at a time
 synth-units:
-	@$(MAKE) -j3 $(addprefix synth-unit-,$(SYNTH_UNITS))
+	@$(MAKE) -j3 $(addprefix synth-unit-,$(filter-out $(TOP),$(SIZE_UNITS)))
 
 synth-unit-%:
 	@mkdir -p $(BUILD)
@@ -506,7 +512,7 @@ synth-unit-%:
 
 # Tables of the synthesis and layout figures, from the reports in build/
 pnr-report:
-	@python3 scripts/pnr_report.py --build $(BUILD) --synth $(TOP) $(SYNTH_UNITS) --pnr $(PNR_UNITS) \
+	@python3 scripts/pnr_report.py --build $(BUILD) --synth $(addsuffix :$(SIZE),$(SIZE_UNITS)) --pnr $(PNR_UNITS) \
 		--partial $(PNR_UNFINISHED)
 
 # Mutants, built with little C++ optimization because each model runs for seconds only

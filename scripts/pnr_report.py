@@ -8,6 +8,7 @@ import sys
 
 PLATFORM = "ihp-sg13g2"
 CORNERS = ("slow", "fast")
+SIZES = {"full": ("", ""), "reduced": ("-reduced", " SIZE=reduced")}
 CHECK_LINE = re.compile(r"Worst (setup|hold) slack, (\w+) corner: (-?\d+\.\d+) ns")
 COUNT_LINE = re.compile(r"(Signal nets|Unrouted nets): (\d+)")
 ELAPSED_LINE = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\.")
@@ -130,7 +131,7 @@ def layout_row(work, unit, size, command):
     ]
 
 
-def partial_row(work, unit):
+def partial_row(work, unit, size):
     """Read the last finished stage of a unit whose run did not finish."""
     logs = work / "logs" / PLATFORM / unit / "base"
     finished = []
@@ -161,10 +162,11 @@ def partial_row(work, unit):
             violations = f"{int(counts[-1]):,} after iteration {int(iterations[len(counts) - 1])}"
         else:
             violations = "iteration 0 not finished"
-    return [f"`{unit}`", finished[-1], stopped, violations, f"{seconds / 60:.0f} min"]
+    name = f"`{unit}`" if size == "full" else f"`{unit}` ({size})"
+    return [name, finished[-1], stopped, violations, f"{seconds / 60:.0f} min"]
 
 
-def synth_row(folder, unit):
+def synth_row(folder, unit, arguments=""):
     """Read one unit's synthesis figures into a table row."""
     text = read_text(folder / "report.txt")
     values = {}
@@ -180,8 +182,18 @@ def synth_row(folder, unit):
         values["SRAM macros"],
         f"{float(values['Area']):,.0f}",
         f"{float(values['Worst setup slack']):+.3f}",
-        f"`make synth TOP={unit}`",
+        f"`make synth TOP={unit}{arguments}`",
     ]
+
+
+def split_size(entry):
+    """Unit, size, work folder name and make arguments of a UNIT[:SIZE] entry."""
+    unit, _, size = entry.partition(":")
+    size = size or "full"
+    if size not in SIZES:
+        raise ReportError(f"{entry}: size must be one of {', '.join(SIZES)}")
+    suffix, arguments = SIZES[size]
+    return unit, size, unit + suffix, arguments
 
 
 def table(header, rows):
@@ -193,38 +205,46 @@ def table(header, rows):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", type=pathlib.Path, default=pathlib.Path("build"))
-    parser.add_argument("--synth", nargs="*", default=[], metavar="UNIT", help="units synthesized by make synth")
+    parser.add_argument(
+        "--synth", nargs="*", default=[], metavar="UNIT[:SIZE]",
+        help="units synthesized by make synth, each with an optional size (full or reduced, default full)",
+    )
     parser.add_argument(
         "--pnr", nargs="*", default=[], metavar="UNIT[:SIZE]",
-        help="units laid out by make pnr, each with an optional size note (default full)",
+        help="units laid out by make pnr, each with an optional size (full or reduced, default full)",
     )
-    parser.add_argument("--partial", nargs="*", default=[], metavar="UNIT", help="units whose layout did not finish")
+    parser.add_argument(
+        "--partial", nargs="*", default=[], metavar="UNIT[:SIZE]",
+        help="units whose layout did not finish, each with an optional size",
+    )
     args = parser.parse_args()
 
     try:
         if args.synth:
             rows = []
-            for unit in args.synth:
-                print(f"pnr report: synthesis of {unit}", file=sys.stderr)
-                rows.append(synth_row(args.build / "synth" / unit, unit))
+            for entry in args.synth:
+                unit, size, folder, arguments = split_size(entry)
+                print(f"pnr report: synthesis of {unit} at {size} size", file=sys.stderr)
+                rows.append(synth_row(args.build / "synth" / folder, unit, arguments))
             print(table(("Unit", "Cells", "Flops", "SRAM macros", "Area (um^2)",
                          "Worst setup slack, slow (ns)", "Command"), rows))
             print()
         if args.pnr:
             rows = []
             for entry in args.pnr:
-                unit, _, size = entry.partition(":")
-                print(f"pnr report: layout of {unit}", file=sys.stderr)
-                command = f"make pnr PNR_TOP={unit}"
-                rows.append(layout_row(args.build / "pnr" / unit, unit, size or "full", command))
+                unit, size, folder, arguments = split_size(entry)
+                print(f"pnr report: layout of {unit} at {size} size", file=sys.stderr)
+                command = f"make pnr PNR_TOP={unit}{arguments}"
+                rows.append(layout_row(args.build / "pnr" / folder, unit, size, command))
             print(table(("Unit", "Size", "Cells", "Area (um^2)", "Utilization",
                          "Setup slow (ns)", "Setup fast (ns)", "Hold slow (ns)", "Hold fast (ns)",
                          "Unrouted nets", "DRC", "Antenna nets", "Run time", "Command"), rows))
         if args.partial:
             rows = []
-            for unit in args.partial:
-                print(f"pnr report: unfinished layout of {unit}", file=sys.stderr)
-                rows.append(partial_row(args.build / "pnr" / unit, unit))
+            for entry in args.partial:
+                unit, size, folder, _ = split_size(entry)
+                print(f"pnr report: unfinished layout of {unit} at {size} size", file=sys.stderr)
+                rows.append(partial_row(args.build / "pnr" / folder, unit, size))
             print()
             print(table(("Unit", "Last finished stage", "Stopped by", "Router violations",
                          "Time in finished stages"), rows))

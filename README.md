@@ -280,6 +280,12 @@ for example `build/synth/bth_gmd-reduced` and `build/pnr/bth_gmd-reduced`. A
 reduced build rejects descriptor mask bits at or above bit 16, with
 `MAL_MASK_NOT_HELD` on a RELEASE and `MAL_RESUME_MASK` on a RESUME.
 
+`make synth-units SIZE=reduced` synthesizes the units and submodules of the
+table below, and `make pnr-report SIZE=reduced` tabulates them. A layout is
+reported at the reduced size when its entry in `PNR_UNITS` or
+`PNR_UNFINISHED` carries the suffix `:reduced`, for example
+`PNR_UNITS="bth_enc bth_gmd_tail:reduced"`.
+
 | Unit | Cells | Flops | SRAM macros | Area (um^2) | Worst setup slack, slow (ns) | Command |
 |---|---|---|---|---|---|---|
 | `bth_dma` | 46,034 | 9,775 | 0 | 894,835 | +2.764 | `make synth TOP=bth_dma SIZE=reduced` |
