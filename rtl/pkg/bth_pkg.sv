@@ -2,7 +2,7 @@
 
 package bth_pkg;
 
-  // Sizes of the reduced build for unit layouts
+  // Sizes of the build, smaller under BTH_REDUCED for unit layouts
 `ifdef BTH_REDUCED
   localparam int unsigned CHK_MAX = 16;
   localparam int unsigned LANES = 16;
