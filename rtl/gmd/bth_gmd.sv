@@ -338,4 +338,9 @@ module bth_gmd
   assert property (p_start_stable);
 `endif
 
+  // Stop the build when the tail row cannot carry one lane per check symbol
+  if (LANES != CHK_MAX) begin : g_lanes_check
+    $error("bth_gmd needs LANES equal to CHK_MAX");
+  end
+
 endmodule
