@@ -59,6 +59,7 @@ module bth_ctx_resume_build
 
   typedef enum logic [1:0] {
     ST_IDLE,
+    ST_SETUP,
     ST_RUN,
     ST_DONE
   } state_e;
@@ -100,6 +101,7 @@ module bth_ctx_resume_build
   state_e                                     state_r;
   job_hdr_t                                   hdr_r;
   logic                                       take;
+  logic                                       start;
   pos_t                                       first_pos_r;
   len_t                                       first_len;
   chk_t                                       kept_r;
@@ -140,6 +142,7 @@ module bth_ctx_resume_build
   logic                                       upd_valid_r;
   logic                                       upd_cyclic_r;
   sym_t                                       upd_sym_r;
+  logic                                       seed_r;
   sym_t                                       exp_r;
   sym_t                                       exp_step_r;
   sym_t                                       scaled;
@@ -184,7 +187,8 @@ module bth_ctx_resume_build
   // Take a request when idle and hand the result back when released
   assign o_req_ready = i_rst_n && (state_r == ST_IDLE);
   assign take = i_req_valid && o_req_ready;
-  assign first_len = data_len(i_req.hdr.profile.n, i_req.hdr.profile.check);
+  assign start = state_r == ST_SETUP;
+  assign first_len = data_len(hdr_r.profile.n, hdr_r.profile.check);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -193,8 +197,11 @@ module bth_ctx_resume_build
       case (state_r)
         ST_IDLE: begin
           if (take) begin
-            state_r <= ST_RUN;
+            state_r <= ST_SETUP;
           end
+        end
+        ST_SETUP: begin
+          state_r <= ST_RUN;
         end
         ST_RUN: begin
           if (!walking_r && !upd_valid_r && !placing_r && load_done && all_captured &&
@@ -212,14 +219,21 @@ module bth_ctx_resume_build
     end
   end
 
-  // Latch the header with the tail split: kept entries, new symbols, then the held positions
+  // Latch the request as it is taken, and derive the positions, counts and starting values
+  // from the copy in the next cycle, because the request arrives late in its cycle
   always_ff @(posedge i_clk) begin
     if (take) begin
       hdr_r <= i_req.hdr;
+    end
+  end
+
+  // Split the tail into kept entries, new symbols, then the held positions
+  always_ff @(posedge i_clk) begin
+    if (start) begin
       first_pos_r <= pos_t'(first_len);
-      kept_r <= i_req.hdr.profile.check - mask_count(i_req.hdr.profile.punct | i_req.hdr.mask);
-      exp_step_r <= (i_req.hdr.profile.first_root == '0 || i_req.hdr.profile.first_root == '1) ?
-          '0 : sym_t'(FIELD_ORDER) - i_req.hdr.profile.first_root;
+      kept_r <= hdr_r.profile.check - mask_count(hdr_r.profile.punct | hdr_r.mask);
+      exp_step_r <= (hdr_r.profile.first_root == '0 || hdr_r.profile.first_root == '1) ?
+          '0 : sym_t'(FIELD_ORDER) - hdr_r.profile.first_root;
     end
   end
 
@@ -242,7 +256,7 @@ module bth_ctx_resume_build
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_busy_r <= 1'b0;
-    end else if (take) begin
+    end else if (start) begin
       rd_busy_r <= 1'b1;
     end else if (i_rd_ready && (rd_row_r == rd_last_r)) begin
       rd_busy_r <= 1'b0;
@@ -252,9 +266,14 @@ module bth_ctx_resume_build
   always_ff @(posedge i_clk) begin
     if (take) begin
       rd_slot_r <= i_req.slot;
-      rd_row_r  <= ws_row_t'((first_len + len_t'(lowest_index(i_req.hdr.mask))) >> LANE_W);
-      rd_last_r <= ws_row_t'((first_len + len_t'(highest_index(i_req.hdr.mask))) >> LANE_W);
-      rsp_row_r <= ws_row_t'((first_len + len_t'(lowest_index(i_req.hdr.mask))) >> LANE_W);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (start) begin
+      rd_row_r  <= ws_row_t'((first_len + len_t'(lowest_index(hdr_r.mask))) >> LANE_W);
+      rd_last_r <= ws_row_t'((first_len + len_t'(highest_index(hdr_r.mask))) >> LANE_W);
+      rsp_row_r <= ws_row_t'((first_len + len_t'(lowest_index(hdr_r.mask))) >> LANE_W);
     end else begin
       if (o_rd_valid && i_rd_ready) begin
         rd_row_r <= rd_row_r + ws_row_t'(1);
@@ -296,11 +315,12 @@ module bth_ctx_resume_build
 
   assign all_captured = captured_r == hdr_r.mask;
 
-  // Read the record rows of the context
-  assign o_load_valid = (state_r == ST_RUN) && (load_next_r != row_count_t'(RECORD_ROWS));
-  assign load_issue   = o_load_valid && i_load_grant;
-  assign load_index   = record_row_idx_t'(RECORD_ROWS - 1) - record_row_idx_t'(load_next_r);
-  assign o_load_addr  = {hdr_r.ctx, load_index};
+  // Read the record rows of the context, from the cycle after the request
+  assign o_load_valid = ((state_r == ST_SETUP) || (state_r == ST_RUN)) &&
+      (load_next_r != row_count_t'(RECORD_ROWS));
+  assign load_issue = o_load_valid && i_load_grant;
+  assign load_index = record_row_idx_t'(RECORD_ROWS - 1) - record_row_idx_t'(load_next_r);
+  assign o_load_addr = {hdr_r.ctx, load_index};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -351,7 +371,7 @@ module bth_ctx_resume_build
       upd_valid_r <= 1'b0;
     end else begin
       upd_valid_r <= walk_fire;
-      if (take) begin
+      if (start) begin
         walking_r <= 1'b1;
       end else if (walk_fire && walk_last) begin
         walking_r <= 1'b0;
@@ -360,8 +380,8 @@ module bth_ctx_resume_build
   end
 
   always_ff @(posedge i_clk) begin
-    if (take) begin
-      walk_idx_r <= lowest_index(i_req.hdr.mask);
+    if (start) begin
+      walk_idx_r <= lowest_index(hdr_r.mask);
     end else if (walk_fire) begin
       walk_idx_r <= walk_idx_r + idx_t'(1);
     end
@@ -377,12 +397,21 @@ module bth_ctx_resume_build
   // Scale by alpha^(b(n'-1-t)), so every lane multiplies by its constant alpha^j
   assign scaled = gf_mul(upd_sym_r, gf_alpha_pow(exp_r));
 
+  // Seed the scale from the first walk index in the cycle after it is set, to keep the
+  // priority encoder and the product out of one path. The walk waits there for its first row.
   always_ff @(posedge i_clk) begin
-    if (take) begin
+    if (!i_rst_n) begin
+      seed_r <= 1'b0;
+    end else begin
+      seed_r <= start;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (seed_r) begin
       exp_r <= exp_scale(
-          (i_req.hdr.profile.first_root == '1) ? '0 : i_req.hdr.profile.first_root,
-          i_req.hdr.profile.check - chk_t'(1) - chk_t'(i_req.hdr.profile.ext) - chk_t'(lowest_index(
-              i_req.hdr.mask))
+          (hdr_r.profile.first_root == '1) ? '0 : hdr_r.profile.first_root,
+          hdr_r.profile.check - chk_t'(1) - chk_t'(hdr_r.profile.ext) - chk_t'(walk_idx_r)
       );
     end else if (upd_valid_r && upd_cyclic_r) begin
       exp_r <= gf_exp_add(exp_r, exp_step_r);
@@ -430,7 +459,7 @@ module bth_ctx_resume_build
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       placing_r <= 1'b0;
-    end else if (take) begin
+    end else if (start) begin
       placing_r <= 1'b1;
     end else if (group_r == group_t'(GROUPS - 1)) begin
       placing_r <= 1'b0;
@@ -438,12 +467,10 @@ module bth_ctx_resume_build
   end
 
   always_ff @(posedge i_clk) begin
-    if (take) begin
+    if (start) begin
       group_r <= '0;
-      old_lane_r <= idx_t'(i_req.hdr.profile.check - mask_count(
-          i_req.hdr.profile.punct | i_req.hdr.mask
-      ));
-      held_ptr_r <= i_req.hdr.profile.check - mask_count(i_req.hdr.profile.punct);
+      old_lane_r <= idx_t'(hdr_r.profile.check - mask_count(hdr_r.profile.punct | hdr_r.mask));
+      held_ptr_r <= hdr_r.profile.check - mask_count(hdr_r.profile.punct);
     end else if (placing_r) begin
       group_r <= group_r + group_t'(1);
       old_lane_r <= group_source_nxt;
@@ -510,8 +537,8 @@ module bth_ctx_resume_build
   assign extract = (state_r == ST_RUN) && all_captured && !placing_r && (new_left_r != '0);
 
   always_ff @(posedge i_clk) begin
-    if (take) begin
-      new_ptr_r <= i_req.hdr.profile.check - mask_count(i_req.hdr.profile.punct | i_req.hdr.mask);
+    if (start) begin
+      new_ptr_r <= hdr_r.profile.check - mask_count(hdr_r.profile.punct | hdr_r.mask);
     end else if (extract) begin
       new_ptr_r <= new_ptr_r + chk_t'(1);
     end
@@ -592,7 +619,8 @@ module bth_ctx_resume_build
   end
 
   // Results of the finished job
-  assign o_synd_valid = (state_r != ST_IDLE) && !walking_r && !upd_valid_r && synd_loaded;
+  assign o_synd_valid = ((state_r == ST_RUN) || (state_r == ST_DONE)) && !walking_r &&
+      !upd_valid_r && synd_loaded;
   assign o_done = state_r == ST_DONE;
   assign o_hdr = hdr_r;
   assign o_err = err_r;
@@ -637,6 +665,16 @@ module bth_ctx_resume_build
   endproperty
   a_clear_without_update :
   assert property (p_clear_without_update);
+
+  // The scale is seeded before the walk leaves its first index
+  property p_seed_before_walk;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    seed_r |-> (!walk_fire && !upd_valid_r && (walk_idx_r == lowest_index(
+        hdr_r.mask
+    )));
+  endproperty
+  a_seed_before_walk :
+  assert property (p_seed_before_walk);
 
   // Every tail place is filled exactly when the job is done
   property p_tail_complete;

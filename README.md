@@ -166,8 +166,8 @@ flattening (439 s). Once they are built, `make gl` takes about 4 minutes.
 | Starting values of a RESUME from the context bank, d-1 = 32 and 8 symbols | part of the resume latency | 9 cycles | `make test-newt` |
 | Body rows of a RESUME of RS(255,223) with 8 extra steps, from the end of the tail row | part of the resume latency | 49 cycles | `make test-gmd` |
 | Output beats of 8 symbols taken by the packer, no backpressure | one a cycle | 1.000 cycles a beat | `make test-dma` |
-| Resume pass from the RESUME request, d-1 = 32 and 8 symbols anywhere in the check positions | part of the resume latency | 36 to 41 cycles | `make test-ctxres` |
-| Hard decision request of such a RESUME from its request, policy 0 or 1 | part of the resume latency | 26 to 40 cycles | `make test-ctxres` |
+| Resume pass from the RESUME request, d-1 = 32 and 8 symbols anywhere in the check positions | part of the resume latency | 36 to 42 cycles | `make test-ctxres` |
+| Hard decision request of such a RESUME from its request, policy 0 or 1 | part of the resume latency | 26 to 41 cycles | `make test-ctxres` |
 | Back-to-back DECODE of short codes of one profile, 40-cycle memory | at most max(n, 2(d-1)+16, 32)/0.95 cycles per word | RS(16,14), RS(40,8) and RS(64,48) take 0.80, 0.80 and 1.04 times max(n, 2(d-1)+16, 32) cycles per word, against at most 1.05 | `make test-top TESTS=top_short_codes` |
 | Queue 0 DECODE behind back-to-back RESUMEs of queue 3 while the soft engine works through words of queues 1 and 2, doorbell to first AWVALID | at most 900 cycles (test plan) | 471 to 520 cycles | `make test-top TESTS=top_resume_no_stall` |
 | Line and branch coverage of the RTL, after the listed exclusions, and the test plan's 37 cover points | >= 90% each, every point hit | lines 99.2% (3,680 of 3,709), branches 99.4% (1,467 of 1,476), 37 of 37 points hit | `make coverage` |
@@ -189,8 +189,8 @@ decision of a RESUME, the RESUME stream path, the held context claims and the
 soft queue's head register were added. Those changes reach the RTL of
 every unit but `bth_regs`, `bth_newt` and `bth_gmd`, and of `bth_enc` only
 by the removal of a FIFO input that was tied low. The unit rows and layouts
-have not been repeated on the current RTL. The `bth_top` row is the current
-RTL's.
+have not been repeated on the current RTL. The `bth_top` and `bth_ctx_resume`
+rows are the current RTL's.
 
 | Unit | Cells | Flops | SRAM macros | Area (um^2) | Worst setup slack, slow (ns) | Command |
 |---|---|---|---|---|---|---|
@@ -207,7 +207,7 @@ RTL's.
 | `bth_gmd` | 172,863 | 11,739 | 12 | 3,378,318 | +6.514 | `make synth TOP=bth_gmd` |
 | `bth_sel` | 53,983 | 6,766 | 16 | 1,928,919 | +4.433 | `make synth TOP=bth_sel` |
 | `bth_ctx` | 15,844 | 2,699 | 3 | 679,325 | +6.394 | `make synth TOP=bth_ctx` |
-| `bth_ctx_resume` | 21,365 | 3,403 | 1 | 412,064 | +2.375 | `make synth TOP=bth_ctx_resume` |
+| `bth_ctx_resume` | 26,014 | 3,836 | 1 | 478,216 | +5.065 | `make synth TOP=bth_ctx_resume` |
 
 On the older RTL the units added up to about 4% more cells than `bth_top`
 (455,427 cells then), which is flattened and optimized across the unit
@@ -261,7 +261,7 @@ from the Metal1 rails to TopMetal1 (PDN-0110). Both are warnings, and
 whether the router reaches the off-grid macro pins has not been seen yet.
 
 The other units have not been laid out, nor has `bth_top` as a whole
-(455,427 cells). `bth_ctx_resume` (21,365 cells) is within the size that
+(455,427 cells). `bth_ctx_resume` (26,014 cells) is within the size that
 `make pnr` takes whole. `bth_dma`, `bth_hdd`, `bth_newt` and `bth_sel`
 (43,083 to 53,983 cells) and `bth_gmd` (172,863 cells) are past 40,000
 cells, so they are to be laid out at reduced sizes or by their own
