@@ -159,7 +159,7 @@ flattening (439 s). Once they are built, `make gl` takes about 4 minutes.
 | Hard-path throughput, 200 back-to-back RS(255,223), 40-cycle memory | >= 0.95 symbols per cycle | 0.991 symbols per cycle | `make perf-hard` |
 | Soft decision, worst-case RS(255,223), soft engine idle, last read beat to first AWVALID | <= 1,200 cycles | 816 cycles at most over ten words of five profiles, interleaved | `make perf-soft` |
 | Queued soft decision, one pass ahead | <= 2,400 cycles | 997 cycles (910 for a pair of two profiles) | `make perf-soft` |
-| Resume with 8 more check symbols of RS(255,223), soft engine idle, last read beat to first AWVALID | <= 300 cycles | 229 and 229 cycles for RESUMEs that the hard path corrects, 261 and 263 cycles for RESUMEs whose hard decision fails and whose soft decision stands (policy 1) | `make perf-resume` |
+| Resume with 8 more check symbols of RS(255,223), soft engine idle, last read beat to first AWVALID | <= 300 cycles | 231 and 231 cycles for RESUMEs that the hard path corrects, 263 and 265 cycles for RESUMEs whose hard decision fails and whose soft decision stands (policy 1) | `make perf-resume` |
 | Flop toggles per symbol, 200 error-free RS(255,223) words against the same count at Es/N0 = 5.0 dB with policy 2 | <= 20% | 18.0% at seed 1 (216.8 against 1,205.1 per symbol); 69.9% against policy 2 on error-free words. `make test` runs it at seed 1 | `make perf-toggle` |
 | Soft pass of `bth_gmd` alone, worst-case RS(255,223) | part of the 1,200-cycle budget | 322 cycles from tail record to last body row | `make test-gmd` |
 | Selection alone, worst-case RS(255,223), end of pass to first and last data beat | part of the 1,200-cycle budget | at most 57 and 84 cycles | `make test-sel` |
