@@ -426,9 +426,15 @@ detailed route ran three times for 13 diodes.
 - The soft decision takes the candidate with the lowest generalized
   distance, so with `ACCEPT` at 0x1FFF a word whose pattern one attempt
   corrects is still decided for another codeword when that one has a lower
-  distance. The tests check every attempt's candidate against reedsolo and
-  the decision against the model. A reference-model test of the stronger
-  claim runs as an expected failure.
+  distance. In `top_soft_correct` the decision returns the word sent for
+  15 of the 28 words that one attempt corrects. Every candidate of an
+  errors-and-erasures attempt meets 2e+s < d at its own attempt, so when two
+  attempts find different codewords no decision rule can return the word
+  sent in every case. The word written is a codeword, its status is
+  CORRECTED_SOFT and it equals the model's decision. The tests check every
+  attempt's candidate against reedsolo and the decision against the model.
+  A reference-model test of the stronger claim runs as an expected
+  failure.
 - The soft queue holds one entry for every word store slot (24), each with
   the word's header and syndromes in flops, about 9,800 flops against 3,100
   for the eight entries before. With the choice among 24 entries it
