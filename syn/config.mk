@@ -8,8 +8,9 @@ export PLATFORM = ihp-sg13g2
 BETHEL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 SRAM_VIEWS = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 
-# Expand the nested file lists into the source files
-expand_list = $(foreach entry,$(shell sed 's/^-f //' $(BETHEL_ROOT)/$(1)),$(if $(filter %.f,$(entry)),$(call expand_list,$(entry)),$(BETHEL_ROOT)/$(entry)))
+# Expand the nested file lists into the source files. The flow expands every variable once
+# without arguments, so an empty list name gives nothing.
+expand_list = $(if $(1),$(foreach entry,$(shell sed 's/^-f //' $(BETHEL_ROOT)/$(1)),$(if $(filter %.f,$(entry)),$(call expand_list,$(entry)),$(BETHEL_ROOT)/$(entry))))
 
 export VERILOG_FILES = $(call expand_list,rtl/bth.f)
 # Take the size defines of the make call, for example BTH_REDUCED
