@@ -4,7 +4,8 @@ module bth_ws_reader
   import bth_pkg::*;
 #(
     parameter int unsigned ROW_DEPTH = 4,
-    parameter logic        KEEP_REL  = 1'b1
+    parameter logic        KEEP_REL  = 1'b1,
+    parameter logic        BUFFERED  = 1'b1
 ) (
     input  logic         i_clk,
     input  logic         i_rst_n,
@@ -29,6 +30,7 @@ module bth_ws_reader
 
   localparam int unsigned CREDIT_W = $clog2(ROW_DEPTH + 1);
   localparam int unsigned ROW_W = KEEP_REL ? $bits(ws_row_data_t) : WS_ROW_SYMS * SYM_W;
+  localparam int unsigned FLIGHT_W = BUFFERED ? CREDIT_W : WS_ROW_W + 1;
 
   logic                      busy_r;
   ws_slot_t                  slot_r;
@@ -36,12 +38,15 @@ module bth_ws_reader
   ws_row_t                   last_r;
   logic                      rd_valid_r;
   ws_rd_req_t                rd_req_r;
-  logic       [CREDIT_W-1:0] credits_r;
+  logic       [CREDIT_W-1:0] credits;
+  logic                      room;
   logic                      start;
   logic                      issue;
-  logic                      pop;
   logic                      push_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the buffer checks read the row count
   logic       [CREDIT_W-1:0] row_count;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic       [   ROW_W-1:0] row_in;
   logic       [   ROW_W-1:0] row_out;
 
@@ -49,8 +54,7 @@ module bth_ws_reader
   assign start = i_start_valid && o_start_ready;
 
   // Issue one request a cycle while buffer space is reserved
-  assign issue = busy_r && !i_stop && (!rd_valid_r || i_rd_ready) &&
-      (credits_r < CREDIT_W'(ROW_DEPTH));
+  assign issue = busy_r && !i_stop && (!rd_valid_r || i_rd_ready) && room;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -89,19 +93,6 @@ module bth_ws_reader
   assign o_rd_valid = i_rst_n && rd_valid_r;
   assign o_rd = rd_req_r;
 
-  // Count requests until their rows leave the buffer
-  assign pop = o_row_valid && i_row_pop;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      credits_r <= '0;
-    end else if (issue && !pop) begin
-      credits_r <= credits_r + CREDIT_W'(1);
-    end else if (pop && !issue) begin
-      credits_r <= credits_r - CREDIT_W'(1);
-    end
-  end
-
   // Keep the reliabilities only where they are read
   if (KEEP_REL) begin : g_rel
     assign row_in = i_rd_rsp_data;
@@ -111,33 +102,63 @@ module bth_ws_reader
     assign o_row  = '{rel: '0, sym: row_out};
   end
 
-  bth_fifo #(
-      .WIDTH(ROW_W),
-      .DEPTH(ROW_DEPTH)
-  ) u_row_fifo (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_push_valid(i_rd_rsp_valid),
-      .o_push_ready(push_ready),
-      .i_push_data (row_in),
-      .o_pop_valid (o_row_valid),
-      .i_pop_ready (i_row_pop),
-      .o_pop_data  (row_out),
-      .o_count     (row_count)
-  );
+  if (BUFFERED) begin : g_buffer
+    logic [CREDIT_W-1:0] credits_r;
+    logic                pop;
 
-  assign o_idle = !busy_r && !rd_valid_r && (credits_r == '0);
+    // Count requests until their rows leave the buffer
+    assign pop = o_row_valid && i_row_pop;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        credits_r <= '0;
+      end else if (issue && !pop) begin
+        credits_r <= credits_r + CREDIT_W'(1);
+      end else if (pop && !issue) begin
+        credits_r <= credits_r - CREDIT_W'(1);
+      end
+    end
+
+    assign credits = credits_r;
+    assign room = credits_r < CREDIT_W'(ROW_DEPTH);
+
+    bth_fifo #(
+        .WIDTH(ROW_W),
+        .DEPTH(ROW_DEPTH)
+    ) u_row_fifo (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_push_valid(i_rd_rsp_valid),
+        .o_push_ready(push_ready),
+        .i_push_data (row_in),
+        .o_pop_valid (o_row_valid),
+        .i_pop_ready (i_row_pop),
+        .o_pop_data  (row_out),
+        .o_count     (row_count)
+    );
+  end else begin : g_direct
+    // Hand each row on as it returns. Nothing limits the requests and o_idle leaves out the
+    // rows in flight, because the consumer must take every row in the cycle it returns.
+    assign credits = '0;
+    assign room = 1'b1;
+    assign push_ready = 1'b1;
+    assign row_count = '0;
+    assign o_row_valid = i_rd_rsp_valid;
+    assign row_out = row_in;
+  end
+
+  assign o_idle = !busy_r && !rd_valid_r && (credits == '0);
 
 `ifndef SYNTHESIS
-  logic [CREDIT_W-1:0] in_flight_r;
+  logic [FLIGHT_W-1:0] in_flight_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_flight_r <= '0;
     end else if (issue && !i_rd_rsp_valid) begin
-      in_flight_r <= in_flight_r + CREDIT_W'(1);
+      in_flight_r <= in_flight_r + FLIGHT_W'(1);
     end else if (i_rd_rsp_valid && !issue) begin
-      in_flight_r <= in_flight_r - CREDIT_W'(1);
+      in_flight_r <= in_flight_r - FLIGHT_W'(1);
     end
   end
 
@@ -155,17 +176,25 @@ module bth_ws_reader
   a_response_expected :
   assert property (p_response_expected);
 
-  property p_credits_bounded;
-    @(posedge i_clk) disable iff (!i_rst_n) credits_r <= CREDIT_W'(ROW_DEPTH);
-  endproperty
-  a_credits_bounded :
-  assert property (p_credits_bounded);
+  if (BUFFERED) begin : g_buffer_checks
+    property p_credits_bounded;
+      @(posedge i_clk) disable iff (!i_rst_n) credits <= CREDIT_W'(ROW_DEPTH);
+    endproperty
+    a_credits_bounded :
+    assert property (p_credits_bounded);
 
-  property p_credits_cover_rows;
-    @(posedge i_clk) disable iff (!i_rst_n) (32'(in_flight_r) + 32'(row_count)) <= 32'(credits_r);
-  endproperty
-  a_credits_cover_rows :
-  assert property (p_credits_cover_rows);
+    property p_credits_cover_rows;
+      @(posedge i_clk) disable iff (!i_rst_n) (32'(in_flight_r) + 32'(row_count)) <= 32'(credits);
+    endproperty
+    a_credits_cover_rows :
+    assert property (p_credits_cover_rows);
+  end else begin : g_direct_checks
+    property p_row_taken;
+      @(posedge i_clk) disable iff (!i_rst_n) o_row_valid |-> i_row_pop;
+    endproperty
+    a_row_taken :
+    assert property (p_row_taken);
+  end
 `endif
 
 endmodule

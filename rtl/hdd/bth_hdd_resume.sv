@@ -13,10 +13,7 @@ module bth_hdd_resume
     input  logic         i_rd_ready,
     output ws_rd_req_t   o_rd,
     input  logic         i_rd_rsp_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Only the reliabilities find the erasures
     input  ws_row_data_t i_rd_rsp_data,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic         o_rec_valid,
     input  logic         i_rec_ready,
     output synd_rec_t    o_rec,
@@ -62,7 +59,7 @@ module bth_hdd_resume
       end
     end
     group_bits = map[32'(group)*GROUP_W+:GROUP_W];
-    bit_index = '0;
+    bit_index  = '0;
     for (int b = int'(GROUP_W) - 1; b >= 0; b--) begin
       if (group_bits[b]) begin
         bit_index = bit_idx_t'(b);
@@ -71,43 +68,44 @@ module bth_hdd_resume
     return {group, bit_index};
   endfunction
 
-  state_e                   state_r;
-  job_hdr_t                 hdr_r;
-  ws_slot_t                 slot_r;
-  chk_mask_t                held_r;
-  sym_t       [CHK_MAX-1:0] synd_r;
-  logic                     zero;
-  len_t                     data_count_r;
-  len_t                     cyclic_len_r;
+  state_e                     state_r;
+  job_hdr_t                   hdr_r;
+  ws_slot_t                   slot_r;
+  chk_mask_t                  held_r;
+  sym_t         [CHK_MAX-1:0] synd_r;
+  logic                       zero;
+  len_t                       data_count_r;
+  len_t                       cyclic_len_r;
 
   // Row reads
-  logic                     reading_r;
-  ws_row_t                  read_row_r;
-  ws_row_t                  read_last_r;
-  logic                     rd_valid_r;
-  ws_rd_req_t               rd_req_r;
-  logic                     issue;
-  ws_row_t                  rsp_row_r;
-  row_count_t               rows_left_r;
+  logic                       reader_ready;
+  logic                       reader_idle;
+  logic                       row_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the reliabilities find the erasures
+  ws_row_data_t               row;
+  /* verilator lint_on UNUSEDSIGNAL */
+  ws_row_t                    rsp_row_r;
+  row_count_t                 rows_left_r;
 
   // Erased positions found so far, and the factors taken from them
-  pos_map_t                 erased_r;
-  pos_map_t                 erased_nxt;
-  len_t                     count_r;
-  logic                     ext_erased_r;
-  chk_t                     factors_r;
-  logic                     pick;
-  pos_t                     pick_pos;
-  logic                     pick_valid_r;
-  pos_t                     pick_pos_r;
-  logic                     factor_valid_r;
-  sym_t                     factor_r;
-  sym_t       [  CHK_MAX:1] loc_r;
+  pos_map_t                   erased_r;
+  pos_map_t                   erased_nxt;
+  len_t                       count_r;
+  logic                       ext_erased_r;
+  chk_t                       factors_r;
+  logic                       pick;
+  pos_t                       pick_pos;
+  logic                       pick_valid_r;
+  pos_t                       pick_pos_r;
+  logic                       factor_valid_r;
+  sym_t                       factor_r;
+  sym_t         [  CHK_MAX:1] loc_r;
 
-  logic                     accept;
-  logic                     scan_done;
+  logic                       accept;
+  logic                       scan_done;
 
-  assign o_req_ready = i_rst_n && (state_r == ST_IDLE);
+  assign o_req_ready = i_rst_n && (state_r == ST_IDLE) && reader_ready;
   assign accept = i_req_valid && o_req_ready;
 
   // Latch the request, with the lanes past d-1 cleared
@@ -133,44 +131,28 @@ module bth_hdd_resume
     end
   end
 
-  // Issue one row read a cycle over the whole word
-  assign issue = reading_r && (!rd_valid_r || i_rd_ready);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      reading_r  <= 1'b0;
-      rd_valid_r <= 1'b0;
-    end else begin
-      if (accept) begin
-        reading_r <= 1'b1;
-      end else if (issue && read_row_r == read_last_r) begin
-        reading_r <= 1'b0;
-      end
-      if (issue) begin
-        rd_valid_r <= 1'b1;
-      end else if (i_rd_ready) begin
-        rd_valid_r <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (accept) begin
-      read_row_r  <= '0;
-      read_last_r <= ws_row_t'((i_req.hdr.profile.n - len_t'(1)) >> ROW_SYM_W);
-    end else if (issue) begin
-      read_row_r <= read_row_r + ws_row_t'(1);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (issue) begin
-      rd_req_r <= '{slot: slot_r, row: read_row_r};
-    end
-  end
-
-  assign o_rd_valid = i_rst_n && rd_valid_r;
-  assign o_rd = rd_req_r;
+  // Read every row of the word, one a cycle. Rows are not buffered, because each is
+  // classified in the cycle it returns.
+  bth_ws_reader #(
+      .BUFFERED(1'b0)
+  ) u_reader (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_start_valid (accept),
+      .o_start_ready (reader_ready),
+      .i_slot        (i_req.slot),
+      .i_last        (ws_row_t'((i_req.hdr.profile.n - len_t'(1)) >> ROW_SYM_W)),
+      .i_stop        (1'b0),
+      .o_rd_valid    (o_rd_valid),
+      .i_rd_ready    (i_rd_ready),
+      .o_rd          (o_rd),
+      .i_rd_rsp_valid(i_rd_rsp_valid),
+      .i_rd_rsp_data (i_rd_rsp_data),
+      .o_row_valid   (row_valid),
+      .i_row_pop     (row_valid),
+      .o_row         (row),
+      .o_idle        (reader_idle)
+  );
 
   // Classify the returned row. Held-back positions count as erased whatever the slot holds.
   logic [ WS_ROW_SYMS-1:0] row_erased;
@@ -186,8 +168,7 @@ module bth_hdd_resume
       position = len_t'({rsp_row_r, ROW_SYM_W'(lane)});
       received = position < hdr_r.profile.n;
       held = (position >= data_count_r) && held_r[CHK_IDX_W'(position-data_count_r)];
-      row_erased[lane] = received &&
-          (held || (i_rd_rsp_data.rel[lane] < hdr_r.profile.erase_thresh));
+      row_erased[lane] = received && (held || (row.rel[lane] < hdr_r.profile.erase_thresh));
       row_cyclic[lane] = position < cyclic_len_r;
       row_count = row_count + ROW_ERASED_W'(row_erased[lane]);
     end
@@ -197,7 +178,7 @@ module bth_hdd_resume
     if (accept) begin
       rsp_row_r <= '0;
       rows_left_r <= row_count_t'((i_req.hdr.profile.n - len_t'(1)) >> ROW_SYM_W) + row_count_t'(1);
-    end else if (i_rd_rsp_valid) begin
+    end else if (row_valid) begin
       rsp_row_r   <= rsp_row_r + ws_row_t'(1);
       rows_left_r <= rows_left_r - row_count_t'(1);
     end
@@ -208,7 +189,7 @@ module bth_hdd_resume
     if (accept) begin
       count_r <= '0;
       ext_erased_r <= 1'b0;
-    end else if (i_rd_rsp_valid) begin
+    end else if (row_valid) begin
       count_r <= count_r + len_t'(row_count);
       if (hdr_r.profile.ext && (rsp_row_r == '1)) begin
         ext_erased_r <= row_erased[WS_ROW_SYMS-1];
@@ -226,7 +207,7 @@ module bth_hdd_resume
     if (pick) begin
       erased_nxt[pick_pos] = 1'b0;
     end
-    if (i_rd_rsp_valid) begin
+    if (row_valid) begin
       for (int lane = 0; lane < int'(WS_ROW_SYMS); lane++) begin
         erased_nxt[{rsp_row_r, ROW_SYM_W'(lane)}] = row_erased[lane] && row_cyclic[lane];
       end
@@ -321,7 +302,7 @@ module bth_hdd_resume
           ext_erased: ext_erased_r
       };
 
-  assign o_busy = (state_r != ST_IDLE) || rd_valid_r;
+  assign o_busy = (state_r != ST_IDLE) || !reader_idle;
 
 `ifndef SYNTHESIS
   property p_rec_stable;
@@ -331,14 +312,6 @@ module bth_hdd_resume
   endproperty
   a_rec_stable :
   assert property (p_rec_stable);
-
-  property p_rd_stable;
-    @(posedge i_clk) disable iff (!i_rst_n) (o_rd_valid && !i_rd_ready) |=> (o_rd_valid && $stable(
-        o_rd
-    ));
-  endproperty
-  a_rd_stable :
-  assert property (p_rd_stable);
 
   // The held-back positions are those the header leaves out
   property p_held_matches_header;
@@ -362,7 +335,7 @@ module bth_hdd_resume
   assert property (p_context_slot);
 
   property p_response_expected;
-    @(posedge i_clk) disable iff (!i_rst_n) i_rd_rsp_valid |-> ((state_r == ST_SCAN) && (rows_left_r != '0));
+    @(posedge i_clk) disable iff (!i_rst_n) row_valid |-> ((state_r == ST_SCAN) && (rows_left_r != '0));
   endproperty
   a_response_expected :
   assert property (p_response_expected);
