@@ -75,11 +75,12 @@ is listed in ``dv/known_failing.txt``.
      - high
      - Every clock gate is forced open during reset, the Q-Channel leaves
        reset in its run state, and the minimum reset length is 8 cycles.
-     - top_reset_traffic and top_reset_soft_pass (pass). On the
-       synthesized netlist, the reset from X in ``make gl`` (passes on the
-       current RTL, every control output known and at its reset value from
-       the first of the 8 reset cycles) and top_reset_traffic in ``make gl``
-       (passed on the netlist of the RTL before the RESUME changes)
+     - top_reset_traffic and top_reset_soft_pass (pass). ``make gl-reset``
+       and ``make gl-smoke`` (top_smoke, top_reset_first_access,
+       top_reset_traffic, top_qchannel_reset) passed on the netlist of
+       ``make synth`` taken from the RTL at commit be25f07 (538,013 cells).
+       The RTL changed after that in bth_ctx_resume_build, bth_cmdq_check,
+       bth_hdd_resume and bth_ws_reader.
    * - 7
      - With one cached set of column multipliers, a resume after another
        profile's pass re-derives them (255 cycles or more) and breaks the
@@ -132,7 +133,7 @@ is listed in ``dv/known_failing.txt``.
        shadow register set overlaps them with the steps, and a RESUME loads
        its first row while the tail row runs.
      - the gmd unit test, whose 8 body rows end 49 cycles after the tail
-       row, and perf_resume (pass)
+       row in ``make test-gmd``, and perf_resume (pass)
    * - 12
      - Two adjacent words fail hard, the second waits about 800 cycles for the
        engine, and its latency reaches 1,779 cycles.
@@ -240,7 +241,16 @@ specification and the algorithm model, and found these cases.
      - high
      - bth_sel takes body beats only after the last tail checkpoint. An
        assertion in bth_sel checks the beat order.
-     - every top-level soft test and the bth_sel unit test (pass)
+     - The assertions a_tail_order and a_body_after_tail of bth_sel_score
+       (``u_score`` in bth_sel) fail on a tail checkpoint taken after a
+       body beat and on a body beat ahead of its candidate's tail
+       checkpoint. They run in the sel unit test and in every top-level
+       test with soft passes, among them top_hard_d1_error_soft,
+       top_soft_accept_limit, top_soft_odd_check, top_soft_random,
+       top_soft_d1_clean, top_soft_correct, top_soft_too_many,
+       top_soft_accept_mid, top_soft_policies, top_soft_ties,
+       top_soft_n256, top_soft_zero_disc, top_soft_tail_wrong,
+       top_soft_attempts and perf_soft (pass)
    * - G
      - With ``ACCEPT`` at 0x1FFF the decision takes the lowest GD, and an
        attempt that erases many symbols can find a wrong codeword of lower
@@ -252,8 +262,11 @@ specification and the algorithm model, and found these cases.
        transmitted codeword and that the decision takes another candidate
        when its GD is lower. The tests check the attempt's candidate against
        reedsolo and the decision against the model.
-     - top_soft_correct and top_soft_tail_wrong (pass); the reference model
-       test of the end-to-end claim runs as an expected failure
+     - top_soft_correct and top_soft_tail_wrong (pass). The reference model
+       test of the claim,
+       test_accept_always_corrects_every_pattern_that_one_attempt_corrects
+       in ``dv/model/test_soft.py``, is marked as an expected failure and
+       fails as expected in ``make test-models``.
    * - H
      - A RESUME that runs a full soft pass with its context's profile copy
        unchanged counts the positions that earlier RESUMEs filled as held
@@ -284,7 +297,8 @@ specification and the algorithm model, and found these cases.
        and bth_sel scores the old candidates from saved head parts. bth_sel
        also writes a word-store row a beat, so the first 16-beat burst is
        ready about 20 cycles after the decision instead of 124.
-     - perf_resume (passes, at most 264 cycles against 300)
+     - perf_resume (passes, at most 264 cycles against 300 in ``make
+       perf-resume``)
    * - K
      - The body rows keep only their values after the whole script, so an
        old attempt with head roots that wins after a RESUME has lost its
@@ -330,8 +344,9 @@ specification, found these cases.
        the context slot and the positions still held back, bth_hdd decodes
        the record as a DECODE with PARK and posts a verdict for the tag, and
        bth_sel drops the pass when the hard path has completed the job.
-     - top_resume_hard_first and top_resume_policies (pass, both fail on
-       the design before the fix), perf_resume (passes), the bth_hdd unit
+     - top_resume_hard_first and top_resume_policies (pass, earlier listed
+       in ``dv/known_failing.txt`` because the block then completed those
+       RESUMEs from the soft path), perf_resume (passes), the bth_hdd unit
        test (RESUME records beside a DECODE stream, passes) and the bth_sel
        unit test (verdicts before and after the end beat, ok, failed and
        aborted, passes)
@@ -349,8 +364,10 @@ specification, found these cases.
        bth_ctx_resume takes the request from the queue, reads the new
        symbols back from the slot, and sends the hard decision request of a
        policy 0 or 1 RESUME before its pass.
-     - top_resume_no_stall (passes, fails on the design before the fix),
-       perf_resume (passes), and the syn, sort, ctx and ctxres unit tests
+     - top_resume_no_stall (passes, earlier listed in
+       ``dv/known_failing.txt`` because the first queue 0 word then waited
+       for a RESUME's soft pass), perf_resume (passes), and the syn, sort,
+       ctx and ctxres unit tests
        (pass)
    * - 17
      - The FAILED_PARKED record is in memory before its write response
@@ -364,8 +381,9 @@ specification, found these cases.
        has started until that write is answered, and then decides it on the
        parked or free state. A claim that arrives before the write starts
        still completes CTX_NOT_FREE at once.
-     - top_park_race (passes, fails on the design before the fix), the
-       held claims of the ctx unit test, one behind a 200-cycle write
+     - top_park_race (passes, earlier listed in ``dv/known_failing.txt``
+       because each claim then completed CTX_NOT_FREE), the held claims of
+       the ctx unit test, one behind a 200-cycle write
        response, and the ctx_owner proof (pass). A release, a 3-cycle
        timeout, a failed status write and an abort meeting a held claim
        are run by top_held_claim_release, top_ctx_status_err and

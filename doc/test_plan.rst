@@ -12,8 +12,12 @@ model's, and exits non-zero on the first mismatch. Every test prints its
 progress as it runs and runs with assertions on.
 
 Each test has a short name, which the testbench takes as its test selector.
-Random tests run on fixed seeds 1 to 8 in CI, so every failure can be
-repeated.
+CI runs every test once, at the default ``SEED`` of 1. A top-level scenario
+is generated from ``SEED`` together with the seed in its case file, and
+``SEED`` also seeds the simulator's random initial state and the
+testbench's random choices, so a failure is repeated by running the test
+again with the same ``SEED``. Other seeds are run by hand, for example
+``make test-top TESTS=top_soft_random SEED=2``, and CI never runs them.
 
 
 Stimulus and checks
@@ -88,16 +92,40 @@ under ``dv/unit``.
    :header-rows: 1
    :widths: 18 82
 
-   * - Test
+   * - Make target
      - Checks
-   * - unit_gf
-     - Multiplier and inverse on every input against galois
-   * - unit_cmdq
+   * - ``make test-gf``
+     - bth_gf_mul and bth_gf_inv on every operand pair, one pair a cycle,
+       against log and antilog tables that ``gen.py`` builds with galois
+   * - ``make test-enc``
+     - bth_enc on ENCODE and RELEASE jobs against reedsolo, with n = 256
+       extended by the word's value at the last root. Directed profiles
+       at the code limits, puncture and RELEASE masks of one and of every
+       check symbol, runs that keep the generator's key while n and the
+       masks change, and 600 random jobs with output stalls, input gaps,
+       read errors, aborts and resets in mid job. The generator cache hit
+       is checked on jobs without stalls, errors, aborts or resets.
+   * - ``make test-qch``
+     - bth_regs_qch with the core clock gated as in bth_top. Accept when
+       idle, deny with work until the request is withdrawn, wake on
+       ``o_qactive``, APB reads and held writes while stopped, a write in
+       the accept cycle, reset while stopped and while denied, a request in
+       the first cycle after reset, and 300 random rounds. Every request
+       must be answered within 3 to 8 cycles, and the core must see no
+       clock edge while stopped.
+   * - ``make test-regs``
+     - bth_regs against a model of the register table. Every register's
+       reset value, read and write, every ``o_pslverr`` cause, profile
+       checks, ``IRQ_STATUS`` and its masks with set over clear, queue
+       control, contexts, the Q-Channel, reset in each APB phase and random
+       traffic, then reset under random state. Every constant, offset and
+       field of ``sw/include/bth_regs.h`` is compared with the package.
+   * - ``make test-cmdq``
      - bth_cmdq with a stub bth_dma and bth_ctx. Fetch order, priority,
        prefetch depth, tag limits, completions in random order, status order
        per queue, abort, descriptor read errors, status write errors with
        drain and restart, records already sent when an error returns.
-   * - unit_dma
+   * - ``make test-dma``
      - bth_dma with the AXI memory model. DECODE and RESUME input on the
        decode stream. Unaligned buffers, 4 KB splits,
        8 reads outstanding, ``o_rready`` high with a stalled datapath, write
@@ -106,7 +134,7 @@ under ``dv/unit``.
        that cross an AXI beat and a 4 KB page, aborts in mid job and jobs
        with only an outcome, and 8-symbol beats must be taken at one a cycle
        (at most 1.05 cycles a beat over 100 RS(255,223) words).
-   * - unit_hdd
+   * - ``make test-hdd``
      - bth_syn and bth_hdd from model vectors. Random errors and erasures
        inside and outside the radius, the three cases of the second review,
        n = 256 with the extension in error. RESUME records on the second
@@ -120,19 +148,19 @@ under ``dv/unit``.
        check symbol still held back, zero syndromes with erasures, too many erasures, the
        extension held back, erased or wrong, and aborts. Data beats carry
        one word-store row each.
-   * - unit_syn
+   * - ``make test-syn``
      - bth_syn's word store writes and RESUME requests. DECODE and RESUME
        jobs of random codes and masks, every write's slot, position, flags
        and row end against the job, the RESUME request only after its last
        write, the read error flag of every context, and at full rate no
        RESUME beat may wait.
-   * - unit_sort
+   * - ``make test-sort``
      - bth_sort's tail order against the model, and beside it the soft
        queue: words of the hard path and RESUME requests on both inputs,
        in the same cycle as well, every slot waiting at once, priority and
        age order, a RESUME offered only to bth_ctx_resume, and no word ever
        refused.
-   * - unit_newt
+   * - ``make test-newt``
      - bth_newt starting values against the model's erasure decoder. Chains
        of a DECODE with ``PARK`` and its RESUMEs, with other passes between,
        expect the starting values of a fresh pass in the RESUME order from
@@ -140,7 +168,7 @@ under ``dv/unit``.
        arriving, d-1 = 2 and 32, one and all symbols arriving, and a context
        reused after its RESUME. A RESUME with d-1 = 32 and 8 arrivals must
        take at most 16 cycles.
-   * - unit_ctxres
+   * - ``make test-ctxres``
      - bth_ctx_resume against a model built on galois: the merged
        syndromes, the RESUME tail order, the source lane and new symbol of
        every lane, read errors and aborts. The new symbols are read from a
@@ -148,7 +176,7 @@ under ``dv/unit``.
        comes by context with every other context's flag inverted, and a
        policy 0 or 1 RESUME must send exactly one hard decision request, with
        the merged syndromes and the held positions, no later than its pass.
-   * - unit_gmd
+   * - ``make test-gmd``
      - bth_gmd candidate values at every checkpoint against the model for
        random tails and long runs of zero discrepancy. Chains of a DECODE
        with ``PARK`` and its RESUMEs, with passes of other contexts and
@@ -157,7 +185,7 @@ under ``dv/unit``.
        including RESUMEs with no extra step, with no new attempt and with
        40 extra steps. The body rows of an RS(255,223) RESUME with 8 extra
        steps must end within 60 cycles of the tail row.
-   * - unit_sel
+   * - ``make test-sel``
      - bth_sel decisions, corrected data and outcome fields against the
        model, whose attempts are checked against reedsolo for n up to 255.
        RS(255,223) worst cases, random codes with odd and even d-1,
@@ -181,7 +209,7 @@ under ``dv/unit``.
        boundary. For RS(255,223) the
        cycles from the end beat must stay within 80 to the first output
        beat and within 110 to the last data beat.
-   * - unit_ctx
+   * - ``make test-ctx``
      - bth_ctx claims, compare-and-set, expiry and release in random cycles
        against a scoreboard of owners, and word store rows against a model,
        including the partial rows of a RESUME over a context word
@@ -563,8 +591,18 @@ Hard-path cases of the second review
    * - Test
      - Checks
    * - top_hard_d1_error
-     - s = d-1 by threshold with a nonzero syndrome fails under policy 0 and
-       goes soft under policy 1
+     - s = d-1 by threshold with a nonzero syndrome fails under policy 0, on
+       RS(255,223), RS(255,224) and a punctured RS(80,68), also with every
+       erased symbol right and one reliable symbol wrong
+   * - top_hard_d1_error_soft
+     - The same case under policy 1 on RS(255,223) with ``ERASE_THRESH`` =
+       4 and ``ACCEPT`` at its reset value. The 32 symbols under the
+       threshold are right and one symbol above it is wrong, so the hard
+       path fails and the soft path decides. Three words have the erased
+       symbols at reliability 3 and the others at 15, which puts the word
+       sent under the acceptance limit, and three draw the reliabilities
+       at random, 0 to 3 and 4 to 15. Every result is compared with the
+       model.
    * - top_hard_bm_length
      - Syndromes (x, 0, ..., 0), built by adding a word with that syndrome
        to a codeword, fail
@@ -700,7 +738,7 @@ against the model, and the link monitor matches every soft pass.
    * - perf_resume
      - ``make perf-resume``
      - findings 7 and 11
-   * - perf_toggle
+   * - perf_toggle_hard, perf_toggle_soft, perf_toggle_soft_clean
      - ``make perf-toggle``, also run by ``make test``
      - finding 13 (both references)
    * - synth
@@ -850,12 +888,16 @@ look inside ``bth_top``, and ``dv/gl`` holds versions of them that fail the
 test when a scenario calls them. Only scenarios without those commands can
 therefore run on the netlist.
 
-The results below are from the netlist of 455,427 cells (53,157 flops, 36
-SRAM macros and 2 clock gates) that ``make synth`` wrote for the RTL before
-the hard decision of a RESUME, the RESUME stream path, the held context
-claims and the soft queue's head register were added. On the netlist of the
-current RTL (538,013 cells) only ``make gl-reset`` has run again, and it
-passes.
+``make gl-reset`` and ``make gl-smoke`` (top_smoke, top_reset_first_access,
+top_reset_traffic and top_qchannel_reset) passed on the netlist that ``make
+synth`` wrote from the RTL at commit be25f07 (538,013 cells). The RTL
+changed after that commit in bth_ctx_resume_build, bth_cmdq_check,
+bth_hdd_resume and bth_ws_reader.
+
+The figures below are from an earlier netlist of 455,427 cells (53,157
+flops, 36 SRAM macros and 2 clock gates) that ``make synth`` wrote for the
+RTL before the hard decision of a RESUME, the RESUME stream path, the held
+context claims and the soft queue's head register were added.
 
 .. list-table::
    :header-rows: 1
@@ -895,38 +937,53 @@ any of the 68 runs.
 Proofs
 ------
 
-The proofs run in SymbiYosys at small sizes. Each property is also written as
-concurrent SVA and runs in every Verilator test.
+``make formal`` runs every ``formal/*.sby`` job in SymbiYosys on a small
+size of its unit and fails unless every task of the job ends in PASS. The
+jobs with a cover task also prove that the situations named in their
+property file are reachable. The order checker of cmdq_order is also bound
+as concurrent assertions into the cmdq unit test.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 22 42 18
+   :widths: 16 24 38 22
 
-   * - Proof
+   * - Job
      - Design and size
      - Property
-     - Depth
-   * - fv_cmdq_order
-     - bth_cmdq, 2 queues, rings of 4
-     - No descriptor is lost or completed twice, and status records keep
-       descriptor order per queue
-     - unbounded (abc pdr)
-   * - fv_ctx_owner
-     - bth_ctx, 4 contexts
-     - A context has at most one owner, and a busy context is never released
-     - unbounded (abc pdr)
-   * - fv_qch_legal
-     - bth_regs
-     - The Q-Channel outputs follow the legal handshake from reset
-     - unbounded (abc pdr)
-   * - fv_gmd_bound
-     - bth_gmd control, d-1 = 4
-     - A soft pass ends within 2(d-1) steps
-     - bounded, 24 cycles
-   * - fv_gf_table
-     - bth_gf_mul, bth_gf_inv
-     - Equal to a table for every input
-     - exhaustive
+     - Engine and mode
+   * - cmdq_order
+     - bth_cmdq with its fetch, check, tag and status units, 2 queues,
+       rings of 4, 4 tags, at most 3 tags a queue
+     - Descriptors are fetched in ring order, each status record is
+       written once in ring order, none is lost in a drain, ``CONS`` moves
+       after the write response, tags stay unique and within the queue
+       limit, and every valid holds its payload until ready
+     - smtbmc yices, prove at depth 4, cover at depth 32
+   * - ctx_owner
+     - bth_ctx_table, 4 contexts
+     - A context is in exactly one state, is granted only from free or to
+       its parking queue, keeps its owner queue while owned, is parked or
+       freed only by its owner's tag, and a held claim waits exactly while
+       its owner's status write is unanswered
+     - abc pdr, unbounded prove, cover at depth 12 with smtbmc yices
+   * - qch_handshake
+     - bth_regs_qch with bth_sync
+     - Run state after reset, the legal order of ``o_qacceptn`` and
+       ``o_qdeny``, accept only of a quiescent core, the core clock
+       stopped only while accepted, every request answered within 8
+       cycles, and ``o_qactive`` following core work and APB accesses
+     - abc pdr, unbounded prove, cover at depth 16 with smtbmc yices
+   * - gmd_bound
+     - bth_gmd_ctrl, d-1 = 4 on 4 lanes
+     - A soft pass ends within 2(d-1) = 8 steps and, with the output never
+       stalled, within 11 cycles (``CYCLE_BOUND``), and its attempts close
+       once each, in order
+     - abc pdr, unbounded prove, cover at depth 16 with smtbmc yices
+   * - gf_field
+     - bth_gf_mul and bth_gf_inv, no state
+     - Product and inverse equal the log and antilog tables for every
+       operand, and every nonzero operand times its inverse is 1
+     - smtbmc bitwuzla, prove at depth 1
 
 
 Cover points
