@@ -204,8 +204,12 @@ path, and the reference model found a fourth in the soft path.
      - high
      - The acceptance limit applies to every soft candidate, not only to the
        d-1 attempt.
-     - top_soft_accept_limit and top_soft_too_many (pass); the algorithm
-       model's decision test (``dv/algo``) applies the rule
+     - top_soft_accept_limit and top_soft_too_many (pass). In ``make
+       test-models``, test_random_words_against_reedsolo in
+       ``dv/algo/test_gmd_algo.py`` compares the decision of each of 600
+       random words with one built from reedsolo's attempts under the rule,
+       with ``ACCEPT`` at 15d for about 70% of the words and at 0x1FFF or a
+       random limit for the rest, and passes with 600 decisions checked.
 
 Later changes to the plan were reviewed the same way, against the
 specification and the algorithm model, and found these cases.

@@ -14,10 +14,11 @@ progress as it runs and runs with assertions on.
 Each test has a short name, which the testbench takes as its test selector.
 CI runs every test once, at the default ``SEED`` of 1. A top-level scenario
 is generated from ``SEED`` together with the seed in its case file, and
-``SEED`` also seeds the simulator's random initial state and the
-testbench's random choices, so a failure is repeated by running the test
-again with the same ``SEED``. Other seeds are run by hand, for example
-``make test-top TESTS=top_soft_random SEED=2``, and CI never runs them.
+every Verilator simulation gets ``SEED`` as its seed, which sets the random
+initial state and the testbench's random functions. The vectors of the unit
+tests come from fixed seeds in their generators. A failure is therefore
+repeated by running the test again with the same ``SEED``. Other seeds are
+run by hand, for example ``make test-top TESTS=top_soft_random SEED=2``.
 
 
 Stimulus and checks
