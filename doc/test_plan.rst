@@ -942,7 +942,12 @@ Proofs
 size of its unit and fails unless every task of the job ends in PASS. The
 jobs with a cover task also prove that the situations named in their
 property file are reachable. The order checker of cmdq_order is also bound
-as concurrent assertions into the cmdq unit test.
+as concurrent assertions into the cmdq unit test. The properties of
+ctx_owner, qch_handshake and gmd_bound are written again as concurrent
+assertions at the end of bth_ctx_table, bth_regs_qch and bth_gmd_ctrl, so
+every Verilator test that contains those modules runs them. The products and
+inverses of gf_field are also checked for every operand pair by
+``make test-gf``.
 
 .. list-table::
    :header-rows: 1
