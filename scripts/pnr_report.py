@@ -24,6 +24,9 @@ SYNTH_LINES = {
     "Area": r"(\d+\.\d+) um\^2",
 }
 
+# Stages whose metrics give the worst setup and hold slack of an unfinished run, latest first
+TIMED_STAGES = (("5_1_grt", "globalroute"), ("4_1_cts", "cts"))
+
 # Stages whose logs make up the run time, synthesis included
 STAGE_LOGS = (
     "1_1_yosys_canonicalize", "1_2_yosys", "1_synth", "2_1_floorplan", "2_2_floorplan_macro",
@@ -131,7 +134,7 @@ def layout_row(work, unit, size, command):
     ]
 
 
-def partial_row(work, unit, size):
+def partial_row(work, unit, size, command):
     """Read the last finished stage of a unit whose run did not finish."""
     logs = work / "logs" / PLATFORM / unit / "base"
     finished = []
@@ -162,8 +165,16 @@ def partial_row(work, unit, size):
             violations = f"{int(counts[-1]):,} after iteration {int(iterations[len(counts) - 1])}"
         else:
             violations = "iteration 0 not finished"
+    slack = "not timed"
+    for stage, prefix in TIMED_STAGES:
+        if stage in finished:
+            metrics = read_metrics(logs / f"{stage}.json",
+                                   (f"{prefix}__timing__setup__ws", f"{prefix}__timing__hold__ws"))
+            slack = "{:+.3f} / {:+.3f} ({})".format(
+                metrics[f"{prefix}__timing__setup__ws"], metrics[f"{prefix}__timing__hold__ws"], stage)
+            break
     name = f"`{unit}`" if size == "full" else f"`{unit}` ({size})"
-    return [name, finished[-1], stopped, violations, f"{seconds / 60:.0f} min"]
+    return [name, finished[-1], stopped, violations, slack, f"{seconds / 60:.0f} min", f"`{command}`"]
 
 
 def synth_row(folder, unit, arguments=""):
@@ -242,12 +253,13 @@ def main():
         if args.partial:
             rows = []
             for entry in args.partial:
-                unit, size, folder, _ = split_size(entry)
+                unit, size, folder, arguments = split_size(entry)
                 print(f"pnr report: unfinished layout of {unit} at {size} size", file=sys.stderr)
-                rows.append(partial_row(args.build / "pnr" / folder, unit, size))
+                command = f"make pnr PNR_TOP={unit}{arguments}"
+                rows.append(partial_row(args.build / "pnr" / folder, unit, size, command))
             print()
             print(table(("Unit", "Last finished stage", "Stopped by", "Router violations",
-                         "Time in finished stages"), rows))
+                         "Worst setup / hold slack (ns)", "Time in finished stages", "Command"), rows))
     except ReportError as error:
         print(f"pnr report: {error}", file=sys.stderr)
         return 1
