@@ -1055,6 +1055,8 @@ testbench or in the unit testbench that drives its event, or in both.
      - Queue in ERROR with jobs draining
    * - cov_status_err_during_abort
      - Status write error while ABORTING
+   * - cov_claim_held
+     - Claim held behind the status write of its context's owner
    * - cov_resume_expiry_same_cycle
      - RESUME and expiry of one context in one cycle
    * - cov_resume_release_same_cycle

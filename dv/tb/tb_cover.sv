@@ -272,6 +272,10 @@ module tb_cover
   assign resume_hit = tb_top.u_dut.u_ctx.u_table.claim_hit &
       {NUM_CTX{tb_top.u_dut.u_ctx.u_table.claim_resume}};
 
+  cov_claim_held :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      tb_top.u_dut.u_ctx.u_table.i_claim_valid && tb_top.u_dut.u_ctx.u_table.claim_held);
+
   cov_resume_expiry_same_cycle :
   cover property (@(posedge clk) disable iff (!rst_n)
       |(resume_hit & tb_top.u_dut.u_ctx.u_table.expire));
