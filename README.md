@@ -27,8 +27,8 @@ SystemVerilog for one clock of 64 MHz on IHP SG13G2.
                      +----------------------------------------->| soft result
 ```
 
-The specification is `doc/interface.rst`. The microarchitecture, the design
-review and the test plan are in the same folder.
+The interface specification, the microarchitecture, the design review and
+the test plan are in `doc/`.
 
 ## Features
 
@@ -90,9 +90,11 @@ data behind, and the coverage stage only merges and checks those data. Run
 on its own, `make coverage` first runs every test with coverage builds.
 The test stage also runs `make perf-toggle` at seed 1 in a build of its own,
 beside the other tests. `make formal` runs the SymbiYosys proofs in about
-five to eight minutes. On this machine with 8 cores a clean run took 2,203 s
-(test 1,341 s, formal 328 s, mutants 364 s), above the half hour that CI
-aims at.
+five to eight minutes. On this machine with 8 cores, `.ci/run` on a clean
+clone of the release took 2,544 s (lint 52 s, test 1,644 s, elab 94 s,
+formal 348 s, mutants 351 s, coverage 8 s) while three layout runs shared
+the machine. An earlier clean run with the machine to itself took 2,203 s.
+Both are above the half hour that CI aims at.
 
 You can also run one part, for example `make test-hdd`, `make test-top
 TESTS=top_smoke` or `make perf-hard`. `make synth`, `make gl` and `make pnr`
@@ -143,24 +145,28 @@ testbench on a copy of the netlist that Yosys has flattened with the cell
 functions of the Liberty view, in Verilator. Set `GL_TESTS` to run other
 tests. The test plan, section Gate-level runs, gives the details.
 
-On the netlist of the current RTL (538,013 cells), `make gl-reset` passes,
-with every control output at its reset value from the first reset edge on.
-`make gl-smoke` ran on the netlist of the RTL before the RESUME changes
-(455,427 cells), where `top_smoke` and the three reset and Q-Channel tests
-passed, and `top_smoke` took 1,133 cycles. It has not been repeated on the
-current netlist. The first `make gl` takes about 35 minutes, most of
-it the Verilator build (1,177 to 1,368 s at `-O1`, 9.6 GB) and the
-flattening (439 s). Once they are built, `make gl` takes about 4 minutes.
+`make gl` passed on the netlist of the RTL at commit be25f07 (538,013
+cells). `make gl-reset` found every control output at its reset value from
+the first reset edge on, and `make gl-smoke` passed `top_smoke` (952
+cycles) and the three reset and Q-Channel tests. `make gl-reset` passed
+again on the netlist of commit 14950e0 (540,803 cells), which adds the
+pipelined request of `bth_ctx_resume_build` and the mask width of
+`bth_cmdq_check`. `make gl-smoke` was not repeated on that netlist, and
+neither run has been repeated since `bth_hdd_resume` took its rows through
+the shared word-store reader. The first `make gl` takes 50 to 60 minutes on
+a busy machine, most of it the Verilator build (2,418 s at `-O1`, 11.5 GB)
+and the flattening (629 s). Once they are built, `make gl` takes about 4
+minutes.
 
-## Measured results
+## Unit and test-plan figures
+
+The targets of the requirements are in Release 1.0 below. These are the
+budgets of the units and the bounds of the test plan, from the clean
+`.ci/run` of the release given in Running the tests, at seed 1.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Hard-path throughput, 200 back-to-back RS(255,223), 40-cycle memory | >= 0.95 symbols per cycle | 0.991 symbols per cycle | `make perf-hard` |
-| Soft decision, worst-case RS(255,223), soft engine idle, last read beat to first AWVALID | <= 1,200 cycles | 816 cycles at most over ten words of five profiles, interleaved | `make perf-soft` |
-| Queued soft decision, one pass ahead | <= 2,400 cycles | 997 cycles (910 for a pair of two profiles) | `make perf-soft` |
-| Resume with 8 more check symbols of RS(255,223), soft engine idle, last read beat to first AWVALID | <= 300 cycles | 231 and 231 cycles for RESUMEs that the hard path corrects, 263 and 265 cycles for RESUMEs whose hard decision fails and whose soft decision stands (policy 1) | `make perf-resume` |
-| Flop toggles per symbol, 200 error-free RS(255,223) words against the same count at Es/N0 = 5.0 dB with policy 2 | <= 20% | 18.0% at seed 1 (216.8 against 1,205.1 per symbol); 69.9% against policy 2 on error-free words. `make test` runs it at seed 1 | `make perf-toggle` |
+| Queued soft decision, one pass ahead | <= 2,400 cycles | 998 cycles (911 for a pair of two profiles) | `make perf-soft` |
 | Soft pass of `bth_gmd` alone, worst-case RS(255,223) | part of the 1,200-cycle budget | 322 cycles from tail record to last body row | `make test-gmd` |
 | Selection alone, worst-case RS(255,223), end of pass to first and last data beat | part of the 1,200-cycle budget | at most 57 and 84 cycles | `make test-sel` |
 | Starting values of a RESUME from the context bank, d-1 = 32 and 8 symbols | part of the resume latency | 9 cycles | `make test-newt` |
@@ -170,9 +176,6 @@ flattening (439 s). Once they are built, `make gl` takes about 4 minutes.
 | Hard decision request of such a RESUME from its request, policy 0 or 1 | part of the resume latency | 26 to 41 cycles | `make test-ctxres` |
 | Back-to-back DECODE of short codes of one profile, 40-cycle memory | at most max(n, 2(d-1)+16, 32)/0.95 cycles per word | RS(16,14), RS(40,8) and RS(64,48) take 0.80, 0.80 and 1.04 times max(n, 2(d-1)+16, 32) cycles per word, against at most 1.05 | `make test-top TESTS=top_short_codes` |
 | Queue 0 DECODE behind back-to-back RESUMEs of queue 3 while the soft engine works through words of queues 1 and 2, doorbell to first AWVALID | at most 900 cycles (test plan) | 471 to 520 cycles | `make test-top TESTS=top_resume_no_stall` |
-| Line and branch coverage of the RTL, after the listed exclusions, and the test plan's 37 cover points | >= 90% each, every point hit | lines 99.2% (3,680 of 3,709), branches 99.4% (1,467 of 1,476), 37 of 37 points hit | `make coverage` |
-| Reset of the synthesized netlist from X, every input idle, in Icarus | every control output known within 8 cycles | known and at its reset value from the first reset edge, and for the 64 cycles after | `make gl` |
-| Synthesis of `bth_top` at 64 MHz, slow corner (1.08 V, 125 C), before placement | no negative setup slack | +4.089 ns worst setup slack, 538,013 cells, 64,095 flops, 36 SRAM macros | `make synth` |
 
 ## Release 1.0
 
@@ -230,10 +233,9 @@ accepted. Operand isolation has no test of its own and shows only in the
 toggle count.
 
 The second table gives every target of the requirements with its figure.
-The figures of `make perf-hard`, `make perf-soft`, `make perf-resume`,
-`make perf-toggle` and the named tests were measured on the release RTL at
-seed 1. The coverage, mutant, proof and run-time figures are those of the
-clean CI run given in Running the tests. The gate-level figures are those of
+The figures are those of the clean `.ci/run` of the release given in
+Running the tests, at seed 1, which runs every make target named in the
+table except `make synth`, `make pnr` and `make gl`. The gate-level figures are those of
 Gate-level runs above, and the synthesis and layout figures those of
 Synthesis and layout below.
 
@@ -241,7 +243,7 @@ Synthesis and layout below.
 |---|---|---|---|
 | Hard throughput, 200 back-to-back RS(255,223), 40-cycle memory | >= 0.95 symbols per cycle | 0.991 (51,000 symbols in 51,450 cycles) | `make perf-hard` |
 | Soft decision of a worst-case RS(255,223), last symbol in to decision | <= 1,200 cycles | 817 cycles at most from the last read beat to the first `o_awvalid`, and 723 from the last symbol into `bth_syn` to the decision, over ten words of five profiles, interleaved | `make perf-soft` |
-| Resume with 8 more check symbols of RS(255,223) | <= 300 cycles | 262 and 264 cycles when the soft decision stands, 230 and 230 when the hard path corrects | `make perf-resume` |
+| Resume with 8 more check symbols of RS(255,223) | <= 300 cycles | 263 and 265 cycles when the soft decision stands, 231 and 231 when the hard path corrects | `make perf-resume` |
 | Flop toggles per symbol, error-free words against all soft at Es/N0 = 5.0 dB | <= 20% | 18.0% (216.8 against 1,205.6), and 69.9% against policy 2 on error-free words | `make perf-toggle` |
 | Soft-path enables on error-free traffic | never rise | never raised over 200 words | `make perf-toggle` |
 | Attempts equal to reedsolo with the least reliable positions erased | every attempt | 395 attempts of 32 soft passes, 189 with a codeword | `make test-top TESTS=top_soft_attempts` |
@@ -250,14 +252,14 @@ Synthesis and layout below.
 | Resume equal to a fresh decode of the combined word | every RESUME | every RESUME of the RESUME tests | `make test` |
 | Codewords equal to reedsolo, punctured subsets as configured | every job | 24 ENCODE jobs of random profiles | `make test-top TESTS=top_encode` |
 | Coding gain, frame error rate | no figure given | not measured, because the requirements set no figure | none |
-| Clock of IHP SG13G2 | 64 MHz, no negative setup slack | +4.089 ns worst setup slack at the slow corner, before placement | `make synth` |
+| Clock of IHP SG13G2 | 64 MHz, no negative setup slack | +4.011 ns worst setup slack at the slow corner, before placement. No unit is laid out yet with slack at both corners from the release RTL (see Synthesis and layout) | `make synth` |
 | Layout, every net routed, no router DRC, no negative setup or hold slack at both corners | every unit or the whole block | met by `bth_enc`, `bth_regs` and `bth_syn`. The other units and `bth_top` are not measured, because their layouts have not finished or not started | `make pnr` |
-| Area | no figure given | 10,965,219 um^2 in synthesis, 538,013 cells and 36 SRAM macros | `make synth` |
-| Netlist passes one top-level test and leaves reset from X with every control output known | both | reset check passes on the current netlist. `top_smoke` passed on the netlist before the RESUME changes and has not run on the current one | `make gl` |
-| Line and branch coverage, test plan cover points | >= 90% each, every point | 99.2% of lines, 99.4% of branches, 37 of 37 points | `make coverage` |
+| Area | no figure given | 10,983,347 um^2 in synthesis, 540,803 cells and 36 SRAM macros | `make synth` |
+| Netlist passes one top-level test and leaves reset from X with every control output known | both | both pass on the netlist of commit be25f07, and the reset check again on that of commit 14950e0 (see Gate-level runs) | `make gl` |
+| Line and branch coverage, test plan cover points | >= 90% each, every point | 99.2% of lines (3,667 of 3,696), 99.3% of branches (1,465 of 1,475), 37 of 37 points. The point `cov_claim_held`, added after that run, is hit by `top_park_race` and `top_held_claim_release` | `make coverage` |
 | Mutants, 30 one-line faults | every mutant killed or proved equivalent, at most 2 waived | stage passed with 30 rows, M010 and M011 proved equivalent by eqy, none waived | `make mutants` |
-| Proofs (order, ownership, Q-Channel, pass bound, field tables) | each proved | 5 of 5 pass, the pass bound at d-1 = 4 to a depth of 24 cycles | `make formal` |
-| CI run time once every unit runs at the top level | about half an hour | 2,203 s, missed | `.ci/run` |
+| Proofs (order, ownership, Q-Channel, pass bound, field tables) | each proved | 5 of 5 pass. The pass bound is proved unbounded by abc pdr at d-1 = 4, 8 steps and 11 cycles | `make formal` |
+| CI run time once every unit runs at the top level | about half an hour | 2,544 s with three layout runs on the machine, 2,203 s earlier without, missed | `.ci/run` |
 
 ## Synthesis and layout
 
