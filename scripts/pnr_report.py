@@ -138,7 +138,7 @@ def partial_row(work, unit, size, command):
     """Read the last finished stage of a unit whose run did not finish."""
     logs = work / "logs" / PLATFORM / unit / "base"
     finished = []
-    stopped = "still running"
+    stopped = "not finished"
     for stage in STAGE_LOGS:
         path = logs / f"{stage}.log"
         if not path.is_file():
@@ -156,8 +156,22 @@ def partial_row(work, unit, size, command):
     if not finished:
         raise ReportError(f"{logs}: no finished stage")
     seconds = sum(read_elapsed(logs / f"{stage}.log") for stage in finished)
+
+    # Time the stage after the last finished one by its log's last write
+    current = "none"
+    following = STAGE_LOGS[STAGE_LOGS.index(finished[-1]) + 1:]
+    if following and stopped == "not finished":
+        for name in (f"{following[0]}.tmp.log", f"{following[0]}.log"):
+            path = logs / name
+            if path.is_file():
+                minutes = (path.stat().st_mtime - (logs / f"{finished[-1]}.log").stat().st_mtime) / 60
+                current = f"{following[0]}, {minutes:.0f} min"
+                break
+
     violations = "not reached"
     route_log = logs / "5_2_route.tmp.log"
+    if not route_log.is_file():
+        route_log = logs / "5_2_route.log"
     if route_log.is_file():
         counts = DRT_LINE.findall(read_text(route_log))
         iterations = DRT_ITERATION.findall(read_text(route_log))
@@ -174,7 +188,7 @@ def partial_row(work, unit, size, command):
                 metrics[f"{prefix}__timing__setup__ws"], metrics[f"{prefix}__timing__hold__ws"], stage)
             break
     name = f"`{unit}`" if size == "full" else f"`{unit}` ({size})"
-    return [name, finished[-1], stopped, violations, slack, f"{seconds / 60:.0f} min", f"`{command}`"]
+    return [name, finished[-1], stopped, current, violations, slack, f"{seconds / 60:.0f} min", f"`{command}`"]
 
 
 def synth_row(folder, unit, arguments=""):
@@ -258,8 +272,9 @@ def main():
                 command = f"make pnr PNR_TOP={unit}{arguments}"
                 rows.append(partial_row(args.build / "pnr" / folder, unit, size, command))
             print()
-            print(table(("Unit", "Last finished stage", "Stopped by", "Router violations",
-                         "Worst setup / hold slack (ns)", "Time in finished stages", "Command"), rows))
+            print(table(("Unit", "Last finished stage", "Stopped by", "Stage after it, time to its last log line",
+                         "Router violations", "Worst setup / hold slack (ns)", "Time in finished stages",
+                         "Command"), rows))
     except ReportError as error:
         print(f"pnr report: {error}", file=sys.stderr)
         return 1
