@@ -270,108 +270,59 @@ results are in `build/synth/<unit>/report.txt`. `make synth-units` runs every
 unit, three at a time. Only data pins are timed at this step, because the
 reset is buffered only during layout. Note that `bth_ctx_resume` and
 `bth_sort_queue` are instantiated in `bth_top` beside `bth_ctx` and
-`bth_sort`, so their figures are not part of those two units. The unit rows
-and every layout below were made from the RTL as it stood before the hard
-decision of a RESUME, the RESUME stream path, the held context claims and the
-soft queue's head register were added. Those changes reach the RTL of
-every unit but `bth_regs`, `bth_newt` and `bth_gmd`, and of `bth_enc` only
-by the removal of a FIFO input that was tied low. The unit rows and layouts
-have not been repeated on the current RTL. The `bth_top` and `bth_ctx_resume`
-rows are the current RTL's.
+`bth_sort`, so their figures are not part of those two units.
+
+`bth_cmdq`, `bth_ctx_resume`, `bth_hdd` and `bth_sel` were synthesized from
+the RTL of this release. The other units were synthesized from the RTL of
+commit bdc31cc, which differs from the release for them only in the
+package's derived widths, whose values are the same at full size, and in an
+elaboration check of `bth_gmd`. The `bth_top` row is from commit 14950e0,
+before `bth_hdd_resume` took its rows through the shared word-store reader.
 
 | Unit | Cells | Flops | SRAM macros | Area (um^2) | Worst setup slack, slow (ns) | Command |
 |---|---|---|---|---|---|---|
-| `bth_top` | 538,013 | 64,095 | 36 | 10,965,219 | +4.089 | `make synth TOP=bth_top` |
+| `bth_top` | 540,803 | 64,272 | 36 | 10,983,347 | +4.011 | `make synth TOP=bth_top` |
 | `bth_regs` | 6,070 | 1,076 | 0 | 96,983 | +5.670 | `make synth TOP=bth_regs` |
-| `bth_cmdq` | 18,078 | 3,860 | 0 | 346,272 | +2.691 | `make synth TOP=bth_cmdq` |
-| `bth_dma` | 53,281 | 11,734 | 0 | 1,055,067 | +2.323 | `make synth TOP=bth_dma` |
-| `bth_enc` | 8,272 | 638 | 0 | 111,762 | +6.291 | `make synth TOP=bth_enc` |
-| `bth_syn` | 8,636 | 1,426 | 0 | 147,198 | +6.635 | `make synth TOP=bth_syn` |
-| `bth_hdd` | 50,977 | 5,167 | 0 | 762,883 | +5.575 | `make synth TOP=bth_hdd` |
+| `bth_cmdq` | 18,074 | 3,860 | 0 | 346,417 | +2.515 | `make synth TOP=bth_cmdq` |
+| `bth_dma` | 52,655 | 11,732 | 0 | 1,053,336 | +2.195 | `make synth TOP=bth_dma` |
+| `bth_enc` | 8,287 | 638 | 0 | 111,835 | +6.420 | `make synth TOP=bth_enc` |
+| `bth_syn` | 9,435 | 1,610 | 0 | 162,173 | +6.445 | `make synth TOP=bth_syn` |
+| `bth_hdd` | 64,715 | 6,318 | 0 | 947,142 | +4.079 | `make synth TOP=bth_hdd` |
 | `bth_sort` | 10,494 | 1,124 | 0 | 144,839 | +8.351 | `make synth TOP=bth_sort` |
-| `bth_sort_queue` | 12,731 | 3,139 | 0 | 268,565 | +6.531 | `make synth TOP=bth_sort_queue` |
-| `bth_newt` | 43,083 | 2,572 | 4 | 807,899 | +6.308 | `make synth TOP=bth_newt` |
-| `bth_gmd` | 172,863 | 11,739 | 12 | 3,378,318 | +6.514 | `make synth TOP=bth_gmd` |
-| `bth_sel` | 53,983 | 6,766 | 16 | 1,928,919 | +4.433 | `make synth TOP=bth_sel` |
-| `bth_ctx` | 15,844 | 2,699 | 3 | 679,325 | +6.394 | `make synth TOP=bth_ctx` |
+| `bth_sort_queue` | 64,917 | 10,372 | 0 | 967,824 | +6.287 | `make synth TOP=bth_sort_queue` |
+| `bth_newt` | 42,855 | 2,572 | 4 | 806,846 | +6.318 | `make synth TOP=bth_newt` |
+| `bth_gmd` | 172,663 | 11,739 | 12 | 3,379,051 | +6.183 | `make synth TOP=bth_gmd` |
+| `bth_sel` | 53,938 | 6,768 | 16 | 1,928,453 | +4.277 | `make synth TOP=bth_sel` |
+| `bth_ctx` | 15,289 | 2,724 | 3 | 676,116 | +6.144 | `make synth TOP=bth_ctx` |
 | `bth_ctx_resume` | 26,014 | 3,836 | 1 | 478,216 | +5.065 | `make synth TOP=bth_ctx_resume` |
 
-On the older RTL the units added up to about 4% more cells than `bth_top`
-(455,427 cells then), which is flattened and optimized across the unit
-boundaries.
+`bth_top` is flattened and optimized across the unit boundaries, so its
+cell count is below the sum of the units.
 
-`make pnr PNR_TOP=<unit> NUM_CORES=3` takes one unit through the OpenROAD
-flow from `syn/config.mk` and `syn/constraints.sdc`, with its work folder in
-`build/pnr/<unit>`. Every unit is its own design, with its ports on the die
-edge and the same budgets on every port (4.0 ns maximum input and output
-delay, 0.5 ns minimum input delay and 0.3 ns minimum output delay). After
-the final report the flow runs `syn/final_checks.tcl`, which writes the
-worst setup and hold slack of the slow and fast corners and the count of
-unrouted signal nets. `make pnr-report PNR_UNITS="<unit> ..."` reads those
-figures, the router's violation and antenna counts, the cell count, area,
-utilization and run time of each listed unit, and prints the tables below.
-Units named in `PNR_UNFINISHED` get the last stage their run finished. The
-report fails on a missing report or a line it cannot parse.
-
-The units below were laid out at full size. Each has every signal net
-routed, no violation left by the detailed router, no antenna violation and
-positive setup and hold slack at both corners. The cell count excludes fill
-cells and includes the buffers, clock tree and diodes that the flow added.
-
-| Unit | Size | Cells | Area (um^2) | Utilization | Setup slow (ns) | Setup fast (ns) | Hold slow (ns) | Hold fast (ns) | Unrouted nets | DRC | Antenna nets | Run time | Command |
-|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| `bth_enc` | full | 10,640 | 137,493 | 40.9% | +3.544 | +7.017 | +0.279 | +0.180 | 0 of 10,711 | 0 | 0 | 106 min | `make pnr PNR_TOP=bth_enc` |
-| `bth_regs` | full | 10,232 | 150,143 | 46.6% | +1.201 | +6.395 | +0.539 | +0.192 | 0 of 10,441 | 0 | 0 | 147 min | `make pnr PNR_TOP=bth_regs` |
-| `bth_syn` | full | 13,314 | 200,752 | 43.6% | +5.172 | +6.460 | +0.433 | +0.139 | 0 of 13,372 | 0 | 0 | 126 min | `make pnr PNR_TOP=bth_syn` |
-
-These runs had not finished when the figures were taken, or stopped on an
-error. The stage named is the last one finished.
-
-| Unit | Last finished stage | Stopped by | Router violations | Time in finished stages |
-|---|---|---|---|---|
-| `bth_sort` | 5_1_grt | still running | 12,638 after iteration 0 | 24 min |
-| `bth_cmdq` | 5_1_grt | still running | iteration 0 not finished | 33 min |
-| `bth_sort_queue` | 3_5_place_dp | 4_1_cts (RSZ-0060: Max buffer count reached.) | not reached | 5 min |
-| `bth_ctx` | 3_5_place_dp | still running | not reached | 17 min |
-
-`bth_sort_queue` stopped in clock tree synthesis. Its hold repair, with the
-0.2 ns margin of `HOLD_SLACK_MARGIN`, found 3,137 endpoints below the
-margin, most of them entry registers loaded straight from the input port
-with its 0.5 ns minimum input delay, and reached the resizer's buffer limit
-after 2,946 hold buffers. The resizer gave the worst hold slack before
-repair as -0.243 ns.
-
-`bth_ctx` is the first unit with SRAM macros through floorplan. Macro
-placement aligned only 3 of the 188 pins of each of its three macros to the
-routing grid (MPL-0002), and the power grid left 45 places without a via
-from the Metal1 rails to TopMetal1 (PDN-0110). Both are warnings, and
-whether the router reaches the off-grid macro pins has not been seen yet.
-
-The other units have not been laid out, nor has `bth_top` as a whole
-(455,427 cells). `bth_ctx_resume` (26,014 cells) is within the size that
-`make pnr` takes whole. `bth_dma`, `bth_hdd`, `bth_newt` and `bth_sel`
-(43,083 to 53,983 cells) and `bth_gmd` (172,863 cells) are past 40,000
-cells, so they are to be laid out at reduced sizes or by their own
-submodules.
+### Reduced size
 
 Add `SIZE=reduced` to `make lint`, `elab`, `synth`, `pnr` or a unit test to
 build with the `BTH_REDUCED` define of `rtl/pkg/bth_pkg.sv`. It sets 16 check
 symbols (`CHK_MAX`) on 16 lanes, 4 stream slots in the word store and write
 bursts of at most 8 beats, and every size derived from these follows. The
 tail row of the soft engine holds exactly `CHK_MAX` lanes, so `LANES` must
-equal `CHK_MAX`, and 16 is the smallest value that leaves `bth_sel` two lanes
-per check group. The DMA stream buffers keep their 128 bytes, because with
-64 bytes `make test-dma SIZE=reduced` measured 0.469 input symbols per cycle
-against its minimum of 0.95. Results go to folders with a `-reduced` suffix,
-for example `build/synth/bth_gmd-reduced` and `build/pnr/bth_gmd-reduced`. A
+equal `CHK_MAX`, and the build of `bth_gmd` stops otherwise. 16 is the
+smallest value that leaves `bth_sel` two lanes per check group. The DMA
+stream buffers keep their 128 bytes, because with 64 bytes
+`make test-dma SIZE=reduced` measured 0.469 input symbols per cycle against
+its minimum of 0.95. Results go to folders with a `-reduced` suffix, for
+example `build/synth/bth_gmd-reduced` and `build/pnr/bth_gmd-reduced`. A
 reduced build rejects descriptor mask bits at or above bit 16, with
-`MAL_MASK_NOT_HELD` on a RELEASE and `MAL_RESUME_MASK` on a RESUME.
+`MAL_MASK_NOT_HELD` on a RELEASE and `MAL_RESUME_MASK` on a RESUME. It is a
+layout vehicle only. Its register file keeps the check count of a profile in
+5 bits, so a check count above 31 written to a profile is truncated rather
+than refused.
 
 `make synth-units SIZE=reduced` synthesizes the units and submodules of the
-table below, and `make pnr-report SIZE=reduced` tabulates them. A layout is
-reported at the reduced size when its entry in `PNR_UNITS` or
-`PNR_UNFINISHED` carries the suffix `:reduced`, for example
-`PNR_UNITS="bth_enc bth_gmd_tail:reduced"`.
+table below, and `make pnr-report SIZE=reduced` tabulates them. These
+figures were taken before the changes of this release to
+`bth_ctx_resume_build`, `bth_hdd_resume` and `bth_ws_reader`, so the rows of
+`bth_hdd` and `bth_sel` may differ slightly on the release RTL.
 
 | Unit | Cells | Flops | SRAM macros | Area (um^2) | Worst setup slack, slow (ns) | Command |
 |---|---|---|---|---|---|---|
@@ -403,13 +354,111 @@ reduced size. The testbenches and vector generators of `bth_sort`,
 `bth_hdd`, `bth_newt`, `bth_gmd` and `bth_sel` are written for 32 check
 symbols on 32 lanes, so their reduced builds stop on width warnings.
 
+### Layout
+
+`make pnr PNR_TOP=<unit>` takes one unit through the OpenROAD flow from
+`syn/config.mk` and `syn/constraints.sdc`, with its work folder in
+`build/pnr/<unit>`. Set the flow's `NUM_CORES` on the same command line to
+give it more threads. Every unit is its own design, with its ports on the
+die edge and the same budgets on every port (4.0 ns maximum input and output
+delay, 0.5 ns minimum input delay and 0.3 ns minimum output delay). After
+the final report the flow runs `syn/final_checks.tcl`, which writes the
+worst setup and hold slack of the slow and fast corners and the count of
+unrouted signal nets. `make pnr-report PNR_UNITS="<unit> ..."` reads those
+figures, the router's violation and antenna counts, the cell count, area,
+utilization and run time of each listed unit, and prints the tables below.
+Units named in `PNR_UNFINISHED` get the last stage their run finished, the
+worst setup and hold slack of the last timed stage (clock tree or global
+route) and the router's last violation count. The report fails on a missing
+report or a line it cannot parse.
+
+#### Laid out
+
+These units were laid out at full size. Each has every signal net routed,
+no violation left by the detailed router, no antenna violation and positive
+setup and hold slack at both corners. The cell count excludes fill cells
+and includes the buffers, clock tree and diodes that the flow added. The
+runs used the RTL from before the hard decision of a RESUME, the RESUME
+stream path, the held context claims and the soft queue's head register.
+Since then `bth_regs` has not changed, `bth_enc` has lost only a FIFO input
+that was tied low, and `bth_syn` takes the RESUME beats into the word store.
+Their work folders are not kept, so `make pnr-report` cannot print these
+rows again without new runs.
+
+| Unit | Size | Cells | Area (um^2) | Utilization | Setup slow (ns) | Setup fast (ns) | Hold slow (ns) | Hold fast (ns) | Unrouted nets | DRC | Antenna nets | Run time | Command |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `bth_enc` | full | 10,640 | 137,493 | 40.9% | +3.544 | +7.017 | +0.279 | +0.180 | 0 of 10,711 | 0 | 0 | 106 min | `make pnr PNR_TOP=bth_enc` |
+| `bth_regs` | full | 10,232 | 150,143 | 46.6% | +1.201 | +6.395 | +0.539 | +0.192 | 0 of 10,441 | 0 | 0 | 147 min | `make pnr PNR_TOP=bth_regs` |
+| `bth_syn` | full | 13,314 | 200,752 | 43.6% | +5.172 | +6.460 | +0.433 | +0.139 | 0 of 13,372 | 0 | 0 | 126 min | `make pnr PNR_TOP=bth_syn` |
+
+#### Not finished
+
+These runs used the RTL of this release (`bth_sort_queue` and `bth_newt`
+the reduced build of it) and had not finished when the figures were taken.
+Three runs went on side by side on two threads each, beside three more, a
+synthesis of `bth_top` and a full `.ci/run`. `bth_ctx_resume`,
+`bth_sort_queue` and `bth_newt` were then stopped at the stage shown, to
+leave the machine to the other three. A new run of `bth_syn` on the release
+RTL was started late and is listed with the stage it reached. The slack is the flow's worst setup
+and hold slack over both corners at the last stage that times the design.
+
+| Unit | Last finished stage | Stopped by | Stage after it, time to its last log line | Router violations | Worst setup / hold slack (ns) | Time in finished stages | Command |
+|---|---|---|---|---|---|---|---|
+| `bth_sort` | 5_1_grt | not finished | 5_2_route, 126 min | 7,377 after iteration 1 | +5.494 / +0.213 (5_1_grt) | 37 min | `make pnr PNR_TOP=bth_sort` |
+| `bth_cmdq` | 5_1_grt | not finished | 5_2_route, 115 min | 8,226 after iteration 1 | +1.167 / +0.202 (5_1_grt) | 47 min | `make pnr PNR_TOP=bth_cmdq` |
+| `bth_ctx` | 5_1_grt | not finished | 5_2_route, 113 min | 9,249 after iteration 1 | +1.644 / +0.202 (5_1_grt) | 48 min | `make pnr PNR_TOP=bth_ctx` |
+| `bth_ctx_resume` | 4_1_cts | not finished | 5_1_grt, 42 min | not reached | +0.793 / +0.200 (4_1_cts) | 34 min | `make pnr PNR_TOP=bth_ctx_resume` |
+| `bth_sort_queue` (reduced) | 4_1_cts | not finished | 5_1_grt, 15 min | not reached | +2.826 / +0.200 (4_1_cts) | 29 min | `make pnr PNR_TOP=bth_sort_queue SIZE=reduced` |
+| `bth_newt` (reduced) | 5_1_grt | not finished | 5_2_route, 14 min | iteration 0 not finished | +3.912 / +0.193 (5_1_grt) | 63 min | `make pnr PNR_TOP=bth_newt SIZE=reduced` |
+| `bth_syn` | 1_2_yosys | not finished | none | not reached | not timed | 1 min | `make pnr PNR_TOP=bth_syn` |
+
+An earlier run of each of `bth_sort`, `bth_cmdq` and `bth_ctx` on the RTL
+before the RESUME changes also did not finish. `bth_sort` reached the same
+12,638 violations after the first iteration of the detailed router,
+`bth_cmdq` the first iteration and `bth_ctx` placement. The detailed router
+reduces the violations slowly on two threads of a loaded machine. In the
+runs above its first two iterations took about an hour each and roughly
+halved the count (12,638 to 7,377 for `bth_sort`, 17,487 to 8,226 for
+`bth_cmdq` and 17,019 to 9,249 for `bth_ctx`).
+
+At full size `bth_sort_queue` stopped in clock tree synthesis, because its
+hold repair, with the 0.2 ns margin of `HOLD_SLACK_MARGIN`, found 3,137
+endpoints below the margin (most of them entry registers loaded straight
+from an input port with its 0.5 ns minimum input delay) and reached the
+resizer's buffer limit after 2,946 hold buffers (`make pnr
+PNR_TOP=bth_sort_queue`). At the reduced size, with 20 entries in place of
+24, the hold repair passed and left +0.200 ns. At the reduced size Yosys
+infers the entry array as a memory, which is why `syn/config.mk` raises
+`SYNTH_MEMORY_MAX_BITS`.
+
+`bth_ctx` is the first unit with SRAM macros through the router. Macro
+placement aligns only 3 of the 188 pins of each of its three macros to the
+routing grid (MPL-0002), and the power grid leaves 45 places without a via
+from the Metal1 rails to TopMetal1 (PDN-0110). Both are warnings, and
+whether the router reaches every off-grid macro pin is known only when its
+detailed route ends.
+
+`bth_ctx_resume` loses most of its synthesis slack in placement: +0.793 ns
+after the clock tree against +5.065 ns in `make synth`, and its global route
+was in the 18th of its 30 extra iterations to remove overflow when it was
+stopped.
+
+#### Not laid out
+
+`bth_dma`, `bth_hdd`, `bth_gmd` and `bth_sel` have not been laid out at any
+size, nor has `bth_top` as a whole. At the reduced size `bth_hdd` is 38,388
+cells; `bth_dma`, `bth_gmd` and `bth_sel` stay above 46,000 and are to be
+laid out by their submodules. At the rate of the runs above, two to three
+hours for 10,000 to 20,000 cells on two threads, these layouts need the
+machine to themselves.
+
 Most of the run time is in routing. Pin access runs once in global route and
 again in detailed route, the detailed router needs four to six iterations to
-reach zero violations, and when the antenna check after detailed route adds
-diodes, the detailed route runs again, pin access included. On an 8-core
-machine shared with other builds, `bth_enc` took 106 minutes, 27 of them in
-global route and 58 in detailed route. `bth_regs` took 147 minutes, and its
-detailed route ran three times for 13 diodes.
+reach zero violations on the units that finished, and when the antenna check
+after detailed route adds diodes, the detailed route runs again, pin access
+included. `bth_enc` took 106 minutes, 27 of them in global route and 58 in
+detailed route. `bth_regs` took 147 minutes, and its detailed route ran
+three times for 13 diodes.
 
 ## Known issues
 
@@ -463,8 +512,20 @@ detailed route ran three times for 13 diodes.
   status write and can be issued again while that pass is still in the soft
   engine, which is why the verdicts go to `bth_sel` through a queue in pass
   order rather than a table by tag.
-- `make pnr` lays out units one by one, and only the units named as laid
-  out in Synthesis and layout have passed.
+- The layout is not complete. `bth_enc`, `bth_regs` and `bth_syn` passed
+  on the RTL before the RESUME changes. After two runs each, `bth_sort`,
+  `bth_cmdq`, `bth_ctx` and `bth_sort_queue` (full size, then reduced) have
+  not finished. Their best figures, from the release RTL, are global route
+  with +5.494, +1.167 and +1.644 ns setup slack and between 7,377 and 9,249
+  router violations after two iterations for the first three, and the clock
+  tree with +2.826 ns for `bth_sort_queue` at the reduced size. `bth_newt`
+  (reduced) and `bth_ctx_resume` have run once and stopped before detailed
+  route. `bth_dma`, `bth_hdd`, `bth_gmd`, `bth_sel` and `bth_top` have not
+  been laid out. Synthesis and layout gives every figure.
+- In `bth_ctx_resume` the abort tags reach `o_sort_ready` through logic
+  with no register between (+5.95 ns on that path of the netlist of
+  `make synth TOP=bth_ctx_resume`),
+  so at the top level that path adds to whatever drives the abort tags.
 - The hard path holds up to four words (syndromes, Berlekamp-Massey, Chien
   search and output), one more than the architecture planned.
 - A soft word that the queue has offered to `bth_sort` stays at its head
