@@ -253,7 +253,7 @@ Synthesis and layout below.
 | Codewords equal to reedsolo, punctured subsets as configured | every job | 24 ENCODE jobs of random profiles | `make test-top TESTS=top_encode` |
 | Coding gain, frame error rate | no figure given | not measured, because the requirements set no figure | none |
 | Clock of IHP SG13G2 | 64 MHz, no negative setup slack | +4.011 ns worst setup slack at the slow corner, before placement. No unit is laid out yet with slack at both corners from the release RTL (see Synthesis and layout) | `make synth` |
-| Layout, every net routed, no router DRC, no negative setup or hold slack at both corners | every unit or the whole block | met by `bth_enc`, `bth_regs` and `bth_syn`. The other units and `bth_top` are not measured, because their layouts have not finished or not started | `make pnr` |
+| Layout, every net routed, no router DRC, no negative setup or hold slack at both corners | every unit or the whole block | met by `bth_enc`, `bth_regs` and `bth_syn` on the RTL before the RESUME changes. Missed so far for the other units and `bth_top`, whose runs have not finished or not started (see Synthesis and layout and Known issues) | `make pnr` |
 | Area | no figure given | 10,983,347 um^2 in synthesis, 540,803 cells and 36 SRAM macros | `make synth` |
 | Netlist passes one top-level test and leaves reset from X with every control output known | both | both pass on the netlist of commit be25f07, and the reset check again on that of commit 14950e0 (see Gate-level runs) | `make gl` |
 | Line and branch coverage, test plan cover points | >= 90% each, every point | 99.2% of lines (3,667 of 3,696), 99.3% of branches (1,465 of 1,475), 37 of 37 points. The point `cov_claim_held`, added after that run, is hit by `top_park_race` and `top_held_claim_release` | `make coverage` |
@@ -552,7 +552,7 @@ three times for 13 diodes.
 - Top-level tests listed in `dv/known_failing.txt` fail for the reason given
   there and do not fail CI.
 
-## Layout
+## Files
 
 | Folder | Contents |
 |---|---|
