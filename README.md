@@ -87,14 +87,16 @@ and ends with the time and result of each stage. A missing tool fails the
 run before any stage starts. The test stage runs as `make test COVERAGE=1`,
 so every test is built once with line and branch coverage and leaves its
 data behind, and the coverage stage only merges and checks those data. Run
-on its own, `make coverage` first runs every test with coverage builds.
+on its own, `make coverage` first runs every test with coverage builds,
+unless a `make test COVERAGE=1` newer than every source has left its data.
 The test stage also runs `make perf-toggle` at seed 1 in a build of its own,
 beside the other tests. `make formal` runs the SymbiYosys proofs in about
 five to eight minutes. On this machine with 8 cores, `.ci/run` on a clean
-clone of the release took 2,544 s (lint 52 s, test 1,644 s, elab 94 s,
-formal 348 s, mutants 351 s, coverage 8 s) while three layout runs shared
-the machine. An earlier clean run with the machine to itself took 2,203 s.
-Both are above the half hour that CI aims at.
+clone of commit 14622f7 took 2,544 s (venv 47 s, lint 52 s, test 1,644 s,
+elab 94 s, formal 348 s, mutants 351 s, coverage 8 s). Up to six layout runs
+and a synthesis of `bth_top` shared the machine during that run. An earlier
+clean run with the machine to itself took 2,203 s. Both are above the half
+hour that CI aims at.
 
 You can also run one part, for example `make test-hdd`, `make test-top
 TESTS=top_smoke` or `make perf-hard`. `make synth`, `make gl` and `make pnr`
@@ -149,9 +151,9 @@ tests. The test plan, section Gate-level runs, gives the details.
 cells). `make gl-reset` found every control output at its reset value from
 the first reset edge on, and `make gl-smoke` passed `top_smoke` (952
 cycles) and the three reset and Q-Channel tests. `make gl-reset` passed
-again on the netlist of commit 14950e0 (540,803 cells), which adds the
-pipelined request of `bth_ctx_resume_build` and the mask width of
-`bth_cmdq_check`. `make gl-smoke` was not repeated on that netlist, and
+again on the netlist of commit 14950e0 (540,803 cells), whose RTL adds,
+against be25f07, the pipelined request of `bth_ctx_resume_build` and the
+mask width of `bth_cmdq_check`. `make gl-smoke` was not repeated on that netlist, and
 neither run has been repeated since `bth_hdd_resume` took its rows through
 the shared word-store reader. The first `make gl` takes 50 to 60 minutes on
 a busy machine, most of it the Verilator build (2,418 s at `-O1`, 11.5 GB)
@@ -162,7 +164,7 @@ minutes.
 
 The targets of the requirements are in Release 1.0 below. These are the
 budgets of the units and the bounds of the test plan, from the clean
-`.ci/run` of the release given in Running the tests, at seed 1.
+`.ci/run` of commit 14622f7 given in Running the tests, at seed 1.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -174,7 +176,7 @@ budgets of the units and the bounds of the test plan, from the clean
 | Output beats of 8 symbols taken by the packer, no backpressure | one a cycle | 1.000 cycles a beat | `make test-dma` |
 | Resume pass from the RESUME request, d-1 = 32 and 8 symbols anywhere in the check positions | part of the resume latency | 36 to 42 cycles | `make test-ctxres` |
 | Hard decision request of such a RESUME from its request, policy 0 or 1 | part of the resume latency | 26 to 41 cycles | `make test-ctxres` |
-| Back-to-back DECODE of short codes of one profile, 40-cycle memory | at most max(n, 2(d-1)+16, 32)/0.95 cycles per word | RS(16,14), RS(40,8) and RS(64,48) take 0.80, 0.80 and 1.04 times max(n, 2(d-1)+16, 32) cycles per word, against at most 1.05 | `make test-top TESTS=top_short_codes` |
+| Back-to-back DECODE of short codes of one profile, 40-cycle memory | at most max(n, 2(d-1)+16, 32)/0.95 cycles per word | RS(16,14), RS(40,8) and RS(64,48) take 0.80, 0.80 and 1.04 times max(n, 2(d-1)+16, 32) cycles per word, against at most 1/0.95 (1.053) | `make test-top TESTS=top_short_codes` |
 | Queue 0 DECODE behind back-to-back RESUMEs of queue 3 while the soft engine works through words of queues 1 and 2, doorbell to first AWVALID | at most 900 cycles (test plan) | 471 to 520 cycles | `make test-top TESTS=top_resume_no_stall` |
 
 ## Release 1.0
@@ -233,7 +235,7 @@ accepted. Operand isolation has no test of its own and shows only in the
 toggle count.
 
 The second table gives every target of the requirements with its figure.
-The figures are those of the clean `.ci/run` of the release given in
+The figures are those of the clean `.ci/run` of commit 14622f7 given in
 Running the tests, at seed 1, which runs every make target named in the
 table except `make synth`, `make pnr` and `make gl`. The gate-level figures are those of
 Gate-level runs above, and the synthesis and layout figures those of
@@ -252,14 +254,14 @@ Synthesis and layout below.
 | Resume equal to a fresh decode of the combined word | every RESUME | every RESUME of the RESUME tests | `make test` |
 | Codewords equal to reedsolo, punctured subsets as configured | every job | 24 ENCODE jobs of random profiles | `make test-top TESTS=top_encode` |
 | Coding gain, frame error rate | no figure given | not measured, because the requirements set no figure | none |
-| Clock of IHP SG13G2 | 64 MHz, no negative setup slack | +4.011 ns worst setup slack at the slow corner, before placement. No unit is laid out yet with slack at both corners from the release RTL (see Synthesis and layout) | `make synth` |
+| Clock of IHP SG13G2 | 64 MHz, no negative setup slack | +4.011 ns worst setup slack at the slow corner, before placement, on the netlist of commit 14950e0. No unit is laid out yet with slack at both corners from the release RTL (see Synthesis and layout) | `make synth` |
 | Layout, every net routed, no router DRC, no negative setup or hold slack at both corners | every unit or the whole block | met by `bth_enc`, `bth_regs` and `bth_syn` on the RTL before the RESUME changes. Missed so far for the other units and `bth_top`, whose runs have not finished or not started (see Synthesis and layout and Known issues) | `make pnr` |
-| Area | no figure given | 10,983,347 um^2 in synthesis, 540,803 cells and 36 SRAM macros | `make synth` |
+| Area | no figure given | 10,983,347 um^2 in synthesis, 540,803 cells and 36 SRAM macros, on the netlist of commit 14950e0 | `make synth` |
 | Netlist passes one top-level test and leaves reset from X with every control output known | both | both pass on the netlist of commit be25f07, and the reset check again on that of commit 14950e0 (see Gate-level runs) | `make gl` |
-| Line and branch coverage, test plan cover points | >= 90% each, every point | 99.2% of lines (3,667 of 3,696), 99.3% of branches (1,465 of 1,475), 37 of 37 points. The point `cov_claim_held`, added after that run, is hit by `top_park_race` and `top_held_claim_release` | `make coverage` |
+| Line and branch coverage, test plan cover points | >= 90% each, every point | 99.2% of lines (3,667 of 3,696), 99.3% of branches (1,465 of 1,475), 37 of 37 points. The test plan now lists 38 points. The one added after that run, `cov_claim_held`, is hit by `top_park_race` and `top_held_claim_release` in `make test-top TESTS="top_park_race top_held_claim_release" COVERAGE=1` | `make coverage` |
 | Mutants, 30 one-line faults | every mutant killed or proved equivalent, at most 2 waived | stage passed with 30 rows, M010 and M011 proved equivalent by eqy, none waived | `make mutants` |
 | Proofs (order, ownership, Q-Channel, pass bound, field tables) | each proved | 5 of 5 pass. The pass bound is proved unbounded by abc pdr at d-1 = 4, 8 steps and 11 cycles | `make formal` |
-| CI run time once every unit runs at the top level | about half an hour | 2,544 s with three layout runs on the machine, 2,203 s earlier without, missed | `.ci/run` |
+| CI run time once every unit runs at the top level | about half an hour | 2,544 s with layout runs sharing the machine, 2,203 s earlier without, missed | `.ci/run` |
 
 ## Synthesis and layout
 
@@ -319,7 +321,7 @@ layout vehicle only. Its register file keeps the check count of a profile in
 than refused.
 
 `make synth-units SIZE=reduced` synthesizes the units and submodules of the
-table below, and `make pnr-report SIZE=reduced` tabulates them. These
+table below, and `make pnr-report SIZE=reduced PNR_UNFINISHED=` tabulates them. These
 figures were taken before the changes of this release to
 `bth_ctx_resume_build`, `bth_hdd_resume` and `bth_ws_reader`, so the rows of
 `bth_hdd` and `bth_sel` may differ slightly on the release RTL.
@@ -367,7 +369,8 @@ worst setup and hold slack of the slow and fast corners and the count of
 unrouted signal nets. `make pnr-report PNR_UNITS="<unit> ..."` reads those
 figures, the router's violation and antenna counts, the cell count, area,
 utilization and run time of each listed unit, and prints the tables below.
-Units named in `PNR_UNFINISHED` get the last stage their run finished, the
+A unit laid out at the reduced size is named `<unit>:reduced` in either
+list. Units named in `PNR_UNFINISHED` get the last stage their run finished, the
 worst setup and hold slack of the last timed stage (clock tree or global
 route) and the router's last violation count. The report fails on a missing
 report or a line it cannot parse.
@@ -393,55 +396,60 @@ rows again without new runs.
 
 #### Not finished
 
-These runs used the RTL of this release (`bth_sort_queue` and `bth_newt`
-the reduced build of it) and had not finished when the figures were taken.
-Three runs went on side by side on two threads each, beside three more, a
-synthesis of `bth_top` and a full `.ci/run`. `bth_ctx_resume`,
-`bth_sort_queue` and `bth_newt` were then stopped at the stage shown, to
-leave the machine to the other three. A new run of `bth_syn` on the release
-RTL was started late and is listed with the stage it reached. The slack is the flow's worst setup
+These runs used the RTL of this release, and `bth_sort_queue` and
+`bth_newt` ran at the reduced size. They had not finished when the figures
+were taken. Six runs shared the machine on two threads each, with a
+synthesis of `bth_top` and a `.ci/run`. `bth_ctx_resume`, `bth_sort_queue`
+and `bth_newt` were then stopped by hand to leave the machine to the other
+three, and a run stopped by hand shows as not finished. A new run of
+`bth_syn` on the release RTL was started late and is listed with the stage
+it reached. `make pnr-report` prints this table from the work folders with
+the default `PNR_UNFINISHED` of the Makefile. The slack is the flow's worst setup
 and hold slack over both corners at the last stage that times the design.
 
 | Unit | Last finished stage | Stopped by | Stage after it, time to its last log line | Router violations | Worst setup / hold slack (ns) | Time in finished stages | Command |
 |---|---|---|---|---|---|---|---|
-| `bth_sort` | 5_1_grt | not finished | 5_2_route, 126 min | 7,377 after iteration 1 | +5.494 / +0.213 (5_1_grt) | 37 min | `make pnr PNR_TOP=bth_sort` |
-| `bth_cmdq` | 5_1_grt | not finished | 5_2_route, 115 min | 8,226 after iteration 1 | +1.167 / +0.202 (5_1_grt) | 47 min | `make pnr PNR_TOP=bth_cmdq` |
-| `bth_ctx` | 5_1_grt | not finished | 5_2_route, 113 min | 9,249 after iteration 1 | +1.644 / +0.202 (5_1_grt) | 48 min | `make pnr PNR_TOP=bth_ctx` |
+| `bth_sort` | 5_1_grt | not finished | 5_2_route, 130 min | 6,320 after iteration 2 | +5.494 / +0.213 (5_1_grt) | 37 min | `make pnr PNR_TOP=bth_sort` |
+| `bth_cmdq` | 5_1_grt | not finished | 5_2_route, 119 min | 8,226 after iteration 1 | +1.167 / +0.202 (5_1_grt) | 47 min | `make pnr PNR_TOP=bth_cmdq` |
+| `bth_ctx` | 5_1_grt | not finished | 5_2_route, 118 min | 9,249 after iteration 1 | +1.644 / +0.202 (5_1_grt) | 48 min | `make pnr PNR_TOP=bth_ctx` |
 | `bth_ctx_resume` | 4_1_cts | not finished | 5_1_grt, 42 min | not reached | +0.793 / +0.200 (4_1_cts) | 34 min | `make pnr PNR_TOP=bth_ctx_resume` |
 | `bth_sort_queue` (reduced) | 4_1_cts | not finished | 5_1_grt, 15 min | not reached | +2.826 / +0.200 (4_1_cts) | 29 min | `make pnr PNR_TOP=bth_sort_queue SIZE=reduced` |
 | `bth_newt` (reduced) | 5_1_grt | not finished | 5_2_route, 14 min | iteration 0 not finished | +3.912 / +0.193 (5_1_grt) | 63 min | `make pnr PNR_TOP=bth_newt SIZE=reduced` |
-| `bth_syn` | 1_2_yosys | not finished | none | not reached | not timed | 1 min | `make pnr PNR_TOP=bth_syn` |
+| `bth_syn` | 3_3_place_gp | not finished | 3_4_place_resized, 0 min | not reached | not timed | 3 min | `make pnr PNR_TOP=bth_syn` |
 
 An earlier run of each of `bth_sort`, `bth_cmdq` and `bth_ctx` on the RTL
-before the RESUME changes also did not finish. `bth_sort` reached the same
-12,638 violations after the first iteration of the detailed router,
-`bth_cmdq` the first iteration and `bth_ctx` placement. The detailed router
+before the RESUME changes also did not finish. It stopped with `bth_sort`
+at 12,638 violations after the first iteration of the detailed router,
+`bth_cmdq` in that iteration and `bth_ctx` in placement. The detailed router
 reduces the violations slowly on two threads of a loaded machine. In the
 runs above its first two iterations took about an hour each and roughly
 halved the count (12,638 to 7,377 for `bth_sort`, 17,487 to 8,226 for
 `bth_cmdq` and 17,019 to 9,249 for `bth_ctx`).
 
-At full size `bth_sort_queue` stopped in clock tree synthesis, because its
-hold repair, with the 0.2 ns margin of `HOLD_SLACK_MARGIN`, found 3,137
+An earlier full-size run of `bth_sort_queue`, on the RTL before the RESUME
+changes (8 entries, 12,731 cells), stopped in clock tree synthesis, because
+its hold repair, with the 0.2 ns margin of `HOLD_SLACK_MARGIN`, found 3,137
 endpoints below the margin (most of them entry registers loaded straight
 from an input port with its 0.5 ns minimum input delay) and reached the
 resizer's buffer limit after 2,946 hold buffers (`make pnr
-PNR_TOP=bth_sort_queue`). At the reduced size, with 20 entries in place of
-24, the hold repair passed and left +0.200 ns. At the reduced size Yosys
+PNR_TOP=bth_sort_queue`). On the release RTL the unit has 24 entries and
+64,917 cells, so it ran at the reduced size, with 20 entries, where the
+hold repair passed and left +0.200 ns. At the reduced size Yosys
 infers the entry array as a memory, which is why `syn/config.mk` raises
 `SYNTH_MEMORY_MAX_BITS`.
 
-`bth_ctx` is the first unit with SRAM macros through the router. Macro
+`bth_ctx` is the first unit with SRAM macros to reach the router. Macro
 placement aligns only 3 of the 188 pins of each of its three macros to the
 routing grid (MPL-0002), and the power grid leaves 45 places without a via
-from the Metal1 rails to TopMetal1 (PDN-0110). Both are warnings, and
+from the Metal1 rails to TopMetal1 (PDN-0110), in `make pnr PNR_TOP=bth_ctx`.
+Both are warnings, and
 whether the router reaches every off-grid macro pin is known only when its
 detailed route ends.
 
-`bth_ctx_resume` loses most of its synthesis slack in placement: +0.793 ns
-after the clock tree against +5.065 ns in `make synth`, and its global route
-was in the 18th of its 30 extra iterations to remove overflow when it was
-stopped.
+`bth_ctx_resume` loses most of its synthesis slack in placement, from
++5.065 ns in `make synth` to +0.793 ns after the clock tree. Its global
+route was in the 18th of its 30 extra iterations to remove overflow when it
+was stopped.
 
 #### Not laid out
 
@@ -451,6 +459,10 @@ cells; `bth_dma`, `bth_gmd` and `bth_sel` stay above 46,000 and are to be
 laid out by their submodules. At the rate of the runs above, two to three
 hours for 10,000 to 20,000 cells on two threads, these layouts need the
 machine to themselves.
+
+The laid-out units above have no work folders here, so `make pnr-report`
+with the default `PNR_UNITS`, which is empty, prints no layout table of
+them.
 
 Most of the run time is in routing. Pin access runs once in global route and
 again in detailed route, the detailed router needs four to six iterations to
@@ -487,11 +499,11 @@ three times for 13 diodes.
   A reference-model test of the stronger claim runs as an expected
   failure.
 - The soft queue holds one entry for every word store slot (24), each with
-  the word's header and syndromes in flops, about 9,800 flops against 3,100
+  the word's header and syndromes in flops, 10,372 flops against 3,139
   for the eight entries before. With the choice among 24 entries it
   synthesizes to 64,917 cells against 12,731 (`make synth
   TOP=bth_sort_queue`), most of the growth of `bth_top` from 455,427 to
-  538,013 cells. A RESUME's entry carries no syndromes, which
+  538,013 cells (`make synth` at commit be25f07). A RESUME's entry carries no syndromes, which
   `bth_ctx_resume` forms later, so most of the context entries' flops hold
   the syndromes of DECODE words with `PARK`.
 - A RESUME's Horner run starts at its first new position, so a RESUME whose
@@ -518,10 +530,12 @@ three times for 13 diodes.
   not finished. Their best figures, from the release RTL, are global route
   with +5.494, +1.167 and +1.644 ns setup slack and between 7,377 and 9,249
   router violations after two iterations for the first three, and the clock
-  tree with +2.826 ns for `bth_sort_queue` at the reduced size. `bth_newt`
-  (reduced) and `bth_ctx_resume` have run once and stopped before detailed
-  route. `bth_dma`, `bth_hdd`, `bth_gmd`, `bth_sel` and `bth_top` have not
-  been laid out. Synthesis and layout gives every figure.
+  tree with +2.826 ns for `bth_sort_queue` at the reduced size. After one
+  run each, `bth_newt` (reduced) stopped in its first detailed-route
+  iteration and `bth_ctx_resume` in global route. The new run of `bth_syn`
+  on the release RTL has not finished. `bth_dma`, `bth_hdd`, `bth_gmd`,
+  `bth_sel` and `bth_top` have not been laid out. Synthesis and layout
+  gives every figure.
 - In `bth_ctx_resume` the abort tags reach `o_sort_ready` through logic
   with no register between (+5.95 ns on that path of the netlist of
   `make synth TOP=bth_ctx_resume`),
@@ -548,7 +562,8 @@ three times for 13 diodes.
   check symbols held back, 58 with 28, 15 with 26 and 1 with 24. Use policy
   2 for a context whose first transmission holds back most check symbols.
 - The toggle ratio has about half a point of margin at some seeds (19.4%
-  and 19.6% at seeds 2 and 3 on the RTL before the RESUME changes).
+  and 19.6% in `make perf-toggle SEED=2` and `SEED=3` on the RTL before the
+  RESUME changes).
 - Top-level tests listed in `dv/known_failing.txt` fail for the reason given
   there and do not fail CI.
 
