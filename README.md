@@ -415,7 +415,7 @@ and hold slack over both corners at the last stage that times the design.
 | `bth_ctx_resume` | 4_1_cts | not finished | 5_1_grt, 42 min | not reached | +0.793 / +0.200 (4_1_cts) | 34 min | `make pnr PNR_TOP=bth_ctx_resume` |
 | `bth_sort_queue` (reduced) | 4_1_cts | not finished | 5_1_grt, 15 min | not reached | +2.826 / +0.200 (4_1_cts) | 29 min | `make pnr PNR_TOP=bth_sort_queue SIZE=reduced` |
 | `bth_newt` (reduced) | 5_1_grt | not finished | 5_2_route, 14 min | iteration 0 not finished | +3.912 / +0.193 (5_1_grt) | 63 min | `make pnr PNR_TOP=bth_newt SIZE=reduced` |
-| `bth_syn` | 3_3_place_gp | not finished | 3_4_place_resized, 0 min | not reached | not timed | 3 min | `make pnr PNR_TOP=bth_syn` |
+| `bth_syn` | 3_4_place_resized | not finished | none | not reached | not timed | 3 min | `make pnr PNR_TOP=bth_syn` |
 
 An earlier run of each of `bth_sort`, `bth_cmdq` and `bth_ctx` on the RTL
 before the RESUME changes also did not finish. It stopped with `bth_sort`
@@ -424,7 +424,12 @@ at 12,638 violations after the first iteration of the detailed router,
 reduces the violations slowly on two threads of a loaded machine. In the
 runs above its first two iterations took about an hour each and roughly
 halved the count (12,638 to 7,377 for `bth_sort`, 17,487 to 8,226 for
-`bth_cmdq` and 17,019 to 9,249 for `bth_ctx`).
+`bth_cmdq` and 17,019 to 9,249 for `bth_ctx`), and the third iteration
+took `bth_sort` only to 6,320. Nearly all of the violations are Metal2
+spacing and shorts, while Metal4 and Metal5 carry under 7% of the wire
+length, so the next runs should steer global route away from Metal2 (a
+larger layer adjustment for it in the flow's global-route setup) rather
+than wait on more iterations.
 
 An earlier full-size run of `bth_sort_queue`, on the RTL before the RESUME
 changes (8 entries, 12,731 cells), stopped in clock tree synthesis, because
