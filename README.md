@@ -490,12 +490,15 @@ three times for 13 diodes.
   head-root queue regions 139 kbit, starting values 16 kbit, head-part
   summaries 4.5 kbit), above the 240 kbit of state banks that the
   architecture planned, and the lane select of the starting values adds
-  about 17,000 cells to `bth_newt`.
+  about 17,000 cells to `bth_newt`. The sizes are those of the RAM
+  instances in the RTL, and the cell count an estimate from `make synth
+  TOP=bth_newt`.
 - The soft decision takes the candidate with the lowest generalized
   distance, so with `ACCEPT` at 0x1FFF a word whose pattern one attempt
   corrects is still decided for another codeword when that one has a lower
   distance. In `top_soft_correct` the decision returns the word sent for
-  15 of the 28 words that one attempt corrects. Every candidate of an
+  15 of the 28 words that one attempt corrects, as the scenario generator
+  prints in `make test-top TESTS=top_soft_correct`. Every candidate of an
   errors-and-erasures attempt meets 2e+s < d at its own attempt, so when two
   attempts find different codewords no decision rule can return the word
   sent in every case. The word written is a codeword, its status is
