@@ -254,8 +254,8 @@ Synthesis and layout below.
 | Resume equal to a fresh decode of the combined word | every RESUME | every RESUME of the RESUME tests | `make test` |
 | Codewords equal to reedsolo, punctured subsets as configured | every job | 24 ENCODE jobs of random profiles | `make test-top TESTS=top_encode` |
 | Coding gain, frame error rate | no figure given | not measured, because the requirements set no figure | none |
-| Clock of IHP SG13G2 | 64 MHz, no negative setup slack | +4.011 ns worst setup slack at the slow corner, before placement, on the netlist of commit 14950e0. No unit is laid out yet with slack at both corners from the release RTL (see Synthesis and layout) | `make synth` |
-| Layout, every net routed, no router DRC, no negative setup or hold slack at both corners | every unit or the whole block | met by `bth_enc`, `bth_regs` and `bth_syn` on the RTL before the RESUME changes. Missed so far for the other units and `bth_top`, whose runs have not finished or not started (see Synthesis and layout and Known issues) | `make pnr` |
+| Clock of IHP SG13G2 | 64 MHz, no negative setup slack | +4.011 ns worst setup slack at the slow corner, before placement, on the netlist of commit 14950e0. `bth_sort` is laid out from the release RTL with positive setup and hold slack at both corners (see Synthesis and layout) | `make synth` |
+| Layout, every net routed, no router DRC, no negative setup or hold slack at both corners | every unit or the whole block | met by `bth_sort` on the release RTL, and by `bth_enc`, `bth_regs` and `bth_syn` on the RTL before the RESUME changes. Missed so far for the other units and `bth_top`, whose runs have not finished or not started (see Synthesis and layout and Known issues) | `make pnr` |
 | Area | no figure given | 10,983,347 um^2 in synthesis, 540,803 cells and 36 SRAM macros, on the netlist of commit 14950e0 | `make synth` |
 | Netlist passes one top-level test and leaves reset from X with every control output known | both | both pass on the netlist of commit be25f07, and the reset check again on that of commit 14950e0 (see Gate-level runs) | `make gl` |
 | Line and branch coverage, test plan cover points | >= 90% each, every point | 99.2% of lines (3,667 of 3,696), 99.3% of branches (1,465 of 1,475), 37 of 37 points. The test plan now lists 38 points. The one added after that run, `cov_claim_held`, is hit by `top_park_race` and `top_held_claim_release` in `make test-top TESTS="top_park_race top_held_claim_release" COVERAGE=1` | `make coverage` |
@@ -380,13 +380,20 @@ report or a line it cannot parse.
 These units were laid out at full size. Each has every signal net routed,
 no violation left by the detailed router, no antenna violation and positive
 setup and hold slack at both corners. The cell count excludes fill cells
-and includes the buffers, clock tree and diodes that the flow added. The
-runs used the RTL from before the hard decision of a RESUME, the RESUME
-stream path, the held context claims and the soft queue's head register.
-Since then `bth_regs` has not changed, `bth_enc` has lost only a FIFO input
-that was tied low, and `bth_syn` takes the RESUME beats into the word store.
-Their work folders are not kept, so `make pnr-report` cannot print these
-rows again without new runs.
+and includes the buffers, clock tree and diodes that the flow added.
+`bth_sort` ran on the RTL of this release, on two threads beside the other
+runs below.
+
+| Unit | Size | Cells | Area (um^2) | Utilization | Setup slow (ns) | Setup fast (ns) | Hold slow (ns) | Hold fast (ns) | Unrouted nets | DRC | Antenna nets | Run time | Command |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `bth_sort` | full | 14,908 | 203,951 | 44.3% | +5.591 | +6.622 | +0.391 | +0.178 | 0 of 15,266 | 0 | 0 | 183 min | `make pnr PNR_TOP=bth_sort` |
+
+These three ran on the RTL from before the hard decision of a RESUME, the
+RESUME stream path, the held context claims and the soft queue's head
+register. Since then `bth_regs` has not changed, `bth_enc` has lost only a
+FIFO input that was tied low, and `bth_syn` takes the RESUME beats into the
+word store. Their work folders are not kept, so `make pnr-report` cannot
+print these rows again without new runs.
 
 | Unit | Size | Cells | Area (um^2) | Utilization | Setup slow (ns) | Setup fast (ns) | Hold slow (ns) | Hold fast (ns) | Unrouted nets | DRC | Antenna nets | Run time | Command |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -403,33 +410,32 @@ synthesis of `bth_top` and a `.ci/run`. `bth_ctx_resume`, `bth_sort_queue`
 and `bth_newt` were then stopped by hand to leave the machine to the other
 three, and a run stopped by hand shows as not finished. A new run of
 `bth_syn` on the release RTL was started late and is listed with the stage
-it reached. `make pnr-report` prints this table from the work folders with
-the default `PNR_UNFINISHED` of the Makefile. The slack is the flow's worst setup
+it reached. `make pnr-report` prints these tables from the work folders
+with the default `PNR_UNITS` and `PNR_UNFINISHED` of the Makefile. The slack is the flow's worst setup
 and hold slack over both corners at the last stage that times the design.
 
 | Unit | Last finished stage | Stopped by | Stage after it, time to its last log line | Router violations | Worst setup / hold slack (ns) | Time in finished stages | Command |
 |---|---|---|---|---|---|---|---|
-| `bth_sort` | 5_1_grt | not finished | 5_2_route, 130 min | 6,320 after iteration 2 | +5.494 / +0.213 (5_1_grt) | 37 min | `make pnr PNR_TOP=bth_sort` |
-| `bth_cmdq` | 5_1_grt | not finished | 5_2_route, 119 min | 8,226 after iteration 1 | +1.167 / +0.202 (5_1_grt) | 47 min | `make pnr PNR_TOP=bth_cmdq` |
-| `bth_ctx` | 5_1_grt | not finished | 5_2_route, 118 min | 9,249 after iteration 1 | +1.644 / +0.202 (5_1_grt) | 48 min | `make pnr PNR_TOP=bth_ctx` |
+| `bth_cmdq` | 5_1_grt | not finished | 5_2_route, 141 min | 7,696 after iteration 2 | +1.167 / +0.202 (5_1_grt) | 47 min | `make pnr PNR_TOP=bth_cmdq` |
+| `bth_ctx` | 5_1_grt | not finished | 5_2_route, 139 min | 8,646 after iteration 2 | +1.644 / +0.202 (5_1_grt) | 48 min | `make pnr PNR_TOP=bth_ctx` |
 | `bth_ctx_resume` | 4_1_cts | not finished | 5_1_grt, 42 min | not reached | +0.793 / +0.200 (4_1_cts) | 34 min | `make pnr PNR_TOP=bth_ctx_resume` |
 | `bth_sort_queue` (reduced) | 4_1_cts | not finished | 5_1_grt, 15 min | not reached | +2.826 / +0.200 (4_1_cts) | 29 min | `make pnr PNR_TOP=bth_sort_queue SIZE=reduced` |
 | `bth_newt` (reduced) | 5_1_grt | not finished | 5_2_route, 14 min | iteration 0 not finished | +3.912 / +0.193 (5_1_grt) | 63 min | `make pnr PNR_TOP=bth_newt SIZE=reduced` |
-| `bth_syn` | 3_4_place_resized | not finished | none | not reached | not timed | 3 min | `make pnr PNR_TOP=bth_syn` |
+| `bth_syn` | 5_1_grt | not finished | 5_2_route, 11 min | iteration 0 not finished | +4.382 / +0.214 (5_1_grt) | 14 min | `make pnr PNR_TOP=bth_syn` |
 
 An earlier run of each of `bth_sort`, `bth_cmdq` and `bth_ctx` on the RTL
-before the RESUME changes also did not finish. It stopped with `bth_sort`
-at 12,638 violations after the first iteration of the detailed router,
-`bth_cmdq` in that iteration and `bth_ctx` in placement. The detailed router
-reduces the violations slowly on two threads of a loaded machine. In the
-runs above its first two iterations took about an hour each and roughly
-halved the count (12,638 to 7,377 for `bth_sort`, 17,487 to 8,226 for
-`bth_cmdq` and 17,019 to 9,249 for `bth_ctx`), and the third iteration
-took `bth_sort` only to 6,320. Nearly all of the violations are Metal2
-spacing and shorts, while Metal4 and Metal5 carry under 7% of the wire
-length, so the next runs should steer global route away from Metal2 (a
-larger layer adjustment for it in the flow's global-route setup) rather
-than wait on more iterations.
+before the RESUME changes did not finish. It stopped with `bth_sort` at
+12,638 violations after the first iteration of the detailed router,
+`bth_cmdq` in that iteration and `bth_ctx` in placement.
+
+The detailed router reduces the violations slowly at first on two threads
+of a loaded machine. Its first two iterations took about an hour each and
+roughly halved the count (12,638 to 7,377 for `bth_sort`, 17,487 to 8,226
+for `bth_cmdq` and 17,019 to 9,249 for `bth_ctx`). `bth_sort` then went to
+6,320, 646, 15 and 0 in its next iterations. Nearly all of the violations
+are Metal2 spacing and shorts, while Metal4 and Metal5 carry under 7% of
+the wire length, so a larger global-route layer adjustment for Metal2 may
+shorten the detailed route of the next runs.
 
 An earlier full-size run of `bth_sort_queue`, on the RTL before the RESUME
 changes (8 entries, 12,731 cells), stopped in clock tree synthesis, because
@@ -465,9 +471,8 @@ laid out by their submodules. At the rate of the runs above, two to three
 hours for 10,000 to 20,000 cells on two threads, these layouts need the
 machine to themselves.
 
-The laid-out units above have no work folders here, so `make pnr-report`
-with the default `PNR_UNITS`, which is empty, prints no layout table of
-them.
+The units laid out on the earlier RTL have no work folders here, so the
+default `PNR_UNITS` names only `bth_sort`.
 
 Most of the run time is in routing. Pin access runs once in global route and
 again in detailed route, the detailed router needs four to six iterations to
