@@ -79,9 +79,9 @@ is listed in ``dv/known_failing.txt``.
        and ``make gl-smoke`` (top_smoke, top_reset_first_access,
        top_reset_traffic, top_qchannel_reset) passed on the netlist of
        ``make synth`` taken from the RTL at commit be25f07 (538,013 cells).
-       ``make gl-reset`` passed again on the netlist of commit 14950e0
-       (540,803 cells), which adds the changes to bth_ctx_resume_build and
-       bth_cmdq_check. Neither run has been repeated since the changes to
+       ``make gl-reset`` and ``make gl-smoke`` passed again on the netlist of
+       commit 14950e0 (540,803 cells), which adds the changes to
+       bth_ctx_resume_build and bth_cmdq_check. Neither run has been repeated since the changes to
        bth_hdd_resume and bth_ws_reader.
    * - 7
      - With one cached set of column multipliers, a resume after another

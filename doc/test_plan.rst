@@ -891,9 +891,9 @@ therefore run on the netlist.
 
 ``make gl-reset`` and ``make gl-smoke`` (top_smoke, top_reset_first_access,
 top_reset_traffic and top_qchannel_reset) passed on the netlist that ``make
-synth`` wrote from the RTL at commit be25f07 (538,013 cells). ``make
-gl-reset`` passed again on the netlist of commit 14950e0 (540,803 cells),
-which adds the changes to bth_ctx_resume_build and bth_cmdq_check. Neither
+synth`` wrote from the RTL at commit be25f07 (538,013 cells). Both passed
+again on the netlist of commit 14950e0 (540,803 cells), which adds the
+changes to bth_ctx_resume_build and bth_cmdq_check. Neither
 run has been repeated since the changes to bth_hdd_resume and
 bth_ws_reader.
 

@@ -150,14 +150,14 @@ tests. The test plan, section Gate-level runs, gives the details.
 `make gl` passed on the netlist of the RTL at commit be25f07 (538,013
 cells). `make gl-reset` found every control output at its reset value from
 the first reset edge on, and `make gl-smoke` passed `top_smoke` (952
-cycles) and the three reset and Q-Channel tests. `make gl-reset` passed
-again on the netlist of commit 14950e0 (540,803 cells), whose RTL adds,
-against be25f07, the pipelined request of `bth_ctx_resume_build` and the
-mask width of `bth_cmdq_check`. `make gl-smoke` was not repeated on that netlist, and
-neither run has been repeated since `bth_hdd_resume` took its rows through
-the shared word-store reader. The first `make gl` takes 50 to 60 minutes on
-a busy machine, most of it the Verilator build (2,418 s at `-O1`, 11.5 GB)
-and the flattening (629 s). Once they are built, `make gl` takes about 4
+cycles) and the three reset and Q-Channel tests. Both passed again on the
+netlist of commit 14950e0 (540,803 cells), whose RTL adds, against
+be25f07, the pipelined request of `bth_ctx_resume_build` and the mask width
+of `bth_cmdq_check`, with `top_smoke` again ending at cycle 952. Neither run
+has been repeated since `bth_hdd_resume` took its rows through the shared
+word-store reader. The first `make gl` takes 30 to 60 minutes, most of it
+the Verilator build (1,316 to 2,418 s at `-O1`, 11.5 GB) and the
+flattening (272 to 629 s). Once they are built, `make gl` takes about 4
 minutes.
 
 ## Unit and test-plan figures
@@ -257,7 +257,7 @@ Synthesis and layout below.
 | Clock of IHP SG13G2 | 64 MHz, no negative setup slack | +4.011 ns worst setup slack at the slow corner, before placement, on the netlist of commit 14950e0. `bth_sort` is laid out from the release RTL with positive setup and hold slack at both corners (see Synthesis and layout) | `make synth` |
 | Layout, every net routed, no router DRC, no negative setup or hold slack at both corners | every unit or the whole block | met by `bth_sort` on the release RTL, and by `bth_enc`, `bth_regs` and `bth_syn` on the RTL before the RESUME changes. Missed so far for the other units and `bth_top`, whose runs have not finished or not started (see Synthesis and layout and Known issues) | `make pnr` |
 | Area | no figure given | 10,983,347 um^2 in synthesis, 540,803 cells and 36 SRAM macros, on the netlist of commit 14950e0 | `make synth` |
-| Netlist passes one top-level test and leaves reset from X with every control output known | both | both pass on the netlist of commit be25f07, and the reset check again on that of commit 14950e0 (see Gate-level runs) | `make gl` |
+| Netlist passes one top-level test and leaves reset from X with every control output known | both | both pass on the netlists of commits be25f07 and 14950e0 (see Gate-level runs) | `make gl` |
 | Line and branch coverage, test plan cover points | >= 90% each, every point | 99.2% of lines (3,667 of 3,696), 99.3% of branches (1,465 of 1,475), 37 of 37 points. The test plan now lists 38 points. The one added after that run, `cov_claim_held`, is hit by `top_park_race` and `top_held_claim_release` in `make test-top TESTS="top_park_race top_held_claim_release" COVERAGE=1` | `make coverage` |
 | Mutants, 30 one-line faults | every mutant killed or proved equivalent, at most 2 waived | stage passed with 30 rows, M010 and M011 proved equivalent by eqy, none waived | `make mutants` |
 | Proofs (order, ownership, Q-Channel, pass bound, field tables) | each proved | 5 of 5 pass. The pass bound is proved unbounded by abc pdr at d-1 = 4, 8 steps and 11 cycles | `make formal` |
