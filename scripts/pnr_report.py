@@ -175,8 +175,10 @@ def partial_row(work, unit, size, command):
     if route_log.is_file():
         counts = DRT_LINE.findall(read_text(route_log))
         iterations = DRT_ITERATION.findall(read_text(route_log))
+        # The router runs again from iteration 0 after the antenna repair adds diodes
+        runs = iterations.count("0")
         if counts:
-            violations = f"{int(counts[-1]):,} after iteration {int(iterations[len(counts) - 1])}"
+            violations = f"{int(counts[-1]):,} at the last count, run {runs} at iteration {iterations[-1]}"
         else:
             violations = "iteration 0 not finished"
     slack = "not timed"

@@ -416,12 +416,12 @@ and hold slack over both corners at the last stage that times the design.
 
 | Unit | Last finished stage | Stopped by | Stage after it, time to its last log line | Router violations | Worst setup / hold slack (ns) | Time in finished stages | Command |
 |---|---|---|---|---|---|---|---|
-| `bth_cmdq` | 5_1_grt | not finished | 5_2_route, 141 min | 7,696 after iteration 2 | +1.167 / +0.202 (5_1_grt) | 47 min | `make pnr PNR_TOP=bth_cmdq` |
-| `bth_ctx` | 5_1_grt | not finished | 5_2_route, 139 min | 8,646 after iteration 2 | +1.644 / +0.202 (5_1_grt) | 48 min | `make pnr PNR_TOP=bth_ctx` |
+| `bth_cmdq` | 5_1_grt | not finished | 5_2_route, 159 min | 0 at the last count, run 1 at iteration 4 | +1.167 / +0.202 (5_1_grt) | 47 min | `make pnr PNR_TOP=bth_cmdq` |
+| `bth_ctx` | 5_1_grt | not finished | 5_2_route, 159 min | 0 at the last count, run 1 at iteration 4 | +1.644 / +0.202 (5_1_grt) | 48 min | `make pnr PNR_TOP=bth_ctx` |
 | `bth_ctx_resume` | 4_1_cts | not finished | 5_1_grt, 42 min | not reached | +0.793 / +0.200 (4_1_cts) | 34 min | `make pnr PNR_TOP=bth_ctx_resume` |
 | `bth_sort_queue` (reduced) | 4_1_cts | not finished | 5_1_grt, 15 min | not reached | +2.826 / +0.200 (4_1_cts) | 29 min | `make pnr PNR_TOP=bth_sort_queue SIZE=reduced` |
 | `bth_newt` (reduced) | 5_1_grt | not finished | 5_2_route, 14 min | iteration 0 not finished | +3.912 / +0.193 (5_1_grt) | 63 min | `make pnr PNR_TOP=bth_newt SIZE=reduced` |
-| `bth_syn` | 5_1_grt | not finished | 5_2_route, 11 min | iteration 0 not finished | +4.382 / +0.214 (5_1_grt) | 14 min | `make pnr PNR_TOP=bth_syn` |
+| `bth_syn` | 5_1_grt | not finished | 5_2_route, 28 min | 8,471 at the last count, run 1 at iteration 1 | +4.382 / +0.214 (5_1_grt) | 14 min | `make pnr PNR_TOP=bth_syn` |
 
 An earlier run of each of `bth_sort`, `bth_cmdq` and `bth_ctx` on the RTL
 before the RESUME changes did not finish. It stopped with `bth_sort` at
@@ -432,7 +432,10 @@ The detailed router reduces the violations slowly at first on two threads
 of a loaded machine. Its first two iterations took about an hour each and
 roughly halved the count (12,638 to 7,377 for `bth_sort`, 17,487 to 8,226
 for `bth_cmdq` and 17,019 to 9,249 for `bth_ctx`). `bth_sort` then went to
-6,320, 646, 15 and 0 in its next iterations. Nearly all of the violations
+6,320, 646, 15 and 0 in its next iterations, and `bth_cmdq` and `bth_ctx`
+also reached 0 in their fifth. The antenna repair then added 29 diodes to
+`bth_cmdq` and 46 to `bth_ctx`, and their detailed route was running again,
+pin access included, when the figures were taken. Nearly all of the violations
 are Metal2 spacing and shorts, while Metal4 and Metal5 carry under 7% of
 the wire length, so a larger global-route layer adjustment for Metal2 may
 shorten the detailed route of the next runs.
@@ -537,18 +540,20 @@ three times for 13 diodes.
   status write and can be issued again while that pass is still in the soft
   engine, which is why the verdicts go to `bth_sel` through a queue in pass
   order rather than a table by tag.
-- The layout is not complete. `bth_enc`, `bth_regs` and `bth_syn` passed
-  on the RTL before the RESUME changes. After two runs each, `bth_sort`,
-  `bth_cmdq`, `bth_ctx` and `bth_sort_queue` (full size, then reduced) have
-  not finished. Their best figures, from the release RTL, are global route
-  with +5.494, +1.167 and +1.644 ns setup slack and between 7,377 and 9,249
-  router violations after two iterations for the first three, and the clock
-  tree with +2.826 ns for `bth_sort_queue` at the reduced size. After one
-  run each, `bth_newt` (reduced) stopped in its first detailed-route
-  iteration and `bth_ctx_resume` in global route. The new run of `bth_syn`
-  on the release RTL has not finished. `bth_dma`, `bth_hdd`, `bth_gmd`,
-  `bth_sel` and `bth_top` have not been laid out. Synthesis and layout
-  gives every figure.
+- The layout is not complete. `bth_sort` passed on the release RTL, and
+  `bth_enc`, `bth_regs` and `bth_syn` on the RTL before the RESUME changes.
+  After two runs each, `bth_cmdq` and `bth_ctx` have not finished. Their
+  best figures are 0 router violations after five iterations, with +1.167
+  and +1.644 ns setup and +0.202 ns hold slack in global route, while the
+  detailed route ran again for the diodes that the antenna repair added.
+  After two runs `bth_sort_queue` (full size, then reduced) has not
+  finished either, and its best figure is the clock tree at the reduced
+  size with +2.826 ns setup and +0.200 ns hold slack. After one run each,
+  `bth_newt` (reduced) stopped in its first detailed-route iteration and
+  `bth_ctx_resume` in global route. The new run of `bth_syn` on the release
+  RTL has not finished. `bth_dma`, `bth_hdd`, `bth_gmd`, `bth_sel` and
+  `bth_top` have not been laid out. Synthesis and layout gives every
+  figure.
 - In `bth_ctx_resume` the abort tags reach `o_sort_ready` through logic
   with no register between (+5.95 ns on that path of the netlist of
   `make synth TOP=bth_ctx_resume`),
