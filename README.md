@@ -416,12 +416,12 @@ and hold slack over both corners at the last stage that times the design.
 
 | Unit | Last finished stage | Stopped by | Stage after it, time to its last log line | Router violations | Worst setup / hold slack (ns) | Time in finished stages | Command |
 |---|---|---|---|---|---|---|---|
-| `bth_cmdq` | 5_1_grt | not finished | 5_2_route, 159 min | 0 at the last count, run 1 at iteration 4 | +1.167 / +0.202 (5_1_grt) | 47 min | `make pnr PNR_TOP=bth_cmdq` |
-| `bth_ctx` | 5_1_grt | not finished | 5_2_route, 159 min | 0 at the last count, run 1 at iteration 4 | +1.644 / +0.202 (5_1_grt) | 48 min | `make pnr PNR_TOP=bth_ctx` |
+| `bth_cmdq` | 5_1_grt | not finished | 5_2_route, 169 min | 592 at the last count, run 2 at iteration 1 | +1.167 / +0.202 (5_1_grt) | 47 min | `make pnr PNR_TOP=bth_cmdq` |
+| `bth_ctx` | 5_1_grt | not finished | 5_2_route, 168 min | 379 at the last count, run 2 at iteration 1 | +1.644 / +0.202 (5_1_grt) | 48 min | `make pnr PNR_TOP=bth_ctx` |
 | `bth_ctx_resume` | 4_1_cts | not finished | 5_1_grt, 42 min | not reached | +0.793 / +0.200 (4_1_cts) | 34 min | `make pnr PNR_TOP=bth_ctx_resume` |
 | `bth_sort_queue` (reduced) | 4_1_cts | not finished | 5_1_grt, 15 min | not reached | +2.826 / +0.200 (4_1_cts) | 29 min | `make pnr PNR_TOP=bth_sort_queue SIZE=reduced` |
 | `bth_newt` (reduced) | 5_1_grt | not finished | 5_2_route, 14 min | iteration 0 not finished | +3.912 / +0.193 (5_1_grt) | 63 min | `make pnr PNR_TOP=bth_newt SIZE=reduced` |
-| `bth_syn` | 5_1_grt | not finished | 5_2_route, 28 min | 8,471 at the last count, run 1 at iteration 1 | +4.382 / +0.214 (5_1_grt) | 14 min | `make pnr PNR_TOP=bth_syn` |
+| `bth_syn` | 5_1_grt | not finished | 5_2_route, 36 min | 4,288 at the last count, run 1 at iteration 2 | +4.382 / +0.214 (5_1_grt) | 14 min | `make pnr PNR_TOP=bth_syn` |
 
 An earlier run of each of `bth_sort`, `bth_cmdq` and `bth_ctx` on the RTL
 before the RESUME changes did not finish. It stopped with `bth_sort` at
