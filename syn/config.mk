@@ -40,8 +40,11 @@ export CORE_UTILIZATION = 35
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 30 30
 export PDN_TCL = $(BETHEL_ROOT)/syn/pdn.tcl
+export FASTROUTE_TCL = $(BETHEL_ROOT)/syn/fastroute.tcl
 
 export HOLD_SLACK_MARGIN = 0.2
+export PRE_CTS_TCL = $(BETHEL_ROOT)/syn/hold_guard_set.tcl
+export PRE_FINAL_REPORT_TCL = $(BETHEL_ROOT)/syn/hold_guard_clear.tcl
 export TNS_END_PERCENT = 100
 
 # Decap cells break rule M1.b, so the rows are filled with fill cells only
