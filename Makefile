@@ -16,9 +16,8 @@ SYNTH_UNITS := bth_regs bth_cmdq bth_dma bth_enc bth_syn bth_hdd bth_sort bth_so
 REDUCED_UNITS := bth_dma bth_hdd bth_sort_queue bth_newt bth_gmd bth_sel bth_dma_wr bth_dma_pack \
 	bth_gmd_tail bth_gmd_body bth_gmd_body_step bth_sel_fix
 
-# Layouts to report, each UNIT or UNIT:reduced
-PNR_UNITS ?= bth_sort bth_syn bth_cmdq bth_enc bth_dma_wr:reduced bth_ctx
-PNR_UNFINISHED ?= bth_ctx_resume bth_sort_queue:reduced bth_newt:reduced
+# Layouts of the sign-off set, each UNIT or UNIT:reduced
+PNR_LAYOUTS ?= bth_regs bth_ctx
 RTL_LIST := rtl/bth.f
 PKG_FILES := rtl/pkg/bth_pkg.sv rtl/pkg/bth_gf_tables_pkg.sv rtl/pkg/bth_gf_pkg.sv rtl/pkg/bth_gmd_pkg.sv
 JOBS := 4
@@ -107,13 +106,13 @@ STDCELL_SLOW_LIB = $(SG13G2)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.l
 SRAM_SLOW_LIBS = $(wildcard $(SG13G2)/sg13g2_sram/lib/RM_IHPSG13_*_slow_1p08V_125C.lib)
 
 .PHONY: help lint lint-rtl lint-macros lint-header elab test test-top unit-test unit-gen \
-	unit-build unit-run top-build top-test top-gen top-run formal synth synth-units pnr pnr-report gl gl-sram gl-check gl-reset gl-smoke gl-run mutants mutant-eqy coverage \
+	unit-build unit-run top-build top-test top-gen top-run formal synth synth-units synth-report pnr pnr-report gl gl-sram gl-check gl-reset gl-smoke gl-run mutants mutant-eqy coverage \
 	perf-hard perf-soft perf-resume perf-toggle test-models model-figures clean
 
 help:
 	@echo "CI targets: lint test elab formal mutants coverage"
 	@echo "By hand:    mutant-eqy model-figures"
-	@echo "Sign-off:   synth synth-units pnr pnr-report gl"
+	@echo "Sign-off:   synth synth-units synth-report pnr pnr-report gl"
 	@echo "One test:   test-<unit> (units: $(UNITS)), test-top TESTS='<test> ...', perf-hard, perf-soft, perf-resume, perf-toggle"
 
 define check_python
@@ -519,10 +518,13 @@ synth-unit-%:
 	$(MAKE) synth TOP=$* > $$log 2>&1 || { tail -20 $$log; exit 1; }; \
 	echo "synth: $* done, log in $$log"
 
-# Tables of the synthesis and layout figures, from the reports in build/
+# Table of the layouts and the passing layouts of every module, from the reports in build/
 pnr-report:
-	@python3 scripts/pnr_report.py --build $(BUILD) --synth $(addsuffix :$(SIZE),$(SIZE_UNITS)) --pnr $(PNR_UNITS) \
-		--partial $(PNR_UNFINISHED)
+	@python3 scripts/pnr_report.py --build $(BUILD) --layouts $(PNR_LAYOUTS) --rtl $(RTL_LIST) --exclude $(TOP)
+
+# Table of the synthesis figures of every unit at the size given
+synth-report:
+	@python3 scripts/pnr_report.py --build $(BUILD) --synth $(addsuffix :$(SIZE),$(SIZE_UNITS))
 
 # Mutants, built with little C++ optimization because each model runs for seconds only
 mutants:

@@ -16,6 +16,8 @@ DRT_LINE = re.compile(r"\[INFO DRT-0199\]   Number of violations = (\d+)\.")
 DRT_ITERATION = re.compile(r"\[INFO DRT-0195\] Start (\d+)(?:st|nd|rd|th) optimization iteration\.")
 FAILED_LINE = "Command exited with non-zero status"
 ERROR_LINE = re.compile(r"^\[ERROR (\S+)\] (.*)$", re.MULTILINE)
+MODULE_LINE = re.compile(r"^\s*module\s+(?:automatic\s+)?(\w+)", re.MULTILINE)
+RTLIL_MODULE = re.compile(r"^module \\(\S+)$", re.MULTILINE)
 SYNTH_LINES = {
     "Worst setup slack": r"(-?\d+\.\d+) ns",
     "Cell count": r"(\d+)",
@@ -100,10 +102,12 @@ def read_elapsed(path):
     return int(hours or 0) * 3600 + int(minutes) * 60 + float(seconds)
 
 
-def layout_row(work, unit, size, command):
-    """Read one unit's layout figures into a table row."""
+def finish_figures(work, unit):
+    """Read the figures of a finished layout, or None when the run did not finish."""
     logs = work / "logs" / PLATFORM / unit / "base"
     reports = work / "reports" / PLATFORM / unit / "base"
+    if not (logs / "6_report.log").is_file():
+        return None
     finish = read_metrics(
         logs / "6_report.json",
         ("finish__design__instance__count__stdcell", "finish__design__instance__area",
@@ -119,26 +123,47 @@ def layout_row(work, unit, size, command):
         raise ReportError(f"{reports / '5_route_drc.rpt'}: lists {listed} violations, metrics give {drc}")
     slacks, counts = read_checks(reports / "6_checks.rpt")
     seconds = sum(read_elapsed(logs / f"{stage}.log") for stage in STAGE_LOGS)
-    return [
-        f"`{unit}`",
-        size,
-        f"{finish['finish__design__instance__count__stdcell']:,}",
-        f"{finish['finish__design__instance__area']:,.0f}",
-        f"{100 * finish['finish__design__instance__utilization']:.1f}%",
-        *(f"{slacks[check, corner]:+.3f}" for check in ("setup", "hold") for corner in CORNERS),
-        f"{counts['Unrouted nets']} of {counts['Signal nets']:,}",
-        str(drc),
-        str(route["detailedroute__antenna__violating__nets"]),
-        f"{seconds / 60:.0f} min",
-        f"`{command}`",
+    return {
+        "cells": finish["finish__design__instance__count__stdcell"],
+        "utilization": finish["finish__design__instance__utilization"],
+        "slacks": slacks,
+        "signal": counts["Signal nets"],
+        "unrouted": counts["Unrouted nets"],
+        "drc": drc,
+        "antenna": route["detailedroute__antenna__violating__nets"],
+        "seconds": seconds,
+    }
+
+
+def finished_row(figures):
+    """Result and figures of a finished layout."""
+    misses = []
+    if figures["unrouted"]:
+        misses.append("unrouted nets")
+    if figures["drc"]:
+        misses.append("DRC")
+    if figures["antenna"]:
+        misses.append("antenna")
+    for check in ("setup", "hold"):
+        if any(figures["slacks"][check, corner] < 0 for corner in CORNERS):
+            misses.append(check)
+    result = "pass" if not misses else "miss: " + ", ".join(misses)
+    return result, [
+        f"{figures['cells']:,}",
+        f"{100 * figures['utilization']:.1f}%",
+        *(f"{figures['slacks'][check, corner]:+.3f}" for check in ("setup", "hold") for corner in CORNERS),
+        f"{figures['unrouted']} of {figures['signal']:,}",
+        str(figures["drc"]),
+        str(figures["antenna"]),
+        f"{figures['seconds'] / 60:.0f} min",
     ]
 
 
-def partial_row(work, unit, size, command):
-    """Read the last finished stage of a unit whose run did not finish."""
+def unfinished_row(work, unit):
+    """Result and figures of a run that did not finish, from its last finished stage."""
     logs = work / "logs" / PLATFORM / unit / "base"
     finished = []
-    stopped = "not finished"
+    result = None
     for stage in STAGE_LOGS:
         path = logs / f"{stage}.log"
         if not path.is_file():
@@ -148,49 +173,75 @@ def partial_row(work, unit, size, command):
             errors = ERROR_LINE.findall(text)
             if not errors:
                 raise ReportError(f"{path}: failed without an error line")
-            stopped = "{} ({}: {})".format(stage, *errors[-1])
+            result = "failed in {} ({}: {})".format(stage, *errors[-1])
             break
         if "Elapsed time:" not in text:
             break
         finished.append(stage)
     if not finished:
         raise ReportError(f"{logs}: no finished stage")
+    if result is None:
+        result = f"not finished, last stage {finished[-1]}"
     seconds = sum(read_elapsed(logs / f"{stage}.log") for stage in finished)
 
-    # Time the stage after the last finished one by its log's last write
-    current = "none"
-    following = STAGE_LOGS[STAGE_LOGS.index(finished[-1]) + 1:]
-    if following and stopped == "not finished":
-        for name in (f"{following[0]}.tmp.log", f"{following[0]}.log"):
-            path = logs / name
-            if path.is_file():
-                minutes = (path.stat().st_mtime - (logs / f"{finished[-1]}.log").stat().st_mtime) / 60
-                current = f"{following[0]}, {minutes:.0f} min"
-                break
-
-    violations = "not reached"
+    # Give the router's last count when detailed route started
     route_log = logs / "5_2_route.tmp.log"
     if not route_log.is_file():
         route_log = logs / "5_2_route.log"
+    drc = "not reached"
     if route_log.is_file():
         counts = DRT_LINE.findall(read_text(route_log))
-        iterations = DRT_ITERATION.findall(read_text(route_log))
-        # The router runs again from iteration 0 after the antenna repair adds diodes
-        runs = iterations.count("0")
-        if counts:
-            violations = f"{int(counts[-1]):,} at the last count, run {runs} at iteration {iterations[-1]}"
-        else:
-            violations = "iteration 0 not finished"
-    slack = "not timed"
+        drc = f"{int(counts[-1]):,} at the last iteration" if counts else "iteration 0 not finished"
+
+    # Give the slack of the last stage that times the design
+    slack = ["not timed"] * 4
     for stage, prefix in TIMED_STAGES:
         if stage in finished:
             metrics = read_metrics(logs / f"{stage}.json",
                                    (f"{prefix}__timing__setup__ws", f"{prefix}__timing__hold__ws"))
-            slack = "{:+.3f} / {:+.3f} ({})".format(
-                metrics[f"{prefix}__timing__setup__ws"], metrics[f"{prefix}__timing__hold__ws"], stage)
+            setup = metrics[f"{prefix}__timing__setup__ws"]
+            hold = metrics[f"{prefix}__timing__hold__ws"]
+            slack = [f"{setup:+.3f} ({stage}, both corners)", "-", f"{hold:+.3f} ({stage}, both corners)", "-"]
             break
-    name = f"`{unit}`" if size == "full" else f"`{unit}` ({size})"
-    return [name, finished[-1], stopped, current, violations, slack, f"{seconds / 60:.0f} min", f"`{command}`"]
+    return result, ["not reached", "not reached", *slack, "not reached", drc, "not reached",
+                    f"{seconds / 60:.0f} min in finished stages"]
+
+
+def layout_row(work, unit, size, command):
+    """Read one layout into a table row, finished or not."""
+    if not work.is_dir():
+        raise ReportError(f"{work}: no work folder")
+    figures = finish_figures(work, unit)
+    if figures is None:
+        result, cells = unfinished_row(work, unit)
+    else:
+        result, cells = finished_row(figures)
+    return figures is not None and result == "pass", [f"`{unit}`", size, result, *cells, f"`{command}`"]
+
+
+def rtl_modules(rtl_list, root):
+    """Module names declared in the files of a nested file list, in list order."""
+    modules = []
+    for line in read_text(root / rtl_list).splitlines():
+        entry = line.strip()
+        if not entry or entry.startswith("//"):
+            continue
+        if entry.startswith("-f "):
+            modules += rtl_modules(entry[3:].strip(), root)
+            continue
+        modules += MODULE_LINE.findall(read_text(root / entry))
+    return modules
+
+
+def layout_modules(work, unit):
+    """Module names of the design that a layout's synthesis read."""
+    path = work / "results" / PLATFORM / unit / "base" / "1_1_yosys_canonicalize.rtlil"
+    names = set()
+    for match in RTLIL_MODULE.finditer(read_text(path)):
+        names.add(match.group(1).split("$")[0])
+    if unit not in names:
+        raise ReportError(f"{path}: no module {unit}")
+    return names
 
 
 def synth_row(folder, unit, arguments=""):
@@ -237,14 +288,15 @@ def main():
         help="units synthesized by make synth, each with an optional size (full or reduced, default full)",
     )
     parser.add_argument(
-        "--pnr", nargs="*", default=[], metavar="UNIT[:SIZE]",
-        help="units laid out by make pnr, each with an optional size (full or reduced, default full)",
+        "--layouts", nargs="*", default=[], metavar="UNIT[:SIZE]",
+        help="layouts of make pnr, finished or not, each with an optional size",
     )
-    parser.add_argument(
-        "--partial", nargs="*", default=[], metavar="UNIT[:SIZE]",
-        help="units whose layout did not finish, each with an optional size",
-    )
+    parser.add_argument("--rtl", help="file list whose modules are matched to the passing layouts")
+    parser.add_argument("--exclude", nargs="*", default=[], help="modules of the file list to leave out")
     args = parser.parse_args()
+    if not args.synth and not args.layouts:
+        print("pnr report: no units named", file=sys.stderr)
+        return 1
 
     try:
         if args.synth:
@@ -256,32 +308,31 @@ def main():
             print(table(("Unit", "Cells", "Flops", "SRAM macros", "Area (um^2)",
                          "Worst setup slack, slow (ns)", "Command"), rows))
             print()
-        if args.pnr:
+        if args.layouts:
             rows = []
-            for entry in args.pnr:
+            passing = {}
+            for entry in args.layouts:
                 unit, size, folder, arguments = split_size(entry)
                 print(f"pnr report: layout of {unit} at {size} size", file=sys.stderr)
-                command = f"make pnr PNR_TOP={unit}{arguments}"
-                rows.append(layout_row(args.build / "pnr" / folder, unit, size, command))
-            print(table(("Unit", "Size", "Cells", "Area (um^2)", "Utilization",
+                work = args.build / "pnr" / folder
+                passed, row = layout_row(work, unit, size, f"make pnr PNR_TOP={unit}{arguments}")
+                rows.append(row)
+                if passed:
+                    passing[entry] = layout_modules(work, unit)
+            print(table(("Layout", "Size", "Result", "Cells", "Utilization",
                          "Setup slow (ns)", "Setup fast (ns)", "Hold slow (ns)", "Hold fast (ns)",
                          "Unrouted nets", "DRC", "Antenna nets", "Run time", "Command"), rows))
-        if args.partial:
-            rows = []
-            for entry in args.partial:
-                unit, size, folder, arguments = split_size(entry)
-                print(f"pnr report: unfinished layout of {unit} at {size} size", file=sys.stderr)
-                command = f"make pnr PNR_TOP={unit}{arguments}"
-                rows.append(partial_row(args.build / "pnr" / folder, unit, size, command))
-            print()
-            print(table(("Unit", "Last finished stage", "Stopped by", "Stage after it, time to its last log line",
-                         "Router violations", "Worst setup / hold slack (ns)", "Time in finished stages",
-                         "Command"), rows))
+            if args.rtl:
+                print()
+                print("Passing layouts that contain each module of the build:")
+                print()
+                for module in rtl_modules(args.rtl, pathlib.Path(".")):
+                    if module in args.exclude:
+                        continue
+                    holders = [entry for entry, names in passing.items() if module in names]
+                    print(f"- `{module}`: " + (", ".join(f"`{entry}`" for entry in holders) or "none"))
     except ReportError as error:
         print(f"pnr report: {error}", file=sys.stderr)
-        return 1
-    if not args.synth and not args.pnr and not args.partial:
-        print("pnr report: no units named", file=sys.stderr)
         return 1
     return 0
 
