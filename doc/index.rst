@@ -11,3 +11,49 @@ GF(2^8) for IHP SG13G2.
    architecture
    design_review
    test_plan
+   signoff
+
+
+Repository
+----------
+
+The repository holds these folders.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Folder
+     - Contents
+   * - ``rtl/``
+     - RTL, one folder per unit, ``rtl/bth.f`` lists the shipped build
+   * - ``dv/unit/``
+     - unit testbenches, one folder per unit
+   * - ``dv/tb/``, ``dv/model/``, ``dv/tests/cases/``
+     - top-level testbench, Python reference model, test cases
+   * - ``dv/gl/``
+     - gate-level benches, SRAM macro models and the netlist wrapper script of
+       ``make gl``
+   * - ``dv/algo/``
+     - bit-exact algorithm model of the soft engine, used by its unit
+       testbenches
+   * - ``dv/mutants/``
+     - mutant table and waivers
+   * - ``dv/coverage_waivers.tsv``, ``dv/coverage.vlt``
+     - coverage exclusions, each with its reason, and the testbench files left
+       out of the figures
+   * - ``formal/``
+     - SymbiYosys proofs, and eqy proofs of mutant equivalence in
+       ``formal/eqy/``
+   * - ``syn/``
+     - synthesis and layout setup for IHP SG13G2
+   * - ``doc/``
+     - specification, architecture, design review, test plan and sign-off
+   * - ``sw/include/``
+     - register header for software
+   * - ``scripts/``
+     - table generator, elaboration check, test runner, mutant scripts,
+       coverage report, toggle count with its flop list and patched Verilator
+       runtime, and the synthesis and layout report
+   * - ``lint/``
+     - Verilator waivers, each with its reason
