@@ -1271,3 +1271,319 @@ on a mutant that sets the row to ones at a push. No row is waived. The
 mutants stage of a clean ``.ci/run`` of commit 82c8f50 then ran the whole
 table of 46 rows in 388 s, with 43 rows killed and M010, M011 and M046
 proved equivalent by eqy.
+
+
+Running the tests
+-----------------
+
+``.ci/run`` is the test command. It checks the tools, creates a Python virtual
+environment in ``build/venv`` with pinned galois, reedsolo and NumPy, and then
+runs each stage as its own make target, in this order:
+
+.. code-block:: sh
+
+   make lint test elab formal mutants coverage
+
+It ends with the time and result of each stage. A missing tool fails the run
+before any stage starts. The test stage runs as ``make test COVERAGE=1`` and
+runs ``make perf-toggle`` at seed 1 in a build of its own, beside the other
+tests. The sections Performance and Coverage and mutants describe both.
+``make formal`` runs the SymbiYosys proofs in about five to eight minutes.
+
+On this machine with 8 cores, ``.ci/run`` on a clean clone of commit 82c8f50
+passed in 2,030 s. Two to four layout runs shared the machine during that
+run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 68
+
+   * - Stage
+     - Time (s)
+     - Result
+   * - venv
+     - 23
+     -
+   * - lint
+     - 30
+     - passed
+   * - test
+     - 1,211
+     - 95 tests passed
+   * - elab
+     - 70
+     - passed
+   * - formal
+     - 303
+     - passed
+   * - mutants
+     - 388
+     - 43 rows killed, M010, M011 and M046 proved equivalent by eqy
+   * - coverage
+     - 5
+     - lines 99.2% (3,667 of 3,696), branches 99.3% (1,465 of 1,475), 38
+       of 38 cover points
+
+Earlier clean runs took 2,544 s (commit 14622f7, beside up to six layout
+runs) and 2,203 s (with the machine to itself). All three are above the half
+hour that CI aims at.
+
+
+Requirements and their top-level tests
+--------------------------------------
+
+Release 1.0 is the design whose ``VERSION`` register reads 0x00010000. The
+table lists every feature of the requirements with the top-level tests that
+cover it. Each test is an entry of ``TOP_TESTS`` in the Makefile, runs in
+``make test``, and can be run alone with ``make test-top TESTS=<test>``. The
+entry perf-toggle of the test summary is ``make perf-toggle``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Feature
+     - Top-level tests
+   * - APB4 register access, ``o_pslverr`` causes, byte strobes, reserved
+       bits, ``ID`` and ``VERSION``
+     - top_regs_access, top_smoke
+   * - Eight code profiles (n, k, b, extension, puncture mask, policy,
+       ``ERASE_THRESH``, ``ACCEPT``) with ``PSTATUS``, and the profile copy
+       taken at acceptance
+     - top_regs_access, top_encode, top_profile_rewrite, top_profile_copy_race
+   * - Four queue rings, ring registers locked while a queue runs, rings that
+       wrap
+     - top_regs_access, top_priority_tags, top_prod_during_fetch
+   * - ``PROD`` written while descriptors are fetched
+     - top_prod_during_fetch
+   * - Interrupts (``DONE``, ``QERR``, ``ABORT_DONE``, ``CTX_EXPIRED``),
+       ``IRQ_ENABLE``, W1C and the ``o_irq`` level
+     - top_irq_w1c_race, top_status_err_full, top_ctx_abort, top_ctx_claims,
+       top_resume_read_err
+   * - Q-Channel accept, deny with work, wake by ``o_qactive``, held core
+       writes while stopped, reset while stopped or denied
+     - top_qchannel, top_qchannel_deny, top_qchannel_wake,
+       top_qchannel_parked, top_qchannel_reset
+   * - Strict priority of four queues, two descriptors prefetched per queue,
+       13 tags on one queue and all 16 in use
+     - top_priority_tags
+   * - Status records in descriptor order per queue, up to four in flight, and
+       only after their data writes are answered
+     - every top-level test (scoreboard and memory checker),
+       top_priority_tags, top_data_write_err_last, top_queues_complete_race
+   * - ``ENABLE`` cleared with jobs in flight
+     - top_enable_clear
+   * - Abort with descriptors fetched, with jobs in the hard path, in the soft
+       queue and in the soft engine, with contexts parked and with a context
+       claim held
+     - top_abort_fetched, top_abort_hdd, top_abort_soft_queue,
+       top_abort_soft_engine, top_ctx_abort, top_abort_held_claim
+   * - Malformed descriptors, every reason and its precedence,
+       ``MAL_RESUME_MASK``
+     - top_malformed, top_ctx_profile_rewrite, top_ctx_expiry_resume
+   * - Status write errors: ERROR state, drain count, restart, error during an
+       abort, contexts freed
+     - top_status_err_full, top_abort_status_err, top_ctx_status_err
+   * - AXI error responses (SLVERR, DECERR, EXOKAY) on descriptor, data and
+       RESUME reads and on the data writes of every path
+     - top_desc_read_err, top_data_read_err, top_data_write_err_last,
+       top_resume_read_err, top_resume_write_err, top_random_mix
+   * - AXI4 bursts of 1 to 16 beats never across 4 KB, unaligned buffers,
+       strobes, eight reads outstanding, ``o_rready`` and ``o_bready`` high
+     - every top-level test (AXI monitor, buffers at random byte offsets, some
+       across a 4 KB page), top_random_mix, top_prod_during_fetch
+   * - ENCODE against reedsolo with random first roots, shortening and
+       puncture masks
+     - top_encode, top_random_mix
+   * - RELEASE of held-back check symbols
+     - top_release
+   * - n = 256 with the extension symbol, in error, erased and held back
+     - top_n256, top_soft_n256
+   * - Syndromes with erasure flags, threshold erasures and the early exit on
+       a zero syndrome
+     - top_hard_threshold, top_hard_zero_syndrome_erased
+   * - Hard errors-and-erasures decoding and its failure rules
+     - top_hard_random, top_hard_d1_error, top_hard_bm_length,
+       top_hard_erased_right, top_hard_all_held, top_too_many_errors
+   * - One symbol per cycle on back-to-back words
+     - perf_hard, top_short_codes
+   * - Soft-path policies 0, 1 and 2
+     - top_soft_policies, top_hard_d1_error_soft, top_resume_policies
+   * - Soft queue by queue priority, input never dropped or blocked while the
+       engine is busy
+     - top_resume_no_stall, perf_soft, top_soft_attempts
+   * - Stable counting sort, ties broken by position
+     - top_soft_ties
+   * - Column scaling and the Newton erasure decoder for any first root
+     - top_soft_attempts, perf_soft
+   * - Every GMD attempt in one pass, zero-discrepancy runs, odd d-1
+     - top_soft_attempts, top_soft_zero_disc, top_soft_odd_check
+   * - Each attempt's errors and values equal to reedsolo with the same
+       positions erased
+     - top_soft_attempts
+   * - Selection by generalized distance under ``ACCEPT``, syndrome check,
+       failures never written
+     - top_soft_accept_limit, top_soft_accept_mid, top_soft_too_many,
+       top_soft_tail_wrong, top_soft_correct, top_soft_d1_clean
+   * - Soft engine clock gate shut and soft units idle on error-free hard
+       traffic
+     - perf-toggle
+   * - 16 contexts, claims, ``CTX_NOT_FREE``, ``CTX_STATE`` and ``CTX_OWNER``
+     - top_ctx_claims, top_ctx_all_parked
+   * - Context timeout, ``CTX_EXPIRED``, ``CTX_RELEASE``, release of a busy
+       context, timer stopped by the Q-Channel
+     - top_ctx_claims, top_ctx_expiry_resume, top_ctx_release_busy,
+       top_qchannel_parked
+   * - RESUME equal to a fresh decode of the combined word, in batches, chains
+       and reused contexts
+     - top_resume, top_resume_batches, top_resume_chain,
+       top_resume_chain_full, top_resume_reuse, top_resume_old_winner,
+       top_resume_no_new_attempt
+   * - Hard decision of a RESUME under policy 0 or 1
+     - top_resume_hard_first, top_resume_policies, perf_resume
+   * - RESUME with the context's profile copy
+     - top_ctx_profile_rewrite
+   * - Claims held until the owner's status write is answered, and a release,
+       a short timeout, a failed write or an abort meeting them
+     - top_park_race, top_held_claim_release, top_ctx_status_err,
+       top_abort_held_claim
+   * - Reset under traffic, in a soft pass, with parked contexts, while
+       stopped, and an APB access in the first cycle after it
+     - top_reset_traffic, top_reset_soft_pass, top_ctx_reset,
+       top_qchannel_reset, top_reset_first_access
+
+Some cases of the specification have no top-level test. A RESUME in the
+exact cycle of its context's expiry or release is placed only by the ctx unit
+test (see Errors, races and reset). An APB write in the cycle a quiescence request is accepted
+is run only by the qch unit test, as activity on an input of the Q-Channel
+logic, so no ``PROD`` write meets that cycle. Nothing tests an expiry in the
+cycle a held claim is decided, a status write error in the cycle ``QERR`` is
+cleared, or a DECODE with ``PARK`` in the cycle its context is freed by a
+drain. Operand isolation has no test of its own and shows only in the toggle
+count.
+
+
+Unit and test-plan figures
+--------------------------
+
+These are the budgets of the units and the bounds of this plan. The figures
+are from the clean ``.ci/run`` of commit 82c8f50 given in Running the tests,
+at seed 1. The targets of the requirements and their figures are in the
+Bethel-RS README, section Release 1.0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 32 16
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - Queued soft decision, one pass ahead
+     - <= 2,400 cycles
+     - 998 cycles (911 for a pair of two profiles)
+     - ``make perf-soft``
+   * - Soft pass of ``bth_gmd`` alone, worst-case RS(255,223)
+     - part of the 1,200-cycle budget
+     - 322 cycles from tail record to last body row
+     - ``make test-gmd``
+   * - Selection alone, worst-case RS(255,223), end of pass to first and last
+       data beat
+     - part of the 1,200-cycle budget
+     - at most 57 and 84 cycles
+     - ``make test-sel``
+   * - Starting values of a RESUME from the context bank, d-1 = 32 and 8
+       symbols
+     - part of the resume latency
+     - 9 cycles
+     - ``make test-newt``
+   * - Body rows of a RESUME of RS(255,223) with 8 extra steps, from the end
+       of the tail row
+     - part of the resume latency
+     - 49 cycles
+     - ``make test-gmd``
+   * - Output beats of 8 symbols taken by the packer, no backpressure
+     - one a cycle
+     - 1.000 cycles a beat
+     - ``make test-dma``
+   * - Resume pass from the RESUME request, d-1 = 32 and 8 symbols anywhere in
+       the check positions
+     - part of the resume latency
+     - 36 to 42 cycles
+     - ``make test-ctxres``
+   * - Hard decision request of such a RESUME from its request, policy 0 or 1
+     - part of the resume latency
+     - 26 to 41 cycles
+     - ``make test-ctxres``
+   * - Back-to-back DECODE of short codes of one profile, 40-cycle memory
+     - at most max(n, 2(d-1)+16, 32)/0.95 cycles per word
+     - RS(16,14), RS(40,8) and RS(64,48) take 0.80, 0.80 and 1.04 times max(n,
+       2(d-1)+16, 32) cycles per word, against at most 1/0.95 (1.053)
+     - ``make test-top TESTS=top_short_codes``
+   * - Queue 0 DECODE behind back-to-back RESUMEs of queue 3 while the soft
+       engine works through words of queues 1 and 2, doorbell to first AWVALID
+     - at most 900 cycles (see Performance)
+     - 471 to 520 cycles
+     - ``make test-top TESTS=top_resume_no_stall``
+
+
+Mutant runs
+-----------
+
+``make mutants`` applies each row of ``dv/mutants/table.tsv`` to its own copy
+of the RTL in ``build/mutants``, builds the test named in the row and runs it.
+A mutant is killed only when its test fails, which includes the testbench's
+cycle watchdog. A mutant that does not build or that runs past its wall-clock
+limit is not killed. A row leaves the table only when it no longer builds or
+its line is gone, and the stage lists such rows.
+
+Every test first runs once on the unchanged RTL. Its mutants then reuse the
+baseline's vectors and Verilator runtime objects, and every model is compiled
+with ``-O0`` (``MUTANT_OPT``), because the C++ compile takes far longer than
+the run. The rows run on every core that the process may use (``nproc``), and
+``MUTANT_JOBS`` sets another number. Each build gets an equal share of those
+cores, so ``taskset -c 6,7 make mutants MUTANT_JOBS=2`` keeps the stage on two
+cores.
+
+A surviving mutant fails the stage unless ``dv/mutants/waivers.tsv`` holds a
+row for it. A row either waives it with a reason, for at most two mutants, or
+names an eqy setup that proves the mutant equivalent to the original. The
+proof runs in the stage, and ``make mutant-eqy`` runs the proofs alone. Each
+proof starts both designs from the state after one reset cycle. No waiver is
+in use.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 22 46
+
+   * - Row
+     - File
+     - Survives
+     - Proof of equivalence
+   * - M010
+     - ``bth_enc``
+     - the encoder test
+     - ``formal/eqy/bth_enc_m010.eqy``
+   * - M011
+     - ``bth_enc``
+     - the encoder test
+     - ``formal/eqy/bth_enc_m011.eqy``
+   * - M046
+     - ``bth_sort_queue``
+     - the sort test
+     - ``formal/eqy/bth_sort_queue_m046.eqy``
+
+The first 30 rows were drawn per unit once its tests passed, and Coverage and
+mutants gives the later draws. A draw leaves the existing rows alone and
+appends the new ones, and ``--limit`` must cover the new total, as in the
+draws of seed 3. Without ``--kind``, half of the rows come from each kind and
+an odd row goes to the kind the table holds fewer of. The draws of the first
+36 rows gave it to control instead. A row whose line an edit moves follows
+its line.
+
+The test of a row is by default the unit's own test when its testbench
+instantiates the file, or else the one unit testbench that does, for example
+tb_ctxres for ``bth_ctx_resume``. You must name the test with ``--test`` for a
+unit without a testbench of its own, such as ``rtl/common``, and for a file
+that several testbenches instantiate. The script stops when the named test
+does not exist or its testbench does not instantiate the file.
