@@ -16,6 +16,20 @@ set_false_path -from [get_ports i_rst_n]
 
 report_checks -path_delay max -group_path_count 10 -format full_clock_expanded > $out_dir/setup_paths.txt
 report_checks -path_delay min -group_path_count 10 > $out_dir/hold_paths.txt
+# Keep the abort tags of bth_ctx_resume off its sort ready, which bth_sort_queue reads in the same
+# cycle. A path found here fails the run before the report is written.
+if {$top eq "bth_ctx_resume"} {
+  set abort_from [get_ports i_abort_tags*]
+  set abort_to [get_ports o_sort_ready]
+  report_checks -from $abort_from -to $abort_to -unconstrained > $out_dir/abort_paths.txt
+  if {[llength [find_timing_paths -from $abort_from -to $abort_to -unconstrained]]} {
+    file delete -force $out_dir/report.txt
+    puts "sta: the abort tags reach o_sort_ready, see $out_dir/abort_paths.txt"
+    exit 1
+  }
+  puts "sta: no path from the abort tags to o_sort_ready"
+}
+
 set setup_slack [worst_slack -max]
 set cells [llength [get_cells *]]
 set macros [llength [get_cells -filter "ref_name =~ RM_IHPSG13_*" *]]

@@ -237,7 +237,9 @@ module bth_ctx_resume_build
     end
   end
 
-  // Track the read error and aborts of the job
+  // Track the read error and aborts of the job. The abort is used from its register only, so the
+  // tags never reach the sort ready. A pass that commits in the cycle its tag is aborted goes on
+  // and is completed ABORTED downstream, where the tag is still aborted.
   assign abort_now = i_abort_tags[hdr_r.tag];
 
   always_ff @(posedge i_clk) begin
@@ -624,7 +626,7 @@ module bth_ctx_resume_build
   assign o_done = state_r == ST_DONE;
   assign o_hdr = hdr_r;
   assign o_err = err_r;
-  assign o_aborted = aborted_r || abort_now;
+  assign o_aborted = aborted_r;
   assign o_synd = synd_saved_r ^ horner_synd;
   assign o_tail = build_tail_r;
   assign o_tail_rel = build_rel_r;

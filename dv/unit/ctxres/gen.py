@@ -30,6 +30,8 @@ ABORT_NONE = 0
 ABORT_AT_HEADER = 1
 ABORT_AFTER_DATA = 2
 ABORT_AFTER_REQUEST = 3
+ABORT_AT_TAKE = 4
+ABORT_AT_COMMIT = 5
 
 
 def syndromes(word, n, check, first_root):
@@ -158,7 +160,7 @@ class Flow:
         if reset_after is not None:
             lines.append("expect_none\n")
             keep = False
-        elif abort in (ABORT_AT_HEADER, ABORT_AFTER_DATA):
+        elif abort in (ABORT_AT_HEADER, ABORT_AFTER_DATA, ABORT_AT_TAKE):
             lines.append(f"expect_out {RES_ABORTED:x}\n")
             keep = False
         elif error_at is not None:
@@ -308,6 +310,19 @@ def measure_items(rng):
     return items
 
 
+def abort_items(rng):
+    """Aborts in the cycle a request is taken and in the cycle its pass commits to leaving."""
+    items = []
+    for index in range(16):
+        n, check = [(255, 32), (40, 8), (256, 16), (33, 32)][index % 4]
+        flow = make_flow(rng, rng.randrange(NUM_CTX), n, check)
+        items.append(flow.decode_item())
+        abort = ABORT_AT_TAKE if index % 2 == 0 else ABORT_AT_COMMIT
+        items.append(flow.resume_item(flow.pick_mask(), abort=abort))
+        items.append(flow.resume_item(flow.pick_mask()) if flow.held else noise_item(rng))
+    return items
+
+
 def write_set(path, items):
     with open(path, "w") as handle:
         handle.write("".join(items))
@@ -326,6 +341,7 @@ def main():
     write_set(args.out / "main.vec", main_items(rng))
     write_set(args.out / "reset.vec", reset_items(rng))
     write_set(args.out / "measure.vec", measure_items(rng))
+    write_set(args.out / "abort.vec", abort_items(random.Random(args.seed + 1)))
 
 
 if __name__ == "__main__":

@@ -15,6 +15,8 @@ module tb_ctxres;
   localparam int ABORT_AT_HEADER = 1;
   localparam int ABORT_AFTER_DATA = 2;
   localparam int ABORT_AFTER_REQUEST = 3;
+  localparam int ABORT_AT_TAKE = 4;
+  localparam int ABORT_AT_COMMIT = 5;
 
   typedef pos_t [CHK_MAX-1:0] tail_t;
   typedef rel_t [CHK_MAX-1:0] tail_rel_t;
@@ -125,6 +127,9 @@ module tb_ctxres;
   int aborted_seen;
   int read_errors_seen;
   int late_aborts;
+  int take_aborts;
+  int hard_commit_aborts;
+  int pass_commit_aborts;
   int resets_done;
   int both_waiting;
 
@@ -618,6 +623,15 @@ module tb_ctxres;
     req = '{hdr: job.hdr, slot: ws_slot_t'(STREAM_SLOTS + int'(job.hdr.ctx)), synd: '0};
     req_valid = 1'b1;
     request_cycle = cycle;
+
+    // Raise the abort in the cycle the request is taken
+    if (job.abort_mode == ABORT_AT_TAKE) begin
+      while (!req_ready) begin
+        @(negedge clk);
+      end
+      abort_tags[job.hdr.tag] = 1'b1;
+      take_aborts++;
+    end
     do begin
       @(posedge clk);
     end while (!(req_ready || (job.reset && cycle - request_cycle >= job.reset_after)));
@@ -632,6 +646,20 @@ module tb_ctxres;
       end
       abort_tags[job.hdr.tag] = 1'b1;
       late_aborts++;
+    end
+
+    // Raise the abort in the cycle the job commits to its pass, by its hard request or by the
+    // pass itself. The pass must still leave, with its hard request, and no outcome beat.
+    if (job.abort_mode == ABORT_AT_COMMIT) begin
+      while (!(u_dut.hard_load || u_dut.load_resume)) begin
+        @(negedge clk);
+      end
+      if (u_dut.hard_load) begin
+        hard_commit_aborts++;
+      end else begin
+        pass_commit_aborts++;
+      end
+      abort_tags[job.hdr.tag] = 1'b1;
     end
 
     // Cut the job with a reset and check that nothing of it leaves
@@ -734,6 +762,9 @@ module tb_ctxres;
     aborted_seen = 0;
     read_errors_seen = 0;
     late_aborts = 0;
+    take_aborts = 0;
+    hard_commit_aborts = 0;
+    pass_commit_aborts = 0;
     resets_done = 0;
     both_waiting = 0;
     measuring = 1'b0;
@@ -795,11 +826,20 @@ module tb_ctxres;
     measuring = 1'b1;
     run_file("measure");
     measuring = 1'b0;
+    $display("tb_ctxres: aborts in the cycle of the take and of the commit");
+    tail_ready_pct = 60;
+    out_ready_pct = 60;
+    hard_ready_pct = 60;
+    rd_ready_pct = 70;
+    gap_pct = 20;
+    run_file("abort");
 
     $display("tb_ctxres: %0d resume requests, %0d hard requests, %0d sort records, %0d outcomes checked, %0d rows read",
              requests_checked, hard_checked, sorts_checked, outcomes_checked, rows_read);
     $display("tb_ctxres: %0d aborted, %0d read errors, %0d late aborts, %0d resets", aborted_seen,
              read_errors_seen, late_aborts, resets_done);
+    $display("tb_ctxres: %0d aborts at the take, %0d at a hard request, %0d at a pass",
+             take_aborts, hard_commit_aborts, pass_commit_aborts);
     $display("tb_ctxres: %0d hard requests sent before a reset cut their RESUME",
              hard_before_reset);
     $display("tb_ctxres: %0d cycles with a sort record and a resume request both waiting",
@@ -814,6 +854,7 @@ module tb_ctxres;
              all_latency_max);
     if (requests_checked == 0 || sorts_checked == 0 || aborted_seen == 0 ||
         read_errors_seen == 0 || late_aborts == 0 || resets_done == 0 || both_waiting == 0 ||
+        take_aborts == 0 || hard_commit_aborts == 0 || pass_commit_aborts == 0 ||
         latency_count == 0 || hard_checked == 0 || hard_expect.size() != 0) begin
       fail("a test category did not run");
     end
