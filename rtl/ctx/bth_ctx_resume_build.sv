@@ -42,7 +42,7 @@ module bth_ctx_resume_build
   import bth_gf_pkg::gf_exp_add;
 
   localparam int unsigned ROW_COUNT_W = RECORD_ROW_IDX_W + 1;
-  localparam int unsigned BINS = REL_MAX + 1;
+  localparam int unsigned PICK_NODES = 2 * CHK_MAX - 1;
   localparam int unsigned PROD_W = SYM_W + CHK_W;
   localparam int unsigned LANE_W = $clog2(WS_ROW_SYMS);
   // The syndromes sit in the top rows of a record, which are loaded first
@@ -51,11 +51,14 @@ module bth_ctx_resume_build
   localparam int unsigned GROUP = 4;
   localparam int unsigned GROUPS = CHK_MAX / GROUP;
   localparam int unsigned GROUP_W = $clog2(GROUPS);
+  localparam int unsigned LANE_SLOT_W = $clog2(GROUP);
+  localparam int unsigned PLACE_ROW_W = CHK_W - LANE_SLOT_W;
 
   typedef logic [ROW_COUNT_W-1:0] row_count_t;
   typedef logic [CHK_IDX_W-1:0] idx_t;
   typedef logic [LANE_W-1:0] lane_t;
   typedef logic [GROUP_W-1:0] group_t;
+  typedef logic [PLACE_ROW_W-1:0] place_row_t;
 
   typedef enum logic [1:0] {
     ST_IDLE,
@@ -98,91 +101,102 @@ module bth_ctx_resume_build
   endfunction
 
   // Resume job
-  state_e                                     state_r;
-  job_hdr_t                                   hdr_r;
-  logic                                       take;
-  logic                                       start;
-  pos_t                                       first_pos_r;
-  len_t                                       first_len;
-  chk_t                                       kept_r;
-  logic                                       err_r;
-  logic                                       aborted_r;
-  logic                                       abort_now;
+  state_e                        state_r;
+  job_hdr_t                      hdr_r;
+  logic                          take;
+  logic                          start;
+  pos_t                          first_pos_r;
+  len_t                          first_len;
+  chk_t                          kept_r;
+  logic                          err_r;
+  logic                          aborted_r;
+  logic                          abort_now;
 
   // Rows of the slot that hold the new symbols
-  logic                                       rd_busy_r;
-  ws_slot_t                                   rd_slot_r;
-  ws_row_t                                    rd_row_r;
-  ws_row_t                                    rd_last_r;
-  ws_row_t                                    rsp_row_r;
-  logic            [CHK_MAX-1:0]              captured_r;
-  logic                                       all_captured;
+  logic                          rd_busy_r;
+  ws_slot_t                      rd_slot_r;
+  ws_row_t                       rd_row_r;
+  ws_row_t                       rd_last_r;
+  ws_row_t                       rsp_row_r;
+  logic            [CHK_MAX-1:0] captured_r;
+  logic                          all_captured;
 
   // Record load
-  row_count_t                                 load_next_r;
-  logic                                       load_issue;
-  logic                                       load_rsp_r;
-  record_row_idx_t                            load_row_r;
-  logic                                       load_done;
-  logic                                       synd_loaded;
-  record_row_idx_t                            load_index;
-  record_t                                    load_place;
-  record_t                                    load_enable;
-  logic            [CHK_MAX-1:0]              keep;
-  sym_t            [CHK_MAX-1:0]              synd_saved_r;
-  rel_sum_t                                   rel_sum_saved_r;
+  row_count_t                    load_next_r;
+  logic                          load_issue;
+  logic                          load_rsp_r;
+  record_row_idx_t               load_row_r;
+  logic                          load_done;
+  logic                          synd_loaded;
+  record_row_idx_t               load_index;
+  record_t                       load_place;
+  record_t                       load_enable;
+  logic            [CHK_MAX-1:0] keep;
+  sym_t            [CHK_MAX-1:0] synd_saved_r;
+  rel_sum_t                      rel_sum_saved_r;
 
   // Walk over the check positions
-  logic                                       walking_r;
-  idx_t                                       walk_idx_r;
-  pos_t                                       walk_pos;
-  logic                                       walk_new;
-  logic                                       walk_last;
-  logic                                       walk_fire;
-  logic                                       upd_valid_r;
-  logic                                       upd_cyclic_r;
-  sym_t                                       upd_sym_r;
-  logic                                       seed_r;
-  sym_t                                       exp_r;
-  sym_t                                       exp_step_r;
-  sym_t                                       scaled;
-  sym_t            [CHK_MAX-1:0]              horner_synd;
+  logic                          walking_r;
+  idx_t                          walk_idx_r;
+  pos_t                          walk_pos;
+  logic                          walk_new;
+  logic                          walk_last;
+  logic                          walk_fire;
+  logic                          upd_valid_r;
+  logic                          upd_cyclic_r;
+  sym_t                          upd_sym_r;
+  logic                          seed_r;
+  sym_t                          exp_r;
+  sym_t                          exp_step_r;
+  sym_t                          scaled;
+  sym_t            [CHK_MAX-1:0] horner_synd;
 
   // New symbols by reliability, and the tail under construction
-  rel_t            [CHK_MAX-1:0]              new_rel_r;
-  logic            [CHK_MAX-1:0]              new_left_r;
-  logic            [   BINS-1:0][CHK_MAX-1:0] bin;
-  rel_sum_t                                   new_sum_r;
-  logic                                       extract;
-  rel_t                                       pick_rel;
-  idx_t                                       pick_idx;
-  chk_t                                       new_ptr_r;
-  chk_t                                       held_ptr_r;
-  pos_t            [CHK_MAX-1:0]              build_tail_r;
-  rel_t            [CHK_MAX-1:0]              build_rel_r;
-  pos_t            [CHK_MAX-1:0]              build_tail_nxt;
-  rel_t            [CHK_MAX-1:0]              build_rel_nxt;
+  rel_t            [CHK_MAX-1:0] new_rel_r;
+  logic            [CHK_MAX-1:0] new_left_r;
+  rel_sum_t                      new_sum_r;
+  logic                          extract;
+  rel_t                          pick_rel;
+  idx_t                          pick_idx;
+  sym_t                          pick_sym;
+  idx_t                          pick_source;
+  logic                          pick_valid_r;
+  pos_t                          pick_pos_r;
+  rel_t                          pick_rel_r;
+  idx_t                          pick_source_r;
+  sym_t                          pick_sym_r;
+  chk_t                          new_ptr_r;
+  chk_t                          held_ptr_r;
+  pos_t            [CHK_MAX-1:0] build_tail_r;
+  rel_t            [CHK_MAX-1:0] build_rel_r;
+  pos_t            [CHK_MAX-1:0] build_tail_nxt;
+  rel_t            [CHK_MAX-1:0] build_rel_nxt;
 
   // Lane of the last pass and value of every new symbol, and the lanes under construction
-  idx_t                                       old_lane_r;
+  idx_t                          old_lane_r;
 
   // Pass over the check positions that places the held ones and names the old lanes
-  logic                                       placing_r;
-  group_t                                     group_r;
-  logic            [  GROUP-1:0]              group_new;
-  logic            [  GROUP-1:0]              group_held;
-  idx_t            [  GROUP-1:0]              group_source;
-  chk_t            [  GROUP-1:0]              group_entry;
-  idx_t                                       group_source_nxt;
-  chk_t                                       group_entry_nxt;
-  idx_t            [CHK_MAX-1:0]              new_source_r;
-  sym_t            [CHK_MAX-1:0]              new_sym_r;
-  idx_t            [CHK_MAX-1:0]              build_source_r;
-  logic            [CHK_MAX-1:0]              build_arrived_r;
-  sym_t            [CHK_MAX-1:0]              build_value_r;
-  idx_t            [CHK_MAX-1:0]              build_source_nxt;
-  logic            [CHK_MAX-1:0]              build_arrived_nxt;
-  sym_t            [CHK_MAX-1:0]              build_value_nxt;
+  logic                          placing_r;
+  group_t                        group_r;
+  logic            [  GROUP-1:0] group_new;
+  logic            [  GROUP-1:0] group_held;
+  idx_t            [  GROUP-1:0] group_source;
+  chk_t            [  GROUP-1:0] group_entry;
+  idx_t                          group_source_nxt;
+  chk_t                          group_entry_nxt;
+  pos_t                          group_pos;
+  logic            [  GROUP-1:0] held_valid;
+  place_row_t      [  GROUP-1:0] held_row;
+  pos_t            [  GROUP-1:0] held_pos;
+  idx_t            [  GROUP-1:0] held_source;
+  idx_t            [CHK_MAX-1:0] new_source_r;
+  sym_t            [CHK_MAX-1:0] new_sym_r;
+  idx_t            [CHK_MAX-1:0] build_source_r;
+  logic            [CHK_MAX-1:0] build_arrived_r;
+  sym_t            [CHK_MAX-1:0] build_value_r;
+  idx_t            [CHK_MAX-1:0] build_source_nxt;
+  logic            [CHK_MAX-1:0] build_arrived_nxt;
+  sym_t            [CHK_MAX-1:0] build_value_nxt;
 
   // Take a request when idle and hand the result back when released
   assign o_req_ready = i_rst_n && (state_r == ST_IDLE);
@@ -205,7 +219,7 @@ module bth_ctx_resume_build
         end
         ST_RUN: begin
           if (!walking_r && !upd_valid_r && !placing_r && load_done && all_captured &&
-              (new_left_r == '0)) begin
+              (new_left_r == '0) && !pick_valid_r) begin
             state_r <= ST_DONE;
           end
         end
@@ -458,6 +472,28 @@ module bth_ctx_resume_build
     group_entry_nxt  = entry;
   end
 
+  // Route every held position of the group to the write port of its place modulo GROUP. The held
+  // places of one group are consecutive, so no two share a port, and every tail place is written
+  // from one port instead of GROUP.
+  assign group_pos = first_pos_r + pos_t'(32'(group_r) * GROUP);
+
+  always_comb begin
+    for (int k = 0; k < GROUP; k++) begin
+      held_valid[k]  = 1'b0;
+      held_row[k]    = '0;
+      held_pos[k]    = '0;
+      held_source[k] = '0;
+      for (int j = 0; j < GROUP; j++) begin
+        if (group_held[j] && (group_entry[j][LANE_SLOT_W-1:0] == LANE_SLOT_W'(k))) begin
+          held_valid[k]  = 1'b1;
+          held_row[k]    = group_entry[j][CHK_W-1:LANE_SLOT_W];
+          held_pos[k]    = group_pos + pos_t'(j);
+          held_source[k] = group_source[j];
+        end
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       placing_r <= 1'b0;
@@ -509,39 +545,61 @@ module bth_ctx_resume_build
     end
   end
 
-  // Place one new symbol a cycle once all have been passed: the most reliable, then the lowest
+  // Pick one new symbol a cycle once all have been passed, by a tree of pairwise choices: the
+  // more reliable, then the lower
   always_comb begin
-    for (int r = 0; r < BINS; r++) begin
-      for (int i = 0; i < CHK_MAX; i++) begin
-        bin[r][i] = new_left_r[i] && (new_rel_r[i] == rel_t'(r));
-      end
+    logic [PICK_NODES-1:0] node_valid;
+    rel_t [PICK_NODES-1:0] node_rel;
+    idx_t [PICK_NODES-1:0] node_idx;
+    sym_t [PICK_NODES-1:0] node_sym;
+    idx_t [PICK_NODES-1:0] node_source;
+    logic right;
+    for (int i = 0; i < CHK_MAX; i++) begin
+      node_valid[CHK_MAX-1+i] = new_left_r[i];
+      node_rel[CHK_MAX-1+i] = new_rel_r[i];
+      node_idx[CHK_MAX-1+i] = idx_t'(i);
+      node_sym[CHK_MAX-1+i] = new_sym_r[i];
+      node_source[CHK_MAX-1+i] = new_source_r[i];
     end
-  end
-
-  always_comb begin
-    pick_rel = '0;
-    for (int r = 0; r < BINS; r++) begin
-      if (bin[r] != '0) begin
-        pick_rel = rel_t'(r);
-      end
+    for (int n = CHK_MAX - 2; n >= 0; n--) begin
+      right = node_valid[2*n+2] && (!node_valid[2*n+1] || (node_rel[2*n+2] > node_rel[2*n+1]));
+      node_valid[n] = node_valid[2*n+1] || node_valid[2*n+2];
+      node_rel[n] = right ? node_rel[2*n+2] : node_rel[2*n+1];
+      node_idx[n] = right ? node_idx[2*n+2] : node_idx[2*n+1];
+      node_sym[n] = right ? node_sym[2*n+2] : node_sym[2*n+1];
+      node_source[n] = right ? node_source[2*n+2] : node_source[2*n+1];
     end
-  end
-
-  always_comb begin
-    pick_idx = '0;
-    for (int i = CHK_MAX - 1; i >= 0; i--) begin
-      if (bin[pick_rel][i]) begin
-        pick_idx = idx_t'(i);
-      end
-    end
+    pick_rel = node_rel[0];
+    pick_idx = node_idx[0];
+    pick_sym = node_sym[0];
+    pick_source = node_source[0];
   end
 
   assign extract = (state_r == ST_RUN) && all_captured && !placing_r && (new_left_r != '0);
 
+  // Hold the pick for a cycle before it is placed, so the choice and the write to every tail
+  // place are not one path
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pick_valid_r <= 1'b0;
+    end else begin
+      pick_valid_r <= extract;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (extract) begin
+      pick_pos_r <= first_pos_r + pos_t'(pick_idx);
+      pick_rel_r <= pick_rel;
+      pick_source_r <= pick_source;
+      pick_sym_r <= pick_sym;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (start) begin
       new_ptr_r <= hdr_r.profile.check - mask_count(hdr_r.profile.punct | hdr_r.mask);
-    end else if (extract) begin
+    end else if (pick_valid_r) begin
       new_ptr_r <= new_ptr_r + chk_t'(1);
     end
   end
@@ -564,15 +622,13 @@ module bth_ctx_resume_build
         build_rel_nxt[e] = (build_rel_r[e] & ~load_enable.tail_rel[e]) |
             (load_place.tail_rel[e] & load_enable.tail_rel[e]);
       end
-      if (extract && (new_ptr_r == chk_t'(e))) begin
-        build_tail_nxt[e] = first_pos_r + pos_t'(pick_idx);
-        build_rel_nxt[e]  = pick_rel;
+      if (pick_valid_r && (new_ptr_r == chk_t'(e))) begin
+        build_tail_nxt[e] = pick_pos_r;
+        build_rel_nxt[e]  = pick_rel_r;
       end
-      for (int j = 0; j < GROUP; j++) begin
-        if (placing_r && group_held[j] && (group_entry[j] == chk_t'(e))) begin
-          build_tail_nxt[e] = first_pos_r + pos_t'(32'(group_r) * GROUP + j);
-          build_rel_nxt[e]  = '0;
-        end
+      if (placing_r && held_valid[e%GROUP] && (held_row[e%GROUP] == place_row_t'(e / GROUP))) begin
+        build_tail_nxt[e] = held_pos[e%GROUP];
+        build_rel_nxt[e]  = '0;
       end
     end
   end
@@ -593,15 +649,13 @@ module bth_ctx_resume_build
       build_source_nxt[e]  = build_source_r[e];
       build_arrived_nxt[e] = build_arrived_r[e];
       build_value_nxt[e]   = build_value_r[e];
-      if (extract && (new_ptr_r == chk_t'(e))) begin
-        build_source_nxt[e]  = new_source_r[pick_idx];
+      if (pick_valid_r && (new_ptr_r == chk_t'(e))) begin
+        build_source_nxt[e]  = pick_source_r;
         build_arrived_nxt[e] = 1'b1;
-        build_value_nxt[e]   = new_sym_r[pick_idx];
+        build_value_nxt[e]   = pick_sym_r;
       end
-      for (int j = 0; j < GROUP; j++) begin
-        if (placing_r && group_held[j] && (group_entry[j] == chk_t'(e))) begin
-          build_source_nxt[e] = group_source[j];
-        end
+      if (placing_r && held_valid[e%GROUP] && (held_row[e%GROUP] == place_row_t'(e / GROUP))) begin
+        build_source_nxt[e] = held_source[e%GROUP];
       end
     end
   end
@@ -698,14 +752,45 @@ module bth_ctx_resume_build
   a_lanes_placed :
   assert property (p_lanes_placed);
 
-  property p_extract_in_range;
+  property p_place_in_range;
     @(posedge i_clk) disable iff (!i_rst_n)
-    extract |-> (new_ptr_r < hdr_r.profile.check - mask_count(
+    pick_valid_r |-> (new_ptr_r < hdr_r.profile.check - mask_count(
         hdr_r.profile.punct
     ));
   endproperty
-  a_extract_in_range :
-  assert property (p_extract_in_range);
+  a_place_in_range :
+  assert property (p_place_in_range);
+
+  // Every held position of a group has a write port of its own
+  property p_held_ports;
+    @(posedge i_clk) disable iff (!i_rst_n) placing_r |-> ($countones(
+        held_valid
+    ) == $countones(
+        group_held
+    ));
+  endproperty
+  a_held_ports :
+  assert property (p_held_ports);
+
+  // The tree picks the most reliable symbol left, the lowest on a tie
+  logic pick_best;
+
+  always_comb begin
+    pick_best = new_left_r[pick_idx] && (new_rel_r[pick_idx] == pick_rel) &&
+        (new_sym_r[pick_idx] == pick_sym) && (new_source_r[pick_idx] == pick_source);
+    for (int i = 0; i < CHK_MAX; i++) begin
+      if (new_left_r[i] && ((new_rel_r[i] > pick_rel) ||
+                            ((new_rel_r[i] == pick_rel) && (idx_t'(i) < pick_idx)))) begin
+        pick_best = 1'b0;
+      end
+    end
+  end
+
+  property p_pick_best;
+    @(posedge i_clk) disable iff (!i_rst_n) extract |-> pick_best;
+  endproperty
+  a_pick_best :
+  assert property (p_pick_best);
 
   // The syndromes hold from the hard decision request until the pass leaves
   property p_synd_stable;
