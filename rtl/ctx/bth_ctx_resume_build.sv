@@ -219,7 +219,7 @@ module bth_ctx_resume_build
         end
         ST_RUN: begin
           if (!walking_r && !upd_valid_r && !placing_r && load_done && all_captured &&
-              (new_left_r == '0) && !pick_valid_r) begin
+              (new_left_r == '0)) begin
             state_r <= ST_DONE;
           end
         end
@@ -578,7 +578,8 @@ module bth_ctx_resume_build
   assign extract = (state_r == ST_RUN) && all_captured && !placing_r && (new_left_r != '0);
 
   // Hold the pick for a cycle before it is placed, so the choice and the write to every tail
-  // place are not one path
+  // place are not one path. The last pick is placed on the edge that enters ST_DONE, so the
+  // state machine does not wait for it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pick_valid_r <= 1'b0;
@@ -741,6 +742,12 @@ module bth_ctx_resume_build
   endproperty
   a_tail_complete :
   assert property (p_tail_complete);
+
+  property p_pick_placed;
+    @(posedge i_clk) disable iff (!i_rst_n) o_done |-> !pick_valid_r;
+  endproperty
+  a_pick_placed :
+  assert property (p_pick_placed);
 
   property p_lanes_placed;
     @(posedge i_clk) disable iff (!i_rst_n) o_done |-> (mask_count(
