@@ -416,6 +416,14 @@ the lane of the last pass of every new symbol. Only held-back positions
 receive symbols, so the tail of a RESUME holds the same positions as the
 first pass's tail.
 
+The held places written in one cycle are consecutive, so each held position
+goes to the write port of its tail place modulo four, and every tail place
+is written from one held-position port rather than four. The new symbols are
+placed one a cycle, the most reliable first and the lower position on a tie.
+A tree of pairwise choices over the 32 new-symbol lanes picks the next one,
+and the pick is registered before it is written into its tail place, so the
+choice and the write to every place are separate paths.
+
 For a RESUME whose profile copy has policy 0 or 1, bth_ctx_resume sends the
 hard decision request (``resume_hard_t``: header, slot, the positions still
 held back and the syndromes of the combined word, held positions as symbol
@@ -426,6 +434,15 @@ goes on to bth_newt, even when it is aborted, because bth_sel waits for the
 verdict of its pass. A RESUME that bth_ctx_resume completes itself sends
 none, and so does a policy 2 RESUME. The soft pass thus runs beside the hard
 decision.
+
+bth_ctx_resume acts on an abort one cycle after its tag rises, from a
+register that samples the tag at the take of the request and in every later
+cycle of the job. The abort tags therefore have no path to the sort ready,
+which bth_sort reads in the same cycle. A RESUME whose tag rises in
+the cycle it sends its hard request or leaves as a pass goes on to bth_newt,
+and the units after it complete the job ABORTED because the tag stays high
+until the job has completed. An abort in the cycle the request is taken is
+seen with the request.
 
 The request then continues the context's last pass instead of starting a new
 one. The last pass never processed its held-back lanes, so every value that

@@ -16,7 +16,7 @@ set_false_path -from [get_ports i_rst_n]
 
 report_checks -path_delay max -group_path_count 10 -format full_clock_expanded > $out_dir/setup_paths.txt
 report_checks -path_delay min -group_path_count 10 > $out_dir/hold_paths.txt
-# Keep the abort tags of bth_ctx_resume off its sort ready, which bth_sort_queue reads in the same
+# Keep the abort tags of bth_ctx_resume off its sort ready, which bth_sort reads in the same
 # cycle. A path found here fails the run before the report is written.
 if {$top eq "bth_ctx_resume"} {
   set abort_from [get_ports i_abort_tags*]
