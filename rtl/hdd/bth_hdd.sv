@@ -23,9 +23,12 @@ module bth_hdd
     input  ws_row_data_t                 i_rd_rsp_data,
     output logic                         o_free_valid,
     output ws_slot_t                     o_free_slot,
+    output logic                         o_payload_write,
+    input  logic                         i_payload_free,
+    output soft_req_t                    o_payload,
     output logic                         o_soft_valid,
     input  logic                         i_soft_ready,
-    output soft_req_t                    o_soft,
+    output ws_slot_t                     o_soft_slot,
     output logic                         o_out_valid,
     input  logic                         i_out_ready,
     output out_beat_t                    o_out,
@@ -98,15 +101,18 @@ module bth_hdd
 
   // Stage 1: locator and evaluator
   bth_hdd_bm u_bm (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_rec_valid(rec_valid),
-      .o_rec_ready(rec_ready),
-      .i_rec      (rec),
-      .o_job_valid(loc_valid),
-      .i_job_ready(loc_ready),
-      .o_job      (loc_job),
-      .o_busy     (bm_busy)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_rec_valid    (rec_valid),
+      .o_rec_ready    (rec_ready),
+      .i_rec          (rec),
+      .o_payload_write(o_payload_write),
+      .i_payload_free (i_payload_free),
+      .o_payload      (o_payload),
+      .o_job_valid    (loc_valid),
+      .i_job_ready    (loc_ready),
+      .o_job          (loc_job),
+      .o_busy         (bm_busy)
   );
 
   // Stage 2: Chien search, Forney values and the decision
@@ -144,7 +150,7 @@ module bth_hdd
       .o_free_slot    (o_free_slot),
       .o_soft_valid   (o_soft_valid),
       .i_soft_ready   (i_soft_ready),
-      .o_soft         (o_soft),
+      .o_soft_slot    (o_soft_slot),
       .o_out_valid    (o_out_valid),
       .i_out_ready    (i_out_ready),
       .o_out          (o_out),
@@ -179,6 +185,7 @@ module bth_hdd
 
 `ifndef SYNTHESIS
   logic [WS_SLOTS-1:0] held_r;
+  logic [WS_SLOTS-1:0] stored_r;
 
   // Slot of each tag's RESUME, for the failed verdict that keeps its slot
   ws_slot_t [NUM_TAGS-1:0] tag_slot_r;
@@ -201,7 +208,7 @@ module bth_hdd
         held_r[o_free_slot] <= 1'b0;
       end
       if (o_soft_valid && i_soft_ready) begin
-        held_r[o_soft.slot] <= 1'b0;
+        held_r[o_soft_slot] <= 1'b0;
       end
       if (verdict_valid && verdict_ready && !verdict.ok) begin
         held_r[tag_slot_r[verdict.tag]] <= 1'b0;
@@ -222,10 +229,30 @@ module bth_hdd
   assert property (p_slot_freed_once);
 
   property p_soft_slot_held;
-    @(posedge i_clk) disable iff (!i_rst_n) o_soft_valid |-> held_r[o_soft.slot];
+    @(posedge i_clk) disable iff (!i_rst_n) o_soft_valid |-> held_r[o_soft_slot];
   endproperty
   a_soft_slot_held :
   assert property (p_soft_slot_held);
+
+  // Slots whose record wrote its payload as it was taken
+  always_ff @(posedge i_clk) begin
+    if (rec_valid && rec_ready) begin
+      stored_r[rec.slot] <= o_payload_write;
+    end
+  end
+
+  property p_soft_slot_stored;
+    @(posedge i_clk) disable iff (!i_rst_n) o_soft_valid |-> stored_r[o_soft_slot];
+  endproperty
+  a_soft_slot_stored :
+  assert property (p_soft_slot_stored);
+
+  property p_payload_with_record;
+    @(posedge i_clk) disable iff (!i_rst_n) o_payload_write |-> (rec_valid && rec_ready &&
+        (o_payload.slot == rec.slot) && i_payload_free);
+  endproperty
+  a_payload_with_record :
+  assert property (p_payload_with_record);
 
   property p_verdict_stable;
     @(posedge i_clk) disable iff (!i_rst_n)

@@ -9,6 +9,9 @@ module bth_hdd_bm
     input  logic      i_rec_valid,
     output logic      o_rec_ready,
     input  synd_rec_t i_rec,
+    output logic      o_payload_write,
+    input  logic      i_payload_free,
+    output soft_req_t o_payload,
     output logic      o_job_valid,
     input  logic      i_job_ready,
     output loc_job_t  o_job,
@@ -28,8 +31,8 @@ module bth_hdd_bm
 
   state_e                     state_r;
   hdd_word_t                  word_r;
-  job_hdr_t                   hdr_r;
   logic                       soft_always_r;
+  logic                       soft_on_fail_r;
   logic                       decode_r;
   result_e                    result_r;
   len_t                       erasures_r;
@@ -52,11 +55,13 @@ module bth_hdd_bm
   logic                       all_held;
   logic                       run;
   logic                       soft_always;
-  logic                       keep_synd;
+  logic                       soft_on_fail;
+  logic                       soft_capable;
   result_e                    early_result;
   chk_t                       cyclic_erasures;
 
-  assign o_rec_ready = i_rst_n && (state_r == ST_IDLE);
+  // Take a record only while the soft queue's payload RAM is free to write
+  assign o_rec_ready = i_rst_n && (state_r == ST_IDLE) && i_payload_free;
   assign accept = i_rec_valid && o_rec_ready;
 
   assign all_held = mask_count(i_rec.hdr.profile.punct) == i_rec.hdr.profile.check;
@@ -81,6 +86,18 @@ module bth_hdd_bm
       run = 1'b1;
     end
   end
+
+  // Words that go to the soft path when the hard decision fails. A RESUME's soft pass is already
+  // under way, so it never goes.
+  assign soft_on_fail = (i_rec.hdr.op != OP_RESUME) &&
+      ((i_rec.hdr.profile.policy == POLICY_SOFT_ON_FAIL) || i_rec.hdr.park);
+  assign soft_capable = soft_always || (soft_on_fail && (run || (early_result == RES_FAILED)));
+
+  // Write the header and syndromes of every word that may go to the soft path into the soft
+  // queue's RAM now, so that the later stages carry only its slot. Error-free words end here
+  // and write nothing.
+  assign o_payload_write = accept && soft_capable;
+  assign o_payload = '{hdr: i_rec.hdr, slot: i_rec.slot, synd: i_rec.synd};
 
   // Step datapath
   sym_t                       delta;
@@ -170,8 +187,8 @@ module bth_hdd_bm
           check: i_rec.hdr.profile.check,
           first_root: i_rec.hdr.profile.first_root
       };
-      hdr_r <= i_rec.hdr;
       soft_always_r <= soft_always;
+      soft_on_fail_r <= soft_on_fail;
       decode_r <= run;
       result_r <= early_result;
       erasures_r <= i_rec.erasures;
@@ -179,12 +196,9 @@ module bth_hdd_bm
     end
   end
 
-  // Keep the syndromes of every word that is decoded or may go to the soft path
-  assign keep_synd = run || soft_always || ((early_result == RES_FAILED) &&
-      ((i_rec.hdr.profile.policy == POLICY_SOFT_ON_FAIL) || i_rec.hdr.park));
-
+  // Keep the syndromes only of words that are decoded
   always_ff @(posedge i_clk) begin
-    if (accept && keep_synd) begin
+    if (accept && run) begin
       synd_r <= i_rec.synd;
     end
   end
@@ -248,9 +262,8 @@ module bth_hdd_bm
   assign o_job_valid = i_rst_n && (state_r == ST_DONE);
   assign o_job = '{
           word: word_r,
-          hdr: hdr_r,
           soft_always: soft_always_r,
-          synd: synd_r,
+          soft_on_fail: soft_on_fail_r,
           decode: decode_r,
           result: result_r,
           erasures: erasures_r,

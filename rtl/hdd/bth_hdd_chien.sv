@@ -53,8 +53,6 @@ module bth_hdd_chien
   logic                         decode_r;
   logic                         soft_always_r;
   logic                         soft_on_fail_r;
-  job_hdr_t                     hdr_r;
-  synd_t                        synd_r;
   result_e                      result_r;
   len_t                         erasures_r;
   logic                         ext_err_r;
@@ -96,8 +94,6 @@ module bth_hdd_chien
   sym_t       [    FIX_MAX-1:0] fix_val_r;
 
   logic                         accept;
-  logic                         soft_on_fail;
-  logic                         soft_capable;
   logic                         fetch;
   logic                         fetch_r;
   logic                         scanning;
@@ -108,12 +104,6 @@ module bth_hdd_chien
   // Start the row reads of every word that may have data as it arrives
   assign fetch = !i_job.soft_always && (i_job.decode || (i_job.result == RES_OK));
 
-  // Words that go to the soft path when the hard decision fails. A RESUME's soft pass is already
-  // under way, so it never goes.
-  assign soft_on_fail = !i_job.word.resume &&
-      ((i_job.hdr.profile.policy == POLICY_SOFT_ON_FAIL) || i_job.hdr.park);
-  assign soft_capable = i_job.soft_always ||
-      (soft_on_fail && (i_job.decode || (i_job.result == RES_FAILED)));
   assign o_job_ready = i_rst_n && (state_r == ST_IDLE) && (!fetch || i_read_ready);
   assign accept = i_job_valid && o_job_ready;
   assign o_read_valid = i_rst_n && i_job_valid && (state_r == ST_IDLE) && fetch;
@@ -168,7 +158,7 @@ module bth_hdd_chien
       check_r <= i_job.word.check;
       decode_r <= i_job.decode;
       soft_always_r <= i_job.soft_always;
-      soft_on_fail_r <= soft_on_fail;
+      soft_on_fail_r <= i_job.soft_on_fail;
       fetch_r <= fetch;
       result_r <= i_job.result;
       erasures_r <= i_job.erasures;
@@ -177,14 +167,6 @@ module bth_hdd_chien
       degree_r <= i_job.degree;
       data_count_r <= data_len(i_job.word.n, i_job.word.check);
       code_len_r <= cyclic_len(i_job.word.n, i_job.word.ext);
-    end
-  end
-
-  // Keep the header and syndromes only of words that may go to the soft path
-  always_ff @(posedge i_clk) begin
-    if (accept && soft_capable) begin
-      hdr_r  <= i_job.hdr;
-      synd_r <= i_job.synd;
     end
   end
 
@@ -387,8 +369,6 @@ module bth_hdd_chien
     o_fix.fix_pos = fix_pos_r;
     o_fix.fix_val = fix_val_r;
     o_fix.to_soft = to_soft;
-    o_fix.hdr = hdr_r;
-    o_fix.synd = synd_r;
     if (to_soft) begin
       o_fix.has_data = 1'b0;
       o_fix.result = RES_FAILED;

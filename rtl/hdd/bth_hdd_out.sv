@@ -21,7 +21,7 @@ module bth_hdd_out
     output ws_slot_t                     o_free_slot,
     output logic                         o_soft_valid,
     input  logic                         i_soft_ready,
-    output soft_req_t                    o_soft,
+    output ws_slot_t                     o_soft_slot,
     output logic                         o_out_valid,
     input  logic                         i_out_ready,
     output out_beat_t                    o_out,
@@ -176,7 +176,7 @@ module bth_hdd_out
   // when the soft path frees it
   assign soft_push = (state_r == WR_SOFT) && i_soft_ready;
   assign o_soft_valid = i_rst_n && (state_r == WR_SOFT);
-  assign o_soft = '{hdr: cur_r.hdr, slot: cur_r.slot, synd: cur_r.synd};
+  assign o_soft_slot = cur_r.slot;
 
   // Pop each row as its last symbol leaves, and drop the rows of a failed or aborted word
   assign row_pop = data_push || ((state_r == WR_DRAIN) && row_valid);
@@ -354,7 +354,7 @@ module bth_hdd_out
 
   property p_soft_stable;
     @(posedge i_clk) disable iff (!i_rst_n) (o_soft_valid && !i_soft_ready) |=> (o_soft_valid && $stable(
-        o_soft
+        o_soft_slot
     ));
   endproperty
   a_soft_stable :

@@ -18,7 +18,6 @@ package bth_hdd_pkg;
   typedef sym_t [LOC_TERMS-1:0] loc_poly_t;
   typedef sym_t [CHK_MAX-1:0] eval_poly_t;
   typedef logic [FIX_CNT_W-1:0] fix_cnt_t;
-  typedef sym_t [CHK_MAX-1:0] synd_t;
 
   // Word identity and code fields carried down the pipeline
   typedef struct packed {
@@ -40,9 +39,8 @@ package bth_hdd_pkg;
   // Stage 1 to stage 2: locator, evaluator and erasure locator
   typedef struct packed {
     hdd_word_t  word;
-    job_hdr_t   hdr;
     logic       soft_always;
-    synd_t      synd;
+    logic       soft_on_fail;
     logic       decode;
     result_e    result;
     len_t       erasures;
@@ -63,8 +61,6 @@ package bth_hdd_pkg;
     logic               fetched;
     logic               has_data;
     logic               to_soft;
-    job_hdr_t           hdr;
-    synd_t              synd;
     result_e            result;
     logic [7:0]         errors;
     logic [7:0]         erasures;

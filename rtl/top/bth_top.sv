@@ -219,9 +219,12 @@ module bth_top
   hard_verdict_t                     verdict;
 
   // Soft queue and soft engine
+  logic                              payload_write;
+  logic                              payload_free;
+  soft_req_t                         payload;
   logic                              soft_valid;
   logic                              soft_ready;
-  soft_req_t                         soft_word;
+  ws_slot_t                          soft_slot;
   logic                              syn_res_valid;
   logic                              syn_res_ready;
   soft_req_t                         syn_res;
@@ -546,9 +549,12 @@ module bth_top
       .i_rd_rsp_data      (ws_rd_rsp_data),
       .o_free_valid       (ws_free_valid[FREE_HDD]),
       .o_free_slot        (ws_free_slot[FREE_HDD]),
+      .o_payload_write    (payload_write),
+      .i_payload_free     (payload_free),
+      .o_payload          (payload),
       .o_soft_valid       (soft_valid),
       .i_soft_ready       (soft_ready),
-      .o_soft             (soft_word),
+      .o_soft_slot        (soft_slot),
       .o_out_valid        (hdd_out_valid),
       .i_out_ready        (hdd_out_ready),
       .o_out              (hdd_out),
@@ -561,20 +567,23 @@ module bth_top
 
   // Soft queue, on the core clock because it starts the soft engine
   bth_sort_queue u_soft_queue (
-      .i_clk         (core_clk),
-      .i_rst_n       (i_rst_n),
-      .i_word_valid  (soft_valid),
-      .o_word_ready  (soft_ready),
-      .i_word        (soft_word),
-      .i_res_valid   (syn_res_valid),
-      .o_res_ready   (syn_res_ready),
-      .i_res         (syn_res),
-      .o_sort_valid  (sort_req_valid),
-      .i_sort_ready  (sort_req_ready),
-      .o_resume_valid(resume_req_valid),
-      .i_resume_ready(resume_req_ready),
-      .o_out         (queue_head),
-      .o_busy        (soft_queue_busy)
+      .i_clk          (core_clk),
+      .i_rst_n        (i_rst_n),
+      .i_payload_write(payload_write),
+      .o_payload_free (payload_free),
+      .i_payload      (payload),
+      .i_word_valid   (soft_valid),
+      .o_word_ready   (soft_ready),
+      .i_word_slot    (soft_slot),
+      .i_res_valid    (syn_res_valid),
+      .o_res_ready    (syn_res_ready),
+      .i_res          (syn_res),
+      .o_sort_valid   (sort_req_valid),
+      .i_sort_ready   (sort_req_ready),
+      .o_resume_valid (resume_req_valid),
+      .i_resume_ready (resume_req_ready),
+      .o_out          (queue_head),
+      .o_busy         (soft_queue_busy)
   );
 
   // Reliability sort

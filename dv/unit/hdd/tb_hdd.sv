@@ -92,9 +92,12 @@ module tb_hdd;
   ws_row_data_t rsp_data;
   logic free_valid;
   ws_slot_t free_slot;
+  logic payload_write;
+  logic payload_free;
+  soft_req_t payload;
   logic soft_valid;
   logic soft_ready;
-  soft_req_t soft_req;
+  ws_slot_t soft_slot;
   logic out_valid;
   logic out_ready;
   out_beat_t out_beat;
@@ -122,6 +125,8 @@ module tb_hdd;
   int expect_index;
   int soft_index;
   int checked_soft;
+  int payload_writes;
+  int payload_held;
   int data_seen;
   int cycle;
   int mismatches;
@@ -140,11 +145,14 @@ module tb_hdd;
   int rd_pct;
   int out_pct;
   int soft_pct;
+  int free_pct;
   int latency_min;
   int latency_max;
 
   // Word store model, stream slots first, then one slot per context
   bit slot_used[STORE_SLOTS];
+  soft_req_t stored[STORE_SLOTS];
+  bit stored_valid[STORE_SLOTS];
   bit slot_release[STORE_SLOTS];
   bit slot_done[STORE_SLOTS];
   int slot_word[STORE_SLOTS];
@@ -196,11 +204,11 @@ module tb_hdd;
   end
 
   bth_hdd u_hdd (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_rec_valid   (rec_valid),
-      .o_rec_ready   (rec_ready),
-      .i_rec         (rec),
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_rec_valid        (rec_valid),
+      .o_rec_ready        (rec_ready),
+      .i_rec              (rec),
       .i_hard_valid       (hard_valid),
       .o_hard_ready       (hard_ready),
       .i_hard             (hard_req),
@@ -208,24 +216,27 @@ module tb_hdd;
       .i_hard_rd_ready    (hard_rd_ready),
       .o_hard_rd          (hard_rd),
       .i_hard_rd_rsp_valid(hard_rsp_valid),
-      .o_rd_valid    (rd_valid),
-      .i_rd_ready    (rd_ready),
-      .o_rd          (rd),
-      .i_rd_rsp_valid(rsp_valid),
-      .i_rd_rsp_data (rsp_data),
-      .o_free_valid  (free_valid),
-      .o_free_slot   (free_slot),
-      .o_soft_valid  (soft_valid),
-      .i_soft_ready  (soft_ready),
-      .o_soft        (soft_req),
-      .o_out_valid   (out_valid),
-      .i_out_ready   (out_ready),
-      .o_out         (out_beat),
-      .o_verdict_valid     (verdict_valid),
-      .i_verdict_ready     (verdict_ready),
-      .o_verdict           (verdict),
-      .i_abort_tags  (abort_tags),
-      .o_busy        (hdd_busy)
+      .o_rd_valid         (rd_valid),
+      .i_rd_ready         (rd_ready),
+      .o_rd               (rd),
+      .i_rd_rsp_valid     (rsp_valid),
+      .i_rd_rsp_data      (rsp_data),
+      .o_free_valid       (free_valid),
+      .o_free_slot        (free_slot),
+      .o_payload_write    (payload_write),
+      .i_payload_free     (payload_free),
+      .o_payload          (payload),
+      .o_soft_valid       (soft_valid),
+      .i_soft_ready       (soft_ready),
+      .o_soft_slot        (soft_slot),
+      .o_out_valid        (out_valid),
+      .i_out_ready        (out_ready),
+      .o_out              (out_beat),
+      .o_verdict_valid    (verdict_valid),
+      .i_verdict_ready    (verdict_ready),
+      .o_verdict          (verdict),
+      .i_abort_tags       (abort_tags),
+      .o_busy             (hdd_busy)
   );
 
   initial clk = 1'b0;
@@ -502,6 +513,7 @@ module tb_hdd;
     slot_done[slot] = 1'b0;
     slot_word[slot] = send_index;
     slot_written[slot] = 0;
+    stored_valid[slot] = 1'b0;
     for (int t = 0; t < int'(N_MAX); t++) begin
       slot_sym[slot][t] = 8'($urandom);
       slot_rel[slot][t] = 8'($urandom % 16);
@@ -517,8 +529,11 @@ module tb_hdd;
     // A DECODE with PARK never asks for a stream slot and uses its context's slot
     park_offered = in_valid && in_beat.is_hdr && beat_hdr(in_beat.payload).park;
     if (alloc_valid && park_offered) begin
-      fail($sformatf("%s (word %0d): stream slot requested for a word with PARK",
-                     words[send_index].job.name, send_index));
+      fail($sformatf(
+           "%s (word %0d): stream slot requested for a word with PARK",
+           words[send_index].job.name,
+           send_index
+           ));
     end
     if (alloc_valid && alloc_ready) begin
       open_slot(int'(alloc_slot));
@@ -599,12 +614,12 @@ module tb_hdd;
       end
       rsp_valid <= !reads[0].hard;
       hard_rsp_valid <= reads[0].hard;
-      rsp_data  <= row;
+      rsp_data <= row;
       void'(reads.pop_front());
     end else begin
       rsp_valid <= 1'b0;
       hard_rsp_valid <= 1'b0;
-      rsp_data  <= '0;
+      rsp_data <= '0;
     end
 
     // A failed RESUME keeps its slot, which the bench takes back once its rows have drained
@@ -677,16 +692,44 @@ module tb_hdd;
   endfunction
 
   function automatic void skip_soft_outputs();
-    while (expect_index < words.size() && leaves_soft(expect_index)) begin
-      expect_index++;
-    end
+    while (expect_index < words.size() && leaves_soft(expect_index)) begin expect_index++;
+        end
   endfunction
 
   function automatic void skip_hard_outputs();
-    while (soft_index < words.size() && !leaves_soft(soft_index)) begin
-      soft_index++;
-    end
+    while (soft_index < words.size() && !leaves_soft(soft_index)) begin soft_index++;
+        end
   endfunction
+
+  // Soft queue's payload RAM, written as a record is taken. Only a word that may go to the soft
+  // path writes, so an error-free word must not.
+  task automatic store_payload();
+    if (payload_write) begin
+      int slot;
+      slot = int'(payload.slot);
+      payload_writes++;
+      if (!payload_free) begin
+        fail($sformatf("slot %0d payload written while the port is busy", slot));
+      end
+      if (slot >= STORE_SLOTS || !slot_used[slot] || slot_word[slot] < 0) begin
+        fail($sformatf("payload written for slot %0d, which holds no DECODE word", slot));
+      end else if (words[slot_word[slot]].job.result == int'(RES_OK) &&
+                   words[slot_word[slot]].job.policy != int'(POLICY_SOFT_ALWAYS)) begin
+        fail($sformatf(
+             "%s (word %0d): error-free word writes its payload",
+             words[slot_word[slot]].job.name,
+             slot_word[slot]
+             ));
+      end else begin
+        stored[slot] = payload;
+        stored_valid[slot] = 1'b1;
+      end
+    end
+    if (rec_valid && !rec_ready && !payload_free) begin
+      payload_held++;
+    end
+    payload_free <= chance(free_pct);
+  endtask
 
   // Soft request checker, which then stands in for the soft path and frees the slot
   task automatic check_soft();
@@ -697,20 +740,35 @@ module tb_hdd;
       end else begin
         int slot;
         int index;
+        soft_req_t soft_req;
         index = soft_index;
-        slot  = int'(soft_req.slot);
+        slot  = int'(soft_slot);
+        if (slot >= STORE_SLOTS || !stored_valid[slot]) begin
+          fail($sformatf(
+               "%s (word %0d): slot %0d handed on without its payload",
+               words[index].job.name,
+               index,
+               slot
+               ));
+          soft_req = '0;
+        end else begin
+          soft_req = stored[slot];
+        end
+        if (int'(soft_req.slot) != slot) begin
+          fail($sformatf("slot %0d holds the payload written for slot %0d", slot, soft_req.slot));
+        end
         if (int'(soft_req.hdr.tag) != words[index].job.tag ||
             int'(soft_req.hdr.profile.n) != words[index].job.n ||
             int'(soft_req.hdr.profile.check) != words[index].job.check ||
             int'(soft_req.hdr.profile.policy) != words[index].job.policy ||
             int'(soft_req.hdr.park) != words[index].job.park ||
             soft_req.hdr.op != OP_DECODE) begin
-          fail($sformatf("%s (word %0d): soft request header differs", words[index].job.name,
-                         index));
+          fail($sformatf("%s (word %0d): soft request header differs", words[index].job.name, index
+               ));
         end
         if (slot >= STORE_SLOTS || !slot_used[slot] || !slot_done[slot] || slot_word[slot] != index) begin
-          fail($sformatf("%s (word %0d): soft request names slot %0d", words[index].job.name,
-                         index, slot));
+          fail($sformatf(
+               "%s (word %0d): soft request names slot %0d", words[index].job.name, index, slot));
         end
         for (int j = 0; j < words[index].job.check; j++) begin
           if (soft_req.synd[j] != words[index].job.synd[j]) begin
@@ -748,13 +806,23 @@ module tb_hdd;
       return 1;
     end
     if (int'(out_beat.count) != want) begin
-      fail($sformatf("%s: data beat at symbol %0d has %0d symbols, expected %0d", name, first,
-                     out_beat.count, want));
+      fail($sformatf(
+           "%s: data beat at symbol %0d has %0d symbols, expected %0d",
+           name,
+           first,
+           out_beat.count,
+           want
+           ));
     end
     for (int i = 0; i < want; i++) begin
       if (out_beat.payload[i*SYM_W+:SYM_W] != data[first+i]) begin
-        fail($sformatf("%s: data %0d is %02x, expected %02x", name, first + i,
-                       out_beat.payload[i*SYM_W+:SYM_W], data[first+i]));
+        fail($sformatf(
+             "%s: data %0d is %02x, expected %02x",
+             name,
+             first + i,
+             out_beat.payload[i*SYM_W+:SYM_W],
+             data[first+i]
+             ));
       end
     end
     checked_symbols += want;
@@ -782,8 +850,8 @@ module tb_hdd;
     // An abort wins unless it came after every data beat had left
     aborted = job.abort == 1 || (job.abort == 2 && (data_count < job.data.size() ||
                                                     outcome.result == RES_ABORTED));
-    result   = aborted ? int'(RES_ABORTED) : job.result;
-    errors   = aborted ? 0 : job.errors;
+    result = aborted ? int'(RES_ABORTED) : job.result;
+    errors = aborted ? 0 : job.errors;
     erasures = aborted ? 0 : job.erasures;
     if (int'(outcome.result) != result || int'(outcome.errors) != errors ||
         int'(outcome.erasures) != erasures) begin
@@ -825,7 +893,8 @@ module tb_hdd;
           fail($sformatf("tag %0d, expected %0d", out_beat.tag, job.tag));
         end
         if (out_beat.is_outcome && out_beat.count != '0) begin
-          fail($sformatf("word %0d: outcome beat with a count of %0d", expect_index, out_beat.count));
+          fail($sformatf("word %0d: outcome beat with a count of %0d", expect_index, out_beat.count
+               ));
         end
         if (!out_beat.is_outcome) begin
           if (job.abort == 2 && data_seen == 0) begin
@@ -879,8 +948,9 @@ module tb_hdd;
     if (!resume_mode || running == 0 || resume_send >= resumes.size() || chance(gap_pct)) begin
       return;
     end
-    if (resume_of_tag(resumes[resume_send].job.tag) >= 0 ||
-        slot_release[SLOT_COUNT+resumes[resume_send].job.ctx]) begin
+    if (resume_of_tag(
+            resumes[resume_send].job.tag
+        ) >= 0 || slot_release[SLOT_COUNT+resumes[resume_send].job.ctx]) begin
       return;
     end
     begin
@@ -895,6 +965,7 @@ module tb_hdd;
       slot_used[slot] = 1'b1;
       slot_done[slot] = 1'b1;
       slot_word[slot] = -1;
+      stored_valid[slot] = 1'b0;
       for (int t = 0; t < int'(N_MAX); t++) begin
         slot_sym[slot][t] = (t < word.job.n) ? word.slot_sym[t] : 8'($urandom);
         slot_rel[slot][t] = (t < word.job.n) ? word.slot_rel[t] : 8'($urandom % 16);
@@ -923,7 +994,7 @@ module tb_hdd;
     if (!(u_hdd.res_rec_valid && u_hdd.res_rec_ready)) begin
       return;
     end
-    got = u_hdd.res_rec;
+    got   = u_hdd.res_rec;
     index = resume_of_tag(int'(got.hdr.tag));
     if (index < 0) begin
       fail($sformatf("RESUME record of tag %0d with no RESUME pending", got.hdr.tag));
@@ -937,11 +1008,21 @@ module tb_hdd;
         got.too_many != (resumes[index].count > resumes[index].job.check) ||
         int'(got.ext_erased) != resumes[index].ext_erased || got.zero != zero || got.in_err ||
         int'(got.slot) != SLOT_COUNT + resumes[index].job.ctx ||
-        got.hdr != job_hdr(OP_RESUME, resumes[index].job)) begin
-      fail($sformatf("%s: record erasures %0d too_many %0d ext %0d zero %0d, expected %0d %0d %0d %0d",
-                     resumes[index].job.name, got.erasures, got.too_many, got.ext_erased, got.zero,
-                     resumes[index].count, resumes[index].count > resumes[index].job.check,
-                     resumes[index].ext_erased, zero));
+        got.hdr != job_hdr(
+            OP_RESUME, resumes[index].job
+        )) begin
+      fail($sformatf(
+           "%s: record erasures %0d too_many %0d ext %0d zero %0d, expected %0d %0d %0d %0d",
+           resumes[index].job.name,
+           got.erasures,
+           got.too_many,
+           got.ext_erased,
+           got.zero,
+           resumes[index].count,
+           resumes[index].count > resumes[index].job.check,
+           resumes[index].ext_erased,
+           zero
+           ));
     end
     for (int j = 0; j < int'(CHK_MAX); j++) begin
       if (got.synd[j] != ((j < resumes[index].job.check) ? resumes[index].job.synd[j] : 8'h00))
@@ -952,8 +1033,13 @@ module tb_hdd;
     if (resumes[index].count <= resumes[index].job.check) begin
       for (int i = 0; i <= int'(CHK_MAX); i++) begin
         if (got.eras_loc[i] != resumes[index].locator[i]) begin
-          fail($sformatf("%s: erasure locator coefficient %0d is %02x, expected %02x",
-                         resumes[index].job.name, i, got.eras_loc[i], resumes[index].locator[i]));
+          fail($sformatf(
+               "%s: erasure locator coefficient %0d is %02x, expected %02x",
+               resumes[index].job.name,
+               i,
+               got.eras_loc[i],
+               resumes[index].locator[i]
+               ));
         end
       end
     end
@@ -985,14 +1071,17 @@ module tb_hdd;
       return;
     end
     if (!resume_outputs(index) || resumes[index].outcome_seen) begin
-      fail($sformatf("%s: output beat from a RESUME whose hard decision fails (result %02x)",
-                     resumes[index].job.name, resumes[index].job.result));
+      fail($sformatf(
+           "%s: output beat from a RESUME whose hard decision fails (result %02x)",
+           resumes[index].job.name,
+           resumes[index].job.result
+           ));
       return;
     end
     label = $sformatf("%s (RESUME %0d)", resumes[index].job.name, index);
     if (!out_beat.is_outcome) begin
-      resumes[index].data_seen += check_data_beat(resumes[index].job, label,
-                                                  resumes[index].data_seen);
+      resumes[index].data_seen +=
+          check_data_beat(resumes[index].job, label, resumes[index].data_seen);
     end else begin
       check_outcome(resumes[index].job, label, resumes[index].data_seen);
       resumes[index].outcome_seen = 1'b1;
@@ -1009,7 +1098,7 @@ module tb_hdd;
     if (verdict_valid && verdict_ready) begin
       int index;
       int tag;
-      tag = int'(verdict.tag);
+      tag   = int'(verdict.tag);
       index = -1;
       for (int i = 0; i < resume_send; i++) begin
         if (index < 0 && !resumes[i].verdict_taken) begin
@@ -1019,14 +1108,25 @@ module tb_hdd;
       if (!resume_mode || index < 0) begin
         fail($sformatf("verdict for tag %0d with no RESUME waiting for one", tag));
       end else if (resumes[index].job.tag != tag) begin
-        fail($sformatf("verdict for tag %0d, expected %s on tag %0d first", tag,
-                       resumes[index].job.name, resumes[index].job.tag));
+        fail($sformatf(
+             "verdict for tag %0d, expected %s on tag %0d first",
+             tag,
+             resumes[index].job.name,
+             resumes[index].job.tag
+             ));
       end else begin
         ws_slot_t slot;
         slot = ws_slot_t'(SLOT_COUNT + resumes[index].job.ctx);
         if (verdict.ok != resume_outputs(index)) begin
-          fail($sformatf("%s: verdict ok %0d, expected %0d (result %02x)", resumes[index].job.name,
-                         verdict.ok, resume_outputs(index), resumes[index].job.result));
+          fail($sformatf(
+               "%s: verdict ok %0d, expected %0d (result %02x)",
+               resumes[index].job.name,
+               verdict.ok,
+               resume_outputs(
+                   index
+               ),
+               resumes[index].job.result
+               ));
         end
         if (!verdict.ok) begin
           if (!slot_used[slot]) begin
@@ -1050,7 +1150,7 @@ module tb_hdd;
   // Clear the models while reset is held, and check that nothing moves
   task automatic hold_reset();
     if (in_ready || alloc_valid || wr_valid || rec_valid || rec_ready || rd_valid || free_valid ||
-        out_valid || soft_valid || hard_ready || hard_rd_valid || verdict_valid) begin
+        out_valid || soft_valid || payload_write || hard_ready || hard_rd_valid || verdict_valid) begin
       fail("a port is active during reset");
     end
     in_valid <= 1'b0;
@@ -1062,6 +1162,7 @@ module tb_hdd;
     rsp_data <= '0;
     out_ready <= 1'b0;
     soft_ready <= 1'b0;
+    payload_free <= 1'b1;
     abort_tags <= '0;
     hard_valid <= 1'b0;
     hard_req <= '0;
@@ -1088,6 +1189,7 @@ module tb_hdd;
     rsp_data = '0;
     out_ready = 1'b0;
     soft_ready = 1'b0;
+    payload_free = 1'b1;
     abort_tags = '0;
     hard_valid = 1'b0;
     hard_req = '0;
@@ -1108,6 +1210,7 @@ module tb_hdd;
         drive_hard();
         check_record();
         check_output();
+        store_payload();
         check_soft();
         take_verdicts();
       end
@@ -1121,6 +1224,7 @@ module tb_hdd;
     rd_pct = ready;
     out_pct = ready;
     soft_pct = ready;
+    free_pct = (ready == 100) ? 100 : 90;
     latency_min = latency_low;
     latency_max = latency_high;
   endtask
@@ -1221,8 +1325,9 @@ module tb_hdd;
     end
     finish_set();
     resume_mode = 1'b0;
-    $display("tb_hdd: [%s] %0d RESUME records (%0d decided hard) beside %0d DECODE words in %0d cycles",
-             name, resumes.size(), resume_hard_done - hard_before, words.size(), cycle - start);
+    $display(
+        "tb_hdd: [%s] %0d RESUME records (%0d decided hard) beside %0d DECODE words in %0d cycles",
+        name, resumes.size(), resume_hard_done - hard_before, words.size(), cycle - start);
   endtask
 
   // Received symbols per cycle over the whole stream
@@ -1275,6 +1380,8 @@ module tb_hdd;
     checked_words = 0;
     checked_symbols = 0;
     checked_soft = 0;
+    payload_writes = 0;
+    payload_held = 0;
     checked_resumes = 0;
     checked_verdicts = 0;
     checked_records = 0;
@@ -1317,8 +1424,9 @@ module tb_hdd;
     run_set("sweep", 0);
     report_sweep();
 
-    $display("tb_hdd: %0d words with PARK kept in their context slots, %0d taken with no slot offered",
-             park_headers, park_headers_unoffered);
+    $display(
+        "tb_hdd: %0d words with PARK kept in their context slots, %0d taken with no slot offered",
+        park_headers, park_headers_unoffered);
     if (park_headers == 0 || park_headers_unoffered == 0) begin
       fail("no word with PARK was taken without a stream slot on offer");
     end
@@ -1327,6 +1435,12 @@ module tb_hdd;
     end
     $display("tb_hdd: %0d outcomes, %0d soft requests and %0d data symbols checked", checked_words,
              checked_soft, checked_symbols);
+    $display(
+        "tb_hdd: %0d payloads written, %0d cycles with a record held off by a busy payload port",
+        payload_writes, payload_held);
+    if (checked_soft == 0 || payload_held == 0) begin
+      $fatal(1, "FAIL: no soft request checked or no record held off by the payload port");
+    end
     $display("tb_hdd: %0d RESUME records, %0d verdicts and %0d outcomes checked", checked_records,
              checked_verdicts, checked_resumes);
     $display(

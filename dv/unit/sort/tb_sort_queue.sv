@@ -20,10 +20,19 @@ module tb_sort_queue
     int order;
   } entry_s;
 
+  typedef enum int {
+    SLOT_FREE,
+    SLOT_TAKEN,
+    SLOT_QUEUED
+  } slot_state_e;
+
   logic rst_n;
+  logic payload_write;
+  logic payload_free;
+  soft_req_t payload;
   logic word_valid;
   logic word_ready;
-  soft_req_t word_in;
+  ws_slot_t word_slot;
   logic res_valid;
   logic res_ready;
   soft_req_t res_in;
@@ -46,24 +55,32 @@ module tb_sort_queue
   int last_progress;
   int push_pct;
   int pop_pct;
-  bit slot_free[WS_SLOTS];
+  int payloads;
+  int payloads_dropped;
+  int payloads_held;
+  int bypassed;
+  slot_state_e slot_state[WS_SLOTS];
+  bit slot_drop[WS_SLOTS];
   soft_req_t sent[WS_SLOTS];
 
   bth_sort_queue u_queue (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_word_valid  (word_valid),
-      .o_word_ready  (word_ready),
-      .i_word        (word_in),
-      .i_res_valid   (res_valid),
-      .o_res_ready   (res_ready),
-      .i_res         (res_in),
-      .o_sort_valid  (sort_valid),
-      .i_sort_ready  (sort_ready),
-      .o_resume_valid(resume_valid),
-      .i_resume_ready(resume_ready),
-      .o_out         (out_word),
-      .o_busy        (busy)
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_payload_write(payload_write),
+      .o_payload_free (payload_free),
+      .i_payload      (payload),
+      .i_word_valid   (word_valid),
+      .o_word_ready   (word_ready),
+      .i_word_slot    (word_slot),
+      .i_res_valid    (res_valid),
+      .o_res_ready    (res_ready),
+      .i_res          (res_in),
+      .o_sort_valid   (sort_valid),
+      .i_sort_ready   (sort_ready),
+      .o_resume_valid (resume_valid),
+      .i_resume_ready (resume_ready),
+      .o_out          (out_word),
+      .o_busy         (busy)
   );
 
   function automatic void fail(string message);
@@ -107,10 +124,10 @@ module tb_sort_queue
     return word;
   endfunction
 
-  function automatic void arrive(soft_req_t word);
+  function automatic void arrive(int slot);
     entry_s entry;
-    entry.slot  = int'(word.slot);
-    entry.queue = int'(word.hdr.queue_id);
+    entry.slot  = slot;
+    entry.queue = int'(sent[slot].hdr.queue_id);
     entry.order = arrivals++;
     waiting.push_back(entry);
   endfunction
@@ -124,8 +141,14 @@ module tb_sort_queue
     taken = 1'b0;
     if (busy != (waiting.size() != 0 || offered >= 0) ||
         (sort_valid || resume_valid) != (offered >= 0)) begin
-      fail($sformatf("valid %0d/%0d busy %0d with %0d words waiting and head %0d", sort_valid,
-                     resume_valid, busy, waiting.size(), offered));
+      fail($sformatf(
+           "valid %0d/%0d busy %0d with %0d words waiting and head %0d",
+           sort_valid,
+           resume_valid,
+           busy,
+           waiting.size(),
+           offered
+           ));
     end
     if (sort_valid && resume_valid) begin
       fail("word offered on both outputs");
@@ -133,12 +156,22 @@ module tb_sort_queue
     if ((word_valid && !word_ready) || (res_valid && !res_ready)) begin
       fail("a word with its own slot is refused");
     end
+    if (payload_free != !res_valid) begin
+      fail($sformatf("payload port free %0d with RESUME valid %0d", payload_free, res_valid));
+    end
+    if (u_queue.load && u_queue.bypass_r) begin
+      bypassed++;
+    end
     if (sort_valid || resume_valid) begin
       if (offered < 0) begin
         fail("no word to compare");
       end else if (int'(out_word.slot) != offered) begin
-        fail($sformatf("offers slot %0d (queue %0d), expected slot %0d", out_word.slot,
-                       out_word.hdr.queue_id, offered));
+        fail($sformatf(
+             "offers slot %0d (queue %0d), expected slot %0d",
+             out_word.slot,
+             out_word.hdr.queue_id,
+             offered
+             ));
       end else if (out_word != sent[offered]) begin
         fail($sformatf("slot %0d payload changed in the queue", out_word.slot));
       end else if (resume_valid != (out_word.hdr.op == OP_RESUME)) begin
@@ -147,7 +180,7 @@ module tb_sort_queue
       taken = resume_valid ? resume_ready : sort_ready;
       if (taken) begin
         if (offered >= 0) begin
-          slot_free[offered] = 1'b1;
+          slot_state[offered] = SLOT_FREE;
         end
         served++;
         if (resume_valid) begin
@@ -169,10 +202,10 @@ module tb_sort_queue
 
     // Both inputs in one cycle take the hard path's word as the older one
     if (word_valid && word_ready) begin
-      arrive(word_in);
+      arrive(int'(word_slot));
     end
     if (res_valid && res_ready) begin
-      arrive(res_in);
+      arrive(int'(res_in.slot));
     end
     if (word_valid && res_valid) begin
       both_pushed++;
@@ -182,49 +215,80 @@ module tb_sort_queue
     end
   endtask
 
-  function automatic int pick_free(int first, int last);
-    int free_slots[$];
+  function automatic int pick(slot_state_e state, int first, int last);
+    int found[$];
     for (int s = first; s <= last; s++) begin
-      if (slot_free[s]) begin
-        free_slots.push_back(s);
+      if (slot_state[s] == state) begin
+        found.push_back(s);
       end
     end
-    if (free_slots.size() == 0) begin
+    if (found.size() == 0) begin
       return -1;
     end
-    return free_slots[$urandom%free_slots.size()];
+    return found[$urandom%found.size()];
   endfunction
 
-  // Drive new words into free slots, and the readies, for the next edge
+  // Drive the hard path's words and the RESUMEs for the next edge, and the readies. A word of
+  // the hard path writes its payload as its record is taken and arrives some cycles later,
+  // unless the hard decision succeeds and its slot is freed instead.
   task automatic drive();
     int slot;
+    bit res_push;
+    res_push = 1'b0;
     slot = -1;
     if (arrivals < WORDS && ($urandom % 100) < push_pct) begin
-      slot = pick_free(0, int'(WS_SLOTS) - 1);
+      slot = pick(SLOT_TAKEN, 0, int'(WS_SLOTS) - 1);
+    end
+    if (slot >= 0 && slot_drop[slot]) begin
+      slot_state[slot] = SLOT_FREE;
+      payloads_dropped++;
+      slot = -1;
     end
     if (slot >= 0) begin
-      slot_free[slot] = 1'b0;
-      sent[slot] = random_word(ws_slot_t'(slot), 1'b0);
+      slot_state[slot] = SLOT_QUEUED;
       word_valid <= 1'b1;
-      word_in <= sent[slot];
+      word_slot  <= ws_slot_t'(slot);
     end else begin
       word_valid <= 1'b0;
-      word_in <= '0;
+      word_slot  <= '0;
     end
+
     slot = -1;
     if (arrivals < WORDS && ($urandom % 100) < push_pct) begin
-      slot = pick_free(int'(STREAM_SLOTS), int'(WS_SLOTS) - 1);
+      slot = pick(SLOT_FREE, int'(STREAM_SLOTS), int'(WS_SLOTS) - 1);
     end
     if (slot >= 0) begin
-      slot_free[slot] = 1'b0;
+      slot_state[slot] = SLOT_QUEUED;
       sent[slot] = random_word(ws_slot_t'(slot), 1'b1);
+      res_push = 1'b1;
       res_valid <= 1'b1;
       res_in <= sent[slot];
     end else begin
       res_valid <= 1'b0;
       res_in <= '0;
     end
-    sort_ready <= ($urandom % 100) < pop_pct;
+
+    // Take a record only while no RESUME holds the write port
+    slot = -1;
+    if (arrivals < WORDS && ($urandom % 100) < push_pct) begin
+      slot = pick(SLOT_FREE, 0, int'(WS_SLOTS) - 1);
+      if (slot >= 0 && res_push) begin
+        payloads_held++;
+        slot = -1;
+      end
+    end
+    if (slot >= 0) begin
+      slot_state[slot] = SLOT_TAKEN;
+      slot_drop[slot] = ($urandom % 100) < 15;
+      sent[slot] = random_word(ws_slot_t'(slot), 1'b0);
+      payloads++;
+      payload_write <= 1'b1;
+      payload <= sent[slot];
+    end else begin
+      payload_write <= 1'b0;
+      payload <= '0;
+    end
+    sort_ready   <= ($urandom % 100) < pop_pct;
     resume_ready <= ($urandom % 100) < pop_pct;
   endtask
 
@@ -232,8 +296,10 @@ module tb_sort_queue
     done = 1'b0;
     mismatches = 0;
     rst_n = 1'b0;
+    payload_write = 1'b0;
+    payload = '0;
     word_valid = 1'b0;
-    word_in = '0;
+    word_slot = '0;
     res_valid = 1'b0;
     res_in = '0;
     sort_ready = 1'b0;
@@ -244,9 +310,14 @@ module tb_sort_queue
     served_resumes = 0;
     both_pushed = 0;
     max_waiting = 0;
+    payloads = 0;
+    payloads_dropped = 0;
+    payloads_held = 0;
+    bypassed = 0;
     cycle = 0;
     for (int s = 0; s < int'(WS_SLOTS); s++) begin
-      slot_free[s] = 1'b1;
+      slot_state[s] = SLOT_FREE;
+      slot_drop[s]  = 1'b0;
     end
     wait (start);
     repeat (RESET_CYCLES) @(posedge clk);
@@ -260,12 +331,13 @@ module tb_sort_queue
 
       // Alternate a filling phase, a draining phase and a balanced phase
       push_pct = (cycle / 500 % 3 == 0) ? 90 : ((cycle / 500 % 3 == 1) ? 20 : 60);
-      pop_pct = (cycle / 500 % 3 == 0) ? 10 : ((cycle / 500 % 3 == 1) ? 90 : 50);
+      pop_pct  = (cycle / 500 % 3 == 0) ? 10 : ((cycle / 500 % 3 == 1) ? 90 : 50);
       drive();
       if (cycle - last_progress > WATCHDOG_CYCLES) begin
         $fatal(1, "FAIL: [queue] no word served for %0d cycles", WATCHDOG_CYCLES);
       end
     end
+    payload_write <= 1'b0;
     word_valid <= 1'b0;
     res_valid <= 1'b0;
     sort_ready <= 1'b0;
@@ -274,8 +346,16 @@ module tb_sort_queue
              served_resumes);
     $display("tb_sort_queue: %0d cycles with both inputs, at most %0d words waiting", both_pushed,
              max_waiting);
-    if (served_resumes == 0 || both_pushed == 0 || max_waiting != int'(WS_SLOTS)) begin
-      fail("a queue case did not run: RESUMEs, both inputs at once, or every slot waiting");
+    $display(
+        "tb_sort_queue: %0d payloads written, %0d of them never queued, %0d held off by a RESUME",
+        payloads, payloads_dropped, payloads_held);
+    $display("tb_sort_queue: %0d RESUMEs offered from the header register", bypassed);
+    if (served_resumes == 0 || both_pushed == 0 || max_waiting != int'(WS_SLOTS) ||
+        payloads_dropped == 0 || payloads_held == 0 || bypassed == 0) begin
+      fail({
+           "a queue case did not run: RESUMEs, both inputs at once, every slot waiting, ",
+           "a payload never queued or held off, or a RESUME from the header register"
+           });
     end
     done = 1'b1;
   end
