@@ -94,7 +94,7 @@ Units
      - hard decision record of a RESUME
    * - bth_sort_queue
      - soft queue with one entry for every word store slot, served by queue
-       priority and age, and its head register
+       priority and age, the payload RAM and its head register
      - words to bth_sort, RESUME requests to bth_ctx_resume
    * - bth_sort
      - histogram and stable counting sort of the reliabilities, eight or more
@@ -181,8 +181,8 @@ factor per erasure. A word whose syndromes are all zero needs no decoding,
 and bth_hdd only copies its data out of the word store.
 
 bth_hdd is three pipeline stages behind bth_syn, so four words are in flight.
-The first stage runs Berlekamp-Massey from the erasure locator and forms the
-evaluator. The second runs the Chien search and Forney at four positions per
+The first stage takes the syndrome record, runs Berlekamp-Massey from the
+erasure locator and forms the evaluator. The second runs the Chien search and Forney at four positions per
 cycle over every position and keeps the error values. The third reads the
 stored word and streams the corrected data out a row a beat, with every
 correction of the row applied. The output has a
@@ -200,6 +200,17 @@ syndromes already fix the locator.
 A failed word goes to the soft queue when its policy is soft on failure or
 the job may park, and otherwise completes FAILED. With policy soft always
 every word goes to the soft queue.
+
+The header and syndromes of a word are needed again only if it goes to the
+soft queue, so the first stage writes them once, as it takes the record,
+into the soft queue's payload RAM at the word's slot. It writes only a word
+that may go to the soft queue (policy soft always, or a decode or early
+failure under policy soft on failure or with ``PARK``), so an error-free
+word that takes the early exit writes nothing. The stages behind it carry
+the slot, the tag and the code fields they use, and the output stage hands
+over only the slot. The payload RAM has one write port, which a RESUME
+arriving from bth_syn takes first. The first stage takes no record in that
+cycle, which costs the hard path at most one cycle for each RESUME.
 
 A RESUME takes the same input stream. bth_syn writes each new symbol and its
 reliability into the context's slot at the position that the descriptor
@@ -239,20 +250,55 @@ slots, so the input stalls when the store is full and nothing is dropped. The
 soft queue serves the highest-priority queue first and the oldest word within
 a queue.
 
-bth_hdd hands a word to the soft queue (bth_sort_queue) with its header, its
-word store slot and its syndromes, and keeps no outcome for it. The hand-off
-leaves from the output stage after the word's rows have drained, so no read of
-the slot is still in flight. bth_syn hands over RESUME requests on a second
-input. The queue sits on the core clock and holds one entry for every word
-store slot (8 stream slots and 16 context slots), indexed by the slot. A slot
-holds at most one waiting word, so the queue never refuses one, and bth_hdd's
-output stage never waits for the soft engine. The hard decision of a RESUME
-relies on this, because bth_sel waits for that decision. Both inputs can push
-in the same cycle, and the word from bth_hdd then counts as the older one. The
-queue offers a RESUME to bth_ctx_resume and every other word to bth_sort, so a
-RESUME is never sorted again. The choice among 24 entries is moved into a head
-register, from which the word is offered until it is taken, because the choice
-and the consumers' logic behind it do not fit one cycle.
+bth_hdd hands a word to the soft queue (bth_sort_queue) by its word store
+slot, and keeps no outcome for it. Its header and syndromes are already in
+the queue's payload RAM, written when bth_hdd took its record. The hand-off
+leaves from the output stage after the word's rows have drained, so no read
+of the slot is still in flight. bth_syn hands over RESUME requests (header
+and slot) on a second input, and the queue writes the header into the
+payload RAM as the request arrives. A RESUME's entry carries no syndromes,
+because bth_ctx_resume forms them. The queue sits on the core clock and
+holds one entry for every word store slot (8 stream slots and 16 context
+slots), indexed by the slot. A slot holds at most one waiting word, so the
+queue never refuses one, and bth_hdd's output stage never waits for the
+soft engine. The hard decision of a RESUME relies on this, because bth_sel
+waits for that decision. Both inputs can push in the same cycle, and the
+word from bth_hdd then counts as the older one.
+
+The choice runs on small fields in flops: a valid bit and the queue of each
+slot, and one arrival-order bit for each pair of slots (276 bits). The
+queue chooses on the entries as they will be after the current edge and
+reads the winner's payload from the RAM in the same cycle, so the payload
+waits at the RAM output when the winner is moved into the head register.
+The RAM is read again only when the winner changes. A RESUME that wins in
+the cycle it arrives is not read, because the SRAM macros define no result
+for a read and a write of one address in one cycle, and its header is taken
+from a register instead. The word is offered from the head register until
+it is taken, because the choice and the consumers' logic behind it do not
+fit one cycle. The queue offers a RESUME to bth_ctx_resume and every other
+word to bth_sort, so a RESUME is never sorted again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 20 56
+
+   * - Link
+     - Signals
+     - Use
+   * - Payload write, from bth_hdd
+     - ``i_payload_write``, ``o_payload_free``, ``i_payload``
+     - header, slot and syndromes of a word as bth_hdd takes its record.
+       ``o_payload_free`` is low while a RESUME arrives, and bth_hdd then
+       takes no record
+   * - Word, from bth_hdd
+     - ``i_word_valid``, ``o_word_ready``, ``i_word_slot``
+     - slot of a word that goes to the soft path
+   * - RESUME, from bth_syn
+     - ``i_res_valid``, ``o_res_ready``, ``i_res``
+     - header and slot of a RESUME
+   * - Offered word
+     - ``o_sort_valid``, ``o_resume_valid``, ``o_out``
+     - header, slot and syndromes from the head register
 
 bth_sort, bth_ctx_resume, bth_newt, bth_gmd and bth_sel run on the soft
 engine's clock, whose gate is enabled while the queue holds a word (which
@@ -592,6 +638,13 @@ in synthesis and to behavioral models in simulation.
        attempt and the values of the chosen candidate
      - about 1 kbit
      - flops
+   * - Soft queue payloads
+     - bth_sort_queue
+     - header and syndromes of every word that may go to the soft path, and
+       the header of every waiting RESUME, 24 rows of 378 bits indexed by the
+       word store slot
+     - about 9 kbit
+     - twelve RM_IHPSG13_2P_64x32 side by side
    * - Candidate table
      - bth_sel
      - one numerator and one denominator per tail lane of every candidate
@@ -677,7 +730,8 @@ for a job. In the Chien and Forney stage of bth_hdd the locator, evaluator
 and erasure registers load only when a word is accepted or scanned. The
 Forney operands of a lane load only when that lane finds a root, so the
 value multipliers stay still between roots. An error-free word takes the
-early exit and is never scanned.
+early exit and is never scanned, and it writes nothing into the soft queue's
+payload RAM.
 
 Flop toggles are counted with ``make perf-toggle``, which is described in
 the test plan, section Performance. On the hard path with error-free

@@ -21,10 +21,6 @@ export ABC_CLOCK_PERIOD_IN_PS = 15625
 
 export SYNTH_HDL_FRONTEND = slang
 
-# The soft queue keeps its entries in flops, read in parallel by the priority choice, and at
-# the reduced size Yosys infers them as a 7,104-bit memory. RAMs go through the wrappers in
-# rtl/common, so the flow's memory limit is raised to 8,192 bits, above this one array.
-export SYNTH_MEMORY_MAX_BITS = 8192
 export SYNTH_ARGS = -noabc
 export CORNERS = slow fast
 

@@ -231,20 +231,21 @@ module bth_sort_queue
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      winner_r <= '0;
-      fresh_r  <= 1'b0;
-      bypass_r <= 1'b0;
-    end else begin
-      if (valid_nxt != '0) begin
-        winner_r <= winner_nxt;
-      end
-      if (read) begin
-        fresh_r <= 1'b1;
-      end else if (want_read || load) begin
-        fresh_r <= 1'b0;
-      end
-      bypass_r <= want_read && collide;
+      fresh_r <= 1'b0;
+    end else if (read) begin
+      fresh_r <= 1'b1;
+    end else if (want_read || load) begin
+      fresh_r <= 1'b0;
     end
+  end
+
+  // The winner index is used only while an entry is valid or the RAM output is fresh, and the
+  // bypass flag is low through reset because no RESUME is taken then
+  always_ff @(posedge i_clk) begin
+    if (valid_nxt != '0) begin
+      winner_r <= winner_nxt;
+    end
+    bypass_r <= want_read && collide;
   end
 
   always_ff @(posedge i_clk) begin
