@@ -155,6 +155,10 @@ module bth_cmdq
       .o_ctx_claim          (o_ctx_claim),
       .i_ctx_claim_rsp_valid(i_ctx_claim_rsp_valid),
       .i_ctx_claim_rsp      (i_ctx_claim_rsp),
+      .i_stat_sent_valid    (o_stat_sent_valid),
+      .i_stat_sent_tag      (o_stat_sent_tag),
+      .i_tag_freed_valid    (o_tag_free_valid),
+      .i_tag_freed          (o_tag_free),
       .o_idle               (stage_idle)
   );
 

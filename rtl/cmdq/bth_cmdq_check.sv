@@ -35,6 +35,10 @@ module bth_cmdq_check
     output ctx_claim_t                                         o_ctx_claim,
     input  logic                                               i_ctx_claim_rsp_valid,
     input  ctx_claim_rsp_t                                     i_ctx_claim_rsp,
+    input  logic                                               i_stat_sent_valid,
+    input  tag_t                                               i_stat_sent_tag,
+    input  logic                                               i_tag_freed_valid,
+    input  tag_t                                               i_tag_freed,
     output logic                                               o_idle
 );
 
@@ -58,11 +62,25 @@ module bth_cmdq_check
   job_t job_nxt;
 
   logic [QUEUE_COUNT-1:0] eligible;
+  logic [QUEUE_COUNT-1:0] retry_ready;
+  logic [QUEUE_COUNT-1:0] candidate;
   logic tag_available;
   tag_t free_tag;
   queue_t pick_queue;
   logic pick;
+  logic pick_retry;
+  logic pick_fresh;
   pf_desc_t pick_desc;
+
+  // Claims set aside while their context is held, at most one per queue
+  logic [QUEUE_COUNT-1:0] retry_valid_r;
+  logic [QUEUE_COUNT-1:0] retry_valid_nxt;
+  job_t [QUEUE_COUNT-1:0] retry_job_r;
+  logic set_aside;
+  logic claim_offered_r;
+  logic [NUM_CTX-1:0] ctx_held;
+  logic [NUM_CTX-1:0] ctx_hold_ends;
+  logic claim_grant;
 
   profile_t profile;
   logic profile_ok;
@@ -92,9 +110,16 @@ module bth_cmdq_check
       eligible[q] = i_head_valid[q] && (i_queue_tags[q] < TAG_COUNT_W'(TAG_LIMIT));
     end
 
+    // Let a queue's set-aside claim go first, as the oldest of its queue, once its hold ends
+    for (int q = 0; q < QUEUE_COUNT; q++) begin
+      retry_ready[q] = retry_valid_r[q]
+          && (!ctx_held[retry_job_r[q].ctx] || ctx_hold_ends[retry_job_r[q].ctx]);
+      candidate[q] = retry_ready[q] || (!retry_valid_r[q] && eligible[q] && tag_available);
+    end
+
     pick_queue = '0;
     for (int q = QUEUE_COUNT - 1; q >= 0; q--) begin
-      if (eligible[q]) begin
+      if (candidate[q]) begin
         pick_queue = queue_t'(q);
       end
     end
@@ -102,16 +127,18 @@ module bth_cmdq_check
 
   logic pick_uses_ctx;
 
-  assign pick = (state_r == STAGE_IDLE) && tag_available && (eligible != '0);
+  assign pick = (state_r == STAGE_IDLE) && (candidate != '0);
+  assign pick_retry = pick && retry_valid_r[pick_queue];
+  assign pick_fresh = pick && !retry_valid_r[pick_queue];
   assign pick_desc = i_head[pick_queue];
 
   always_comb begin
     o_pop = '0;
-    o_pop[pick_queue] = pick;
+    o_pop[pick_queue] = pick_fresh;
   end
 
   // Record the tag owner at the pick
-  assign o_alloc_valid = pick;
+  assign o_alloc_valid = pick_fresh;
   assign o_alloc_tag = free_tag;
   assign o_alloc_queue = pick_queue;
   assign o_alloc_user_tag = pick_desc.read_err ? '0 : pick_desc.word0.user_tag;
@@ -174,7 +201,10 @@ module bth_cmdq_check
 
     case (state_r)
       STAGE_IDLE: begin
-        if (pick) begin
+        if (pick_retry) begin
+          job_nxt   = retry_job_r[pick_queue];
+          state_nxt = STAGE_CLAIM;
+        end else if (pick) begin
           state_nxt = STAGE_CHECK;
         end
       end
@@ -209,6 +239,10 @@ module bth_cmdq_check
       STAGE_CLAIM: begin
         if (i_ctx_claim_ready) begin
           state_nxt = STAGE_WAIT;
+        end
+        // Set a claim on a held context aside, so that the other queues go on meanwhile
+        if (set_aside) begin
+          state_nxt = STAGE_IDLE;
         end
       end
 
@@ -252,13 +286,40 @@ module bth_cmdq_check
     if (!i_rst_n) begin
       state_r <= STAGE_IDLE;
       queue_r <= '0;
-      tag_r   <= '0;
+      tag_r <= '0;
+      claim_offered_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
       if (pick) begin
         queue_r <= pick_queue;
-        tag_r   <= free_tag;
+        tag_r   <= pick_retry ? retry_job_r[pick_queue].tag : free_tag;
       end
+      claim_offered_r <= o_ctx_claim_valid && !i_ctx_claim_ready;
+    end
+  end
+
+  // Keep the set-aside claims until their retry
+  always_comb begin
+    retry_valid_nxt = retry_valid_r;
+    if (pick_retry) begin
+      retry_valid_nxt[pick_queue] = 1'b0;
+    end
+    if (set_aside) begin
+      retry_valid_nxt[queue_r] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      retry_valid_r <= '0;
+    end else begin
+      retry_valid_r <= retry_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (set_aside) begin
+      retry_job_r[queue_r] <= job_r;
     end
   end
 
@@ -272,7 +333,7 @@ module bth_cmdq_check
   end
 
   always_ff @(posedge i_clk) begin
-    if (pick) begin
+    if (pick_fresh) begin
       desc_r <= pick_desc;
     end
   end
@@ -281,8 +342,10 @@ module bth_cmdq_check
   assign o_job_valid = (state_r == STAGE_ISSUE);
   assign o_job = job_r;
 
-  // Claim a context for DECODE with PARK and for RESUME
-  assign o_ctx_claim_valid = (state_r == STAGE_CLAIM);
+  // Claim a context for DECODE with PARK and for RESUME. Once offered, a claim stays offered
+  // until taken, whatever the copy of the hold says.
+  assign set_aside = (state_r == STAGE_CLAIM) && !claim_offered_r && ctx_held[job_r.ctx];
+  assign o_ctx_claim_valid = (state_r == STAGE_CLAIM) && !set_aside;
   assign o_ctx_claim.kind = (job_r.op == OP_RESUME) ? CLAIM_RESUME : CLAIM_FREE;
   assign o_ctx_claim.ctx = job_r.ctx;
   assign o_ctx_claim.queue_id = job_r.queue_id;
@@ -290,7 +353,24 @@ module bth_cmdq_check
   assign o_ctx_claim.profile = job_r.profile;
   assign o_ctx_claim.mask = job_r.mask;
 
-  assign o_idle = (state_r == STAGE_IDLE);
+  // Follow the contexts this unit has claimed until their owners' tag frees
+  assign claim_grant = (state_r == STAGE_WAIT) && i_ctx_claim_rsp_valid && i_ctx_claim_rsp.ok;
+
+  bth_cmdq_hold u_hold (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_grant_valid    (claim_grant),
+      .i_grant_ctx      (job_r.ctx),
+      .i_grant_tag      (job_r.tag),
+      .i_stat_sent_valid(i_stat_sent_valid),
+      .i_stat_sent_tag  (i_stat_sent_tag),
+      .i_tag_free_valid (i_tag_freed_valid),
+      .i_tag_free       (i_tag_freed),
+      .o_held           (ctx_held),
+      .o_hold_ends      (ctx_hold_ends)
+  );
+
+  assign o_idle = (state_r == STAGE_IDLE) && (retry_valid_r == '0);
 
 `ifndef SYNTHESIS
   property p_job_held;
@@ -329,17 +409,39 @@ module bth_cmdq_check
 
   property p_pick_within_limit;
     @(posedge i_clk) disable iff (!i_rst_n)
-    pick |-> (i_queue_tags[pick_queue] < TAG_COUNT_W'(TAG_LIMIT)) && i_tag_free[free_tag];
+    pick_fresh |-> (i_queue_tags[pick_queue] < TAG_COUNT_W'(TAG_LIMIT)) && i_tag_free[free_tag];
   endproperty
   a_pick_within_limit :
   assert property (p_pick_within_limit);
 
   property p_pick_priority;
     @(posedge i_clk) disable iff (!i_rst_n)
-    pick |-> ((eligible & ((QUEUE_COUNT'(1) << pick_queue) - 1'b1)) == '0);
+    pick |-> ((candidate & ((QUEUE_COUNT'(1) << pick_queue) - 1'b1)) == '0);
   endproperty
   a_pick_priority :
   assert property (p_pick_priority);
+
+  // A queue has at most one claim set aside, and none while the stage holds its job
+  property p_one_claim_aside;
+    @(posedge i_clk) disable iff (!i_rst_n) set_aside |-> !retry_valid_r[queue_r];
+  endproperty
+  a_one_claim_aside :
+  assert property (p_one_claim_aside);
+
+  property p_aside_not_staged;
+    @(posedge i_clk) disable iff (!i_rst_n) (state_r != STAGE_IDLE) |-> !retry_valid_r[queue_r];
+  endproperty
+  a_aside_not_staged :
+  assert property (p_aside_not_staged);
+
+  for (genvar q = 0; q < QUEUE_COUNT; q++) begin : g_aside_sva
+    property p_aside_queue;
+      @(posedge i_clk) disable iff (!i_rst_n)
+      retry_valid_r[q] |-> (retry_job_r[q].queue_id == queue_t'(q));
+    endproperty
+    a_aside_queue :
+    assert property (p_aside_queue);
+  end
 
   property p_issue_not_stopped_at_check;
     @(posedge i_clk) disable iff (!i_rst_n)
