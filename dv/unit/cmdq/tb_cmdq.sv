@@ -90,6 +90,8 @@ module tb_cmdq;
   int unsigned stat_err_pct;
   int unsigned claim_ready_pct;
   int unsigned claim_ok_pct;
+  int unsigned stat_latency_min;
+  int unsigned stat_latency_max;
   int unsigned parked_pct;
   bit hold_queue[QUEUE_COUNT];
 
@@ -543,7 +545,7 @@ module tb_cmdq;
     if (stat_err_once.exists(stat_wr.addr)) begin
       stat_err_once.delete(stat_wr.addr);
     end
-    write.ready_at = cycle + urange(1, 12);
+    write.ready_at = cycle + urange(stat_latency_min, stat_latency_max);
     status_writes.push_back(write);
   endtask
 
@@ -616,9 +618,57 @@ module tb_cmdq;
     result_e result;
     profile_t profile;
     logic [31:0] held;
+    ctx_t ctx;
+    tag_t tag;
     int unsigned ready_at;
   } claim_t;
   claim_t claims[$];
+
+  // Hold model of the context table. A granted context is held from the start of its owner's
+  // status write until its owner's tag free.
+  bit ctx_busy[NUM_CTX];
+  bit ctx_writing[NUM_CTX];
+  tag_t ctx_owner_tag[NUM_CTX];
+  int unsigned ctx_freed_at[NUM_CTX];
+  bit claim_shown;
+  bit grant_seen;
+  ctx_t grant_ctx;
+  tag_t grant_tag;
+  int unsigned first_offers_held_before;
+  int unsigned claim_offer_cycle[$];
+  ctx_t claim_offer_ctx[$];
+
+  task automatic step_hold_model();
+    // Check a claim's first offer against the hold of this cycle
+    if (ctx_claim_valid && !claim_shown) begin
+      expect_true(!ctx_writing[ctx_claim.ctx], $sformatf(
+                  "claim offered on held context %0d", ctx_claim.ctx));
+      if (ctx_freed_at[ctx_claim.ctx] != 0 && ctx_freed_at[ctx_claim.ctx] + 1 == cycle) begin
+        first_offers_held_before++;
+      end
+      claim_offer_cycle.push_back(cycle);
+      claim_offer_ctx.push_back(ctx_claim.ctx);
+    end
+    claim_shown = ctx_claim_valid && !ctx_claim_ready;
+
+    // Step every context as the table does
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (ctx_busy[c] && tag_free_valid && tag_free == ctx_owner_tag[c]) begin
+        if (ctx_writing[c]) begin
+          ctx_freed_at[c] = cycle;
+        end
+        ctx_busy[c] = 1'b0;
+        ctx_writing[c] = 1'b0;
+      end else if (ctx_busy[c] && stat_sent_valid && stat_sent_tag == ctx_owner_tag[c]) begin
+        ctx_writing[c] = 1'b1;
+      end
+    end
+    if (grant_seen) begin
+      ctx_busy[grant_ctx] = 1'b1;
+      ctx_writing[grant_ctx] = 1'b0;
+      ctx_owner_tag[grant_ctx] = grant_tag;
+    end
+  endtask
 
   task automatic accept_claim();
     int unsigned q;
@@ -668,6 +718,8 @@ module tb_cmdq;
     end
     answer.profile  = ctx_profile[ctx_claim.ctx];
     answer.held     = 32'(urand());
+    answer.ctx      = ctx_claim.ctx;
+    answer.tag      = ctx_claim.tag;
     answer.ready_at = cycle + urange(1, 6);
     claims.push_back(answer);
   endtask
@@ -677,10 +729,13 @@ module tb_cmdq;
       @(posedge clk);
       if (!rst_n) begin
         claims.delete();
+        grant_seen = 1'b0;
         ctx_claim_ready <= 1'b0;
         ctx_claim_rsp_valid <= 1'b0;
         ctx_claim_rsp <= '0;
       end else begin
+        step_hold_model();
+        grant_seen = 1'b0;
         if (ctx_claim_valid && ctx_claim_ready) begin
           accept_claim();
         end
@@ -693,6 +748,9 @@ module tb_cmdq;
           answer.rec.claim_result = answer.result;
           answer.rec.claim_profile = answer.profile;
           answer.rec.claim_held = answer.held;
+          grant_seen = answer.ok;
+          grant_ctx = answer.ctx;
+          grant_tag = answer.tag;
           ctx_claim_rsp_valid <= 1'b1;
           ctx_claim_rsp.ok <= answer.ok;
           ctx_claim_rsp.result <= answer.result;
@@ -1131,7 +1189,17 @@ module tb_cmdq;
     stat_err_pct = 0;
     claim_ready_pct = 100;
     claim_ok_pct = 100;
+    stat_latency_min = 1;
+    stat_latency_max = 12;
     parked_pct = 0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      ctx_busy[c] = 1'b0;
+      ctx_writing[c] = 1'b0;
+      ctx_freed_at[c] = 0;
+    end
+    claim_shown = 1'b0;
+    claim_offer_cycle.delete();
+    claim_offer_ctx.delete();
     set_profiles();
     wait_cycles(RESET_CYCLES_MIN + 2);
     rst_n <= 1'b1;
@@ -1564,6 +1632,85 @@ module tb_cmdq;
                 parked_err_frees, parked_drain_frees));
   endtask
 
+  // A claim on a context whose owner's status write is unanswered waits aside while the other
+  // queues check, claim and issue, and is offered in the first cycle after the owner's tag free
+  task automatic test_held_claim();
+    fetch_rec owner;
+    fetch_rec resume;
+    fetch_rec behind;
+    fetch_rec other_claim;
+    int unsigned start;
+    int unsigned offered_at;
+    int unsigned queue0_issued;
+    begin_test("held_claim", 64'd12);
+    parked_pct = 100;
+    stat_latency_min = 400;
+    stat_latency_max = 400;
+    for (int q = 0; q < QUEUE_COUNT; q++) begin
+      enable_queue(q, 1'b1);
+    end
+
+    // Start the status write of the job that holds context 4
+    post(3, control_word(REF_DECODE, 2, 1'b1, 4'd4, 32'd0), next_src(), 64'h100, 64'h200);
+    start = cycle;
+    while (status_writes.size() == 0 && cycle < start + 2000) begin
+      @(posedge clk);
+    end
+    expect_true(status_writes.size() == 1, "status write of the context owner never started");
+    owner = status_writes[0].rec;
+    $display("[%0d] %s: status write of the owner of context 4 started, tag %0d", cycle, test_name,
+             owner.tag);
+
+    // RESUME of context 4 and an ENCODE behind it on queue 3
+    post(3, control_word(REF_RESUME, 2, 1'b0, 4'd4, 32'h3), next_src(), 64'h100, 64'h200);
+    post_encode(3);
+    wait_cycles(40);
+    expect_true(fetched[3].size() == 2, "queue 3 descriptors not fetched");
+    resume = fetched[3][0];
+    behind = fetched[3][1];
+    expect_true(!resume.claimed, "RESUME claimed while its context is held");
+
+    // DECODE jobs on queue 0 and a claim of another context on queue 2
+    for (int i = 0; i < 8; i++) begin
+      post(0, control_word(REF_DECODE, 2, 1'b0, 4'd0, 32'd0), next_src(), 64'h100, 64'h200);
+    end
+    post(2, control_word(REF_DECODE, 2, 1'b1, 4'd9, 32'd0), next_src(), 64'h100, 64'h200);
+    wait_cycles(30);
+    other_claim = fetched[2].size() != 0 ? fetched[2][0] : null;
+    wait_cycles(170);
+    queue0_issued = 0;
+    foreach (issue_log[i]) begin
+      if (issue_log[i] == 0) begin
+        queue0_issued++;
+      end
+    end
+    $display("[%0d] %s: %0d queue 0 jobs issued behind the held claim", cycle, test_name,
+             queue0_issued);
+    expect_true(!owner.answered, "owner's status write answered too early for the test");
+    expect_true(queue0_issued == 8, $sformatf("%0d of 8 queue 0 jobs issued", queue0_issued));
+    expect_true(other_claim != null && other_claim.claimed && other_claim.issued,
+                "queue 2 claim of context 9 did not go ahead");
+    expect_true(!resume.claimed && !behind.issued, "queue 3 went ahead of its held claim");
+
+    // The RESUME goes in the cycle after the owner's tag free, then the ENCODE behind it
+    start = cycle;
+    while (!resume.claimed && cycle < start + 2000) begin
+      @(posedge clk);
+    end
+    offered_at = 0;
+    foreach (claim_offer_ctx[i]) begin
+      if (claim_offer_ctx[i] == 4'd4) begin
+        offered_at = claim_offer_cycle[i];
+      end
+    end
+    $display("[%0d] %s: owner's tag freed in cycle %0d, RESUME offered in cycle %0d", cycle,
+             test_name, ctx_freed_at[4], offered_at);
+    expect_true(ctx_freed_at[4] != 0 && offered_at == ctx_freed_at[4] + 1,
+                "RESUME not offered in the cycle after its owner's tag free");
+    end_test(20000);
+    expect_true(resume.claimed && resume.issued && behind.issued, "queue 3 did not finish");
+  endtask
+
   // Random traffic on every queue, with aborts and status errors
   task automatic traffic(int unsigned q, int unsigned total, bit allow_abort);
     int unsigned count;
@@ -1670,6 +1817,7 @@ module tb_cmdq;
     errors = 0;
     checks = 0;
     sent_tags_checked = 0;
+    first_offers_held_before = 0;
     src_sequence = 32'h4000_0000;
     stop_traffic = 0;
     rng_state = 64'd1;
@@ -1691,6 +1839,7 @@ module tb_cmdq;
     test_status_error();
     test_enable_off();
     test_park();
+    test_held_claim();
     test_reset();
     foreach (seeds[i]) begin
       test_random(seeds[i]);
@@ -1698,6 +1847,8 @@ module tb_cmdq;
 
     $display("tb_cmdq: %0d status writes matched to the tag named at their start",
              sent_tags_checked);
+    $display("tb_cmdq: %0d claims offered in the first cycle after their context's hold",
+             first_offers_held_before);
     expect_true(sent_tags_checked != 0, "no status write start was matched to its tag");
     if (errors != 0) begin
       $fatal(1, "FAIL: %0d errors in %0d checks", errors, checks);
