@@ -387,10 +387,40 @@ software may name the context again as soon as it reads the record. bth_cmdq
 therefore names every job whose status write starts, and bth_ctx marks a busy
 context whose owner is named. A claim on a marked context is held with its
 ready low until the owner's tag free parks or frees the context, and is then
-decided on that state. The accept stage takes one descriptor at a time, so a
-held claim stops acceptance on every queue for up to one status write
-response. Fetches, issued jobs and status writes go on meanwhile, so that
-response always arrives.
+decided on that state.
+
+bth_cmdq never offers a claim that bth_ctx would hold, because the accept
+stage handles one descriptor at a time and a held claim would stop every
+queue. bth_cmdq_hold keeps a copy of the mark for every context, built from
+the claims granted to bth_cmdq, the status write starts and the tag frees
+that bth_ctx also receives. It compares a status write start with the owner
+tags one cycle late, because the tag that names the write comes at the end
+of the longest path of the status unit, and still marks the context in the
+same cycle as bth_ctx does. When the claim step finds its context marked, the
+accept stage moves the job record to a register of its queue and returns to
+the pick, so the other queues go on. A queue with a job set aside takes no new
+descriptor. From the cycle of the owner's tag free the set-aside job is its
+queue's candidate at the pick, under the same strict priority, and it goes
+straight to the claim step, where its claim is offered in the first cycle
+the context is parked or free. A claim once offered stays offered until it
+is taken. The ctx_owner proof shows that the copy equals the mark of
+bth_ctx_table in every cycle, so an offered claim always finds ready high.
+The four job records and the copy add about 980 flops and 3,000 cells to
+bth_cmdq (``make synth TOP=bth_cmdq``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Register
+     - Contents
+   * - ``retry_valid_r``, ``retry_job_r``
+     - per queue, the job record set aside and its valid bit
+   * - ``claim_offered_r``
+     - the claim on offer was not taken in the last cycle
+   * - ``busy_r``, ``owner_r``, ``writing_r``
+     - per context in bth_cmdq_hold, whether a claim of bth_cmdq holds it,
+       the owner's tag, and whether the owner's status write has started
 
 A RESUME claims its context by compare-and-set, and an expiry or a release
 in the same cycle wins. bth_cmdq gives the job the context's profile copy,

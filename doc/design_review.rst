@@ -385,11 +385,23 @@ specification, found these cases.
      - bth_ctx holds a claim on a busy context whose owner's status write
        has started until that write is answered, and then decides it on the
        parked or free state. A claim that arrives before the write starts
-       still completes CTX_NOT_FREE at once.
+       still completes CTX_NOT_FREE at once. bth_cmdq keeps a copy of that
+       hold and sets a claim that would be held aside in a register of its
+       queue, so only that queue waits, and offers the claim again from the
+       owner's tag free.
      - top_park_race (passes, earlier listed in ``dv/known_failing.txt``
        because each claim then completed CTX_NOT_FREE), the held claims of
        the ctx unit test, one behind a 200-cycle write
-       response, and the ctx_owner proof (pass). A release, a 3-cycle
+       response, and the ctx_owner proof, which also shows that the copy in
+       bth_cmdq equals the hold of bth_ctx_table (pass). The held_claim case
+       of the cmdq unit test (passes) runs 8 queue 0 DECODEs and a queue 2
+       claim while a queue 3 RESUME waits on a 400-cycle write response,
+       and checks that the RESUME is offered in the cycle after its owner's
+       tag free. In top_held_claim_latency (passes) a queue 0 DECODE posted
+       while a queue 3 RESUME is held takes 466, 601 and 600 cycles from
+       doorbell to status write, within the bound of 691 cycles that
+       top_held_claim_baseline sets (``make test-top
+       TESTS=top_held_claim_latency``). A release, a 3-cycle
        timeout, a failed status write and an abort meeting a held claim
        are run by top_held_claim_release, top_ctx_status_err and
        top_abort_held_claim (pass)

@@ -1223,10 +1223,16 @@ window until the write is answered. A claim that the block accepts before it
 starts the status write of the owning job completes CTX_NOT_FREE at once,
 because the record cannot be in memory yet.
 
-While a claim is held, the block accepts no further job on any queue.
-Descriptor fetches, jobs already accepted and status writes go on, so the
-wait lasts at most until the one status write response that the claim waits
-for.
+A held claim stops only its own queue. The block sets the held descriptor
+aside, and the later descriptors of that queue wait behind it, while the
+descriptors of the other queues are checked, claimed and issued. The held
+descriptor stays the oldest of its queue and is picked again by the usual
+strict priority as soon as that write is answered. The claim is therefore
+decided in the first cycle the context is parked or free when no
+higher-priority queue has a descriptor to accept and the block is not still
+accepting another job. Otherwise it is decided later, and a context parked
+with a short ``CTX_TIMEOUT`` can expire before then. Per-queue order and the
+rule that a context has one owner hold as for any other claim.
 
 The timer counts core clock cycles from the cycle the context is parked. It
 expires when the count reaches the current value of ``CTX_TIMEOUT``, so a
@@ -1497,9 +1503,10 @@ job or resource in the same cycle, or states that the order is free.
        held RESUME completes CTX_NOT_FREE.
    * - Held RESUME and ``CTX_RELEASE`` or expiry
      - A release written while the claim is held finds the context busy and
-       is ignored, and no timer runs. The claim is decided in the first
-       cycle the context is parked, and completes CTX_EXPIRED only when the
-       context expires or is released in that cycle.
+       is ignored, and no timer runs. The claim is decided when it is picked
+       again, at the earliest in the first cycle the context is parked, and
+       completes CTX_EXPIRED only when the context expires or is released
+       before or in that cycle.
    * - Abort of the queue of a held claim
      - The claim stays held until the write is answered and is then decided.
        The job completes ABORTED, or with the claim's own failure result, and
