@@ -12,7 +12,7 @@ cover: depth 32
 smtbmc yices
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS bth_pkg.sv bth_cmdq_pkg.sv bth_fifo.sv bth_cmdq_fetch.sv bth_cmdq_check.sv bth_cmdq_tags.sv bth_cmdq_status.sv bth_cmdq.sv cmdq_order_props.sv cmdq_order_env.sv --top cmdq_order_env
+read_slang -D FORMAL -D SYNTHESIS bth_pkg.sv bth_cmdq_pkg.sv bth_fifo.sv bth_cmdq_fetch.sv bth_cmdq_hold.sv bth_cmdq_check.sv bth_cmdq_tags.sv bth_cmdq_status.sv bth_cmdq.sv cmdq_order_props.sv cmdq_order_env.sv --top cmdq_order_env
 prep -top cmdq_order_env
 flatten
 opt -full
@@ -24,6 +24,7 @@ opt -full
 ../rtl/cmdq/bth_cmdq_pkg.sv
 ../rtl/common/bth_fifo.sv
 ../rtl/cmdq/bth_cmdq_fetch.sv
+../rtl/cmdq/bth_cmdq_hold.sv
 ../rtl/cmdq/bth_cmdq_check.sv
 ../rtl/cmdq/bth_cmdq_tags.sv
 ../rtl/cmdq/bth_cmdq_status.sv

@@ -383,15 +383,12 @@ module cmdq_order_env
             entry = u_dut.u_status.g_order[q].u_order.mem_r[(32'(list_rd)+i)%LIST_DEPTH];
             assert ((u_dut.u_tags.user_tag_r[entry[TAG_INDEX_W-1:0]][KEY_W-1:0] == key_of(
                 queue_t'(q), RING_INDEX_W'(head_index + RING_INDEX_W'(i))
-            )) || (u_dut.u_check.desc_r.read_err && !u_dut.u_check.o_idle &&
+            )) || (u_dut.u_check.desc_r.read_err && (3'(u_dut.u_check.state_r) == 3'd1) &&
                    (u_dut.u_check.tag_r == entry)) ||
                 (u_dut.u_tags.done_r[entry[TAG_INDEX_W-1:0]] &&
                  (u_dut.u_tags.outcome_r[entry[TAG_INDEX_W-1:0]].result == RES_DESC_READ_ERR) &&
                  !u_dut.u_tags.issued_r[entry[TAG_INDEX_W-1:0]]));
           end
-        end
-        if (!u_dut.u_check.o_idle && (u_dut.u_check.queue_r == queue_t'(q))) begin
-          assert (3'(u_dut.u_check.state_r) == 3'd1 || !u_dut.u_check.desc_r.read_err);
         end
 
         // The status write in progress carries the index behind those awaiting a response
@@ -483,13 +480,15 @@ module cmdq_order_env
   logic [TAG_COUNT-1:0] tag_issued;
   logic [TAG_COUNT-1:0] tag_done;
   logic stage_busy;
+  logic [QUEUE_COUNT-1:0] aside_valid;
   tag_t stage_tag;
   queue_t stage_queue;
 
   assign tag_used = u_dut.u_tags.used_r;
   assign tag_issued = u_dut.u_tags.issued_r;
   assign tag_done = u_dut.u_tags.done_r;
-  assign stage_busy = !u_dut.u_check.o_idle;
+  assign stage_busy = (3'(u_dut.u_check.state_r) != 3'd0);
+  assign aside_valid = u_dut.u_check.retry_valid_r;
   assign stage_tag = u_dut.u_check.tag_r;
   assign stage_queue = u_dut.u_check.queue_r;
 
@@ -515,6 +514,18 @@ module cmdq_order_env
     end
     return count;
   endfunction
+
+  // Tags of the claims set aside
+  logic [TAG_COUNT-1:0] tag_aside;
+
+  always_comb begin
+    tag_aside = '0;
+    for (int q = 0; q < QUEUE_COUNT; q++) begin
+      if (aside_valid[q]) begin
+        tag_aside[u_dut.u_check.retry_job_r[q].tag[TAG_INDEX_W-1:0]] = 1'b1;
+      end
+    end
+  end
 
   logic [QUEUE_COUNT*FIFO_DEPTH-1:0] entry_valid;
   tag_t entry_tag[QUEUE_COUNT*FIFO_DEPTH];
@@ -603,7 +614,7 @@ module cmdq_order_env
         assert (!(tag_used[t] && tag_issued[t]) || (u_props.issued_r[t]
             && (u_props.issued_queue_r[t] == u_dut.u_tags.queue_r[t])));
         assert (!tag_used[t] || (u_dut.u_tags.queue_r[t] < queue_t'(QUEUE_COUNT)));
-        assert (!(tag_used[t] && !tag_issued[t]) || tag_done[t]
+        assert (!(tag_used[t] && !tag_issued[t]) || tag_done[t] || tag_aside[t]
             || (stage_busy && (32'(stage_tag) == t)));
       end
       // Completions are owed exactly for issued, unfinished tags
@@ -617,6 +628,20 @@ module cmdq_order_env
       assert (!stage_busy || ((32'(stage_tag) < TAG_COUNT) && tag_used[stage_tag[TAG_INDEX_W-1:0]]
           && !tag_issued[stage_tag[TAG_INDEX_W-1:0]] && !tag_done[stage_tag[TAG_INDEX_W-1:0]]
           && (u_dut.u_tags.queue_r[stage_tag[TAG_INDEX_W-1:0]] == stage_queue)));
+      // A claim set aside owns a used, unissued tag of its queue, apart from the stage
+      for (int q = 0; q < QUEUE_COUNT; q++) begin
+        if (aside_valid[q]) begin
+          automatic tag_t aside_tag = u_dut.u_check.retry_job_r[q].tag;
+          assert ((32'(aside_tag) < TAG_COUNT) && tag_used[aside_tag[TAG_INDEX_W-1:0]]
+              && !tag_issued[aside_tag[TAG_INDEX_W-1:0]] && !tag_done[aside_tag[TAG_INDEX_W-1:0]]
+              && (u_dut.u_tags.queue_r[aside_tag[TAG_INDEX_W-1:0]] == queue_t'(q))
+              && (u_dut.u_check.retry_job_r[q].queue_id == queue_t'(q)));
+          assert (!stage_busy || (stage_queue != queue_t'(q)));
+        end
+      end
+      // A claim once offered is the stage's own and is still being offered
+      assert (u_dut.u_check.claim_offered_r == u_props.claim_wait_r);
+      assert (!u_dut.u_check.claim_offered_r || (3'(u_dut.u_check.state_r) == 3'd2));
       // Stage states past STAGE_CHECK (claim, wait, issue) carry the built job
       assert (!(3'(u_dut.u_check.state_r) > 3'd1)
           || ((u_dut.u_check.job_r.tag == stage_tag)
@@ -712,6 +737,8 @@ module cmdq_order_env
       cover (stat_accept && (stat_word0.result == RES_DESC_READ_ERR));
       cover (stat_accept && (stat_word0.result == RES_MALFORMED)
           && (stat_word0.detail == MAL_RESUME_MASK));
+      // A queue 0 job issued while a claim of queue 1 is set aside
+      cover (aside_valid[1] && job_valid && job_ready && (job.queue_id == 2'd0));
     end
   end
 

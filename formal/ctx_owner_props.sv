@@ -160,6 +160,31 @@ module ctx_owner_props
     owner_tag_r <= owner_tag;
   end
 
+  // Copy of the hold kept by bth_cmdq, fed from the same events
+  logic [NUM_CONTEXTS-1:0] copy_held;
+  logic [NUM_CONTEXTS-1:0] copy_hold_ends;
+  logic [NUM_CONTEXTS-1:0] copy_hold_ends_q;
+
+  bth_cmdq_hold #(
+      .CONTEXT_COUNT(NUM_CONTEXTS)
+  ) u_hold (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_grant_valid    (grant),
+      .i_grant_ctx      (claim_data_q.ctx),
+      .i_grant_tag      (claim_data_q.tag),
+      .i_stat_sent_valid(i_stat_sent_valid),
+      .i_stat_sent_tag  (i_stat_sent_tag),
+      .i_tag_free_valid (i_tag_free_valid),
+      .i_tag_free       (i_tag_free),
+      .o_held           (copy_held),
+      .o_hold_ends      (copy_hold_ends)
+  );
+
+  always_ff @(posedge i_clk) begin
+    copy_hold_ends_q <= copy_hold_ends;
+  end
+
   logic check_state;
   logic check_step;
   logic held_q;
@@ -191,6 +216,19 @@ module ctx_owner_props
     always_comb begin
       if (check_state && i_claim_valid && (i_claim.ctx == ctx_t'(c))) begin
         assert (claim_ready == !((state[c] == CTX_BUSY) && sent_r[owner_tag[c]]));
+      end
+    end
+
+    // Give the copy in bth_cmdq the table's hold in every cycle, and end it when it says
+    always_comb begin
+      if (check_state && (i_claim.ctx == ctx_t'(c))) begin
+        assert (claim_ready == !copy_held[c]);
+      end
+    end
+
+    always_comb begin
+      if (check_step && copy_hold_ends_q[c]) begin
+        assert (!copy_held[c]);
       end
     end
 
