@@ -89,6 +89,12 @@ module bth_axi_mem #(
     logic [1:0] resp;
   } range_t;
 
+  typedef struct {
+    address_t    lo;
+    address_t    hi;
+    int unsigned cycles;
+  } slow_write_t;
+
   // Storage and bookkeeping
   logic [7:0] memory[address_t];
   int unsigned write_order[address_t];
@@ -118,6 +124,7 @@ module bth_axi_mem #(
   range_t read_windows[$];
   range_t descriptor_rings[$];
   range_t status_rings[$];
+  slow_write_t slow_writes[$];
   longint unsigned last_handshake;
   address_t rbeat_addr;
 
@@ -293,6 +300,27 @@ module bth_axi_mem #(
     write_errors.delete();
   endfunction
 
+  // One later write burst that overlaps the range gets its own response latency
+  function automatic void add_slow_write(address_t lo, address_t hi, int unsigned cycles);
+    slow_write_t entry;
+    entry.lo     = lo;
+    entry.hi     = hi;
+    entry.cycles = cycles;
+    slow_writes.push_back(entry);
+  endfunction
+
+  // Take the latency of a burst, using up the slow entry that it meets
+  function automatic int unsigned latency_of_write(address_t lo, address_t hi);
+    foreach (slow_writes[i]) begin
+      if (lo < slow_writes[i].hi && slow_writes[i].lo < hi) begin
+        int unsigned cycles = slow_writes[i].cycles;
+        slow_writes.delete(i);
+        return cycles;
+      end
+    end
+    return write_latency;
+  endfunction
+
   function automatic void add_window(address_t lo, address_t hi);
     range_t entry;
     entry.lo   = lo;
@@ -452,6 +480,7 @@ module bth_axi_mem #(
     response.id   = id;
     response.resp = (staged_addr.size() == 0) ? RESP_OKAY : error_for(1'b1, lo, hi);
     response.due  = cycle + longint'(write_latency);
+    if (staged_addr.size() != 0) response.due = cycle + longint'(latency_of_write(lo, hi));
     write_count++;
     foreach (staged_addr[i]) begin
       write_order[beat_of(staged_addr[i])] = write_count;

@@ -436,6 +436,11 @@ task automatic run_command(string command);
       u_mem.add_error(is_write, lo, hi, 2'(next_hex()));
     end
     "err_clear": u_mem.clear_errors();
+    "wlat_add": begin
+      runner_addr_t lo = next_addr();
+      runner_addr_t hi = next_addr();
+      u_mem.add_slow_write(lo, hi, 32'(next_hex()));
+    end
     "apb_prot":  u_apb.set_prot(3'(next_hex()));
     "apb_idle":  apb_idle_max = 32'(next_hex());
     "apbw": begin
@@ -644,6 +649,13 @@ task automatic run_command(string command);
     "lat_check_io": latency_check_io(next_hex());
     "lat_posted": latency_posted();
     "lat_check_posted": latency_check_posted(next_hex());
+    "stat_lat_add": begin
+      string label;
+      void'($fscanf(scenario_fd, "%s", label));
+      status_latency_add(label, next_addr());
+    end
+    "stat_lat_posted": status_latency_posted();
+    "stat_lat_check": status_latency_check(next_hex());
     "race_clear": race_clear();
     "w1c_race": begin
       logic [11:0] addr = 12'(next_hex());

@@ -226,6 +226,7 @@ module tb_top;
   `include "tb_scenario.svh"
   `include "tb_latency.svh"
   `include "tb_race.svh"
+  `include "tb_status_latency.svh"
 
 `ifndef SYNTHESIS
   // Q-Channel stays in its run state while no request is made
