@@ -191,6 +191,8 @@ model-figures:
 	@$(PYTHON) dv/algo/attempt_search.py --jobs 2
 	@echo "model-figures: hard decisions of the reference model with check symbols held back"
 	@$(PYTHON) dv/model/held_back_hard.py
+	@echo "model-figures: soft decisions of the reference model on channel words"
+	@$(PYTHON) dv/model/soft_channel.py --jobs 2
 
 test-top:
 	@test -n "$(strip $(TESTS))" || { echo "test-top: no tests named, set TESTS or TOP_TESTS"; exit 1; }

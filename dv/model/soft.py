@@ -56,16 +56,15 @@ def accepted(profile, distance):
     return distance < profile.accept_limit()
 
 
-def gmd_decode(profile, word, rel, order=None, held=None):
-    """Every GMD attempt scored by generalized distance, under the acceptance limit."""
+def gmd_attempts(profile, word, rel, order=None, held=None):
+    """Every GMD attempt that finds a codeword, as (distance, -equations, errata, erasures)."""
     check = profile.check
     held = profile.held_positions() if held is None else sorted(held)
     order = reliability_order(profile, rel) if order is None else order
     synd = syndromes(profile, word)
 
     # Try m = 0, 2, 4 ... key equations, that is s = d-1-m erasures
-    candidates = []
-    last_resort = None
+    found = []
     for equations in range(0, check + 1, 2):
         erasure_count = check - equations
         if erasure_count < len(held):
@@ -75,10 +74,18 @@ def gmd_decode(profile, word, rel, order=None, held=None):
         if not errata.ok:
             continue
         distance = generalized_distance(profile, errata.word, word, rel, held)
-        if not accepted(profile, distance):
+        found.append((distance, -equations, errata, erasure_count))
+    return found
+
+
+def gmd_choose(profile, found):
+    """The decision among the attempts' codewords under the acceptance limit."""
+    candidates = []
+    last_resort = None
+    for entry in found:
+        if not accepted(profile, entry[0]):
             continue
-        entry = (distance, -equations, errata, erasure_count)
-        if erasure_count == check:
+        if entry[3] == profile.check:
             last_resort = entry
         else:
             candidates.append(entry)
@@ -91,6 +98,11 @@ def gmd_decode(profile, word, rel, order=None, held=None):
     distance, _, errata, erasure_count = min(candidates, key=lambda entry: (entry[0], entry[1]))
     return Outcome(records.RES_CORRECTED_SOFT, errors=errata.errors, erasures=erasure_count, word=errata.word,
                    soft=1, gd=distance, reason=f"GMD attempt with {erasure_count} erasures")
+
+
+def gmd_decode(profile, word, rel, order=None, held=None):
+    """Every GMD attempt scored by generalized distance, under the acceptance limit."""
+    return gmd_choose(profile, gmd_attempts(profile, word, rel, order, held))
 
 
 def needs_soft(profile, hard, park=0):
