@@ -282,6 +282,17 @@ Normal operation
        passes. n = 256 is left out, because reedsolo has no extended code.
        The algorithm model's own test covers it against an extension built
        on reedsolo.
+   * - top_soft_channel
+     - 76 channel words under policy 2. RS(255,223) at 4.7 and 4.9 dB and
+       RS(255,239) at 5.5 and 5.7 dB give 16 words each with ``ACCEPT`` =
+       0x1FFF, and 4.9 and 5.7 dB give 6 words each with ``ACCEPT`` at its
+       reset value. Every attempt is held against reedsolo, and every status
+       record and ``DST`` byte against the model. The generator counts the
+       words for which some attempt returns the word sent, and how many of
+       them the decision returns. At seed 1 that is 44 of 55, with 22 of 23
+       and 22 of 25 under 0x1FFF and none of 7 under the reset value. The
+       words it misses have another candidate at a lower generalized
+       distance, or lie above the reset limit of 15d.
    * - top_resume
      - DECODE with ``PARK`` then RESUME, result against a fresh decode of
        the combined word in the same order, parking again on a second
@@ -548,6 +559,21 @@ The last column names the finding of the design review that the test covers.
        the park or the free and then decode. An ENCODE on queue 1 posted
        during the wait must complete.
      - 17
+   * - top_held_claim_latency
+     - Queue 3 parks a context with a DECODE whose status write is answered
+       400 cycles late, and rings its RESUME as soon as the FAILED_PARKED
+       record is in memory, so the claim is held until that response. Sixty
+       cycles after that doorbell queue 0 posts a hard RS(255,223) DECODE,
+       whose status record must reach ``o_awvalid`` within 691 cycles of its
+       doorbell (see Performance). Three rounds, with words of 0, 8 and 16
+       errors. The test fails while a held claim stops acceptance on every
+       queue.
+     - 17
+   * - top_held_claim_baseline
+     - The traffic of top_held_claim_latency, except that each RESUME names
+       a context that parked long before, so no claim is held. It measures
+       the queue 0 figure that sets the bound of both tests.
+     - 17
    * - top_soft_accept_limit
      - The 20-errors case of the finding, d-1 erasures with no errors, and
        too many errors, each with ``ACCEPT`` = 0 and 0x1FFF
@@ -682,6 +708,20 @@ RESUMEs ahead of it in bth_hdd. A word that waited for a RESUME's soft pass
 would also wait for the rest of the pass in the engine and for the
 RESUME's own pass. The first queue 0 word is posted once the block has read
 the input of the second RESUME, so that both RESUMEs are issued ahead of it.
+
+top_held_claim_latency and top_held_claim_baseline time each queue 0 word
+from the ``PROD`` write to the ``o_awvalid`` of its status record. The
+testbench gives the status write of the DECODE with ``PARK`` in each round a
+write response 400 cycles after its last data beat. Every response behind it
+waits as well, because the block uses one AXI ID. The queue 0 word starts
+its writes after that response, and the same run with a 40-cycle response
+gives the same figures, so they do not wait on it. Without a held claim
+(top_held_claim_baseline, seed 1) the word with no error takes 464 cycles and
+the words with 8 and 16 errors take 591 and 590 cycles. The bound of both
+tests is the largest of these, 591 cycles, plus a margin of 100 cycles for
+the input of the RESUME that shares the stream, so 691 cycles. A held claim
+that stopped acceptance on queue 0 would add about 300 cycles, the rest of
+the 400-cycle response after the doorbell.
 
 perf_soft posts its words one at a time with the soft engine idle, then two
 pairs of adjacent words. The worst case is an RS(255,223) word with the 32

@@ -377,6 +377,10 @@ def run_step(scenario, step, state):
                 sc.emit("lat_add", job.label, *sc.hexs(desc.src, desc.src + job.src_len, desc.rel,
                                                        desc.rel + job.rel_len, desc.dst, desc.dst + job.dst_len,
                                                        job.stat_addr))
+        if step.get("time_status"):
+            sc.note(f"queue {queue_index}: timing {len(jobs)} words from the doorbell to the status record")
+            for job in jobs:
+                sc.emit("stat_lat_add", job.label, *sc.hexs(job.stat_addr))
         if step.get("perf"):
             sc.emit("perf_window", *sc.hexs(queue.desc_base, queue.desc_base + queue.size * rec.DESC_BYTES,
                                             queue.stat_base, queue.stat_base + queue.size * rec.STATUS_BYTES))
@@ -385,6 +389,8 @@ def run_step(scenario, step, state):
             sc.doorbell(queue_index)
             if step.get("latency") == "posted":
                 sc.emit("lat_posted")
+            if step.get("time_status"):
+                sc.emit("stat_lat_posted")
     elif kind == "doorbell":
         if "after_record" in step:
             # Ring as soon as the named job's status record is in memory, not when CONS moves
@@ -418,6 +424,15 @@ def run_step(scenario, step, state):
         resume_rounds(sc, step)
     elif kind == "resume_old_winner":
         resume_old_winner(sc, step)
+    elif kind == "attempt_counts":
+        for key, (words, returned) in sorted(sc.attempt_tally.items()):
+            sc.note(f"{key}: the decision returns the word sent for {returned} of {words} words that an attempt "
+                    f"corrects")
+        sc.note(f"the decision returns the word sent for {sc.attempt_corrected} of {sc.attempt_words} words that "
+                f"an attempt corrects")
+        if sc.attempt_words < step.get("min_words", 1):
+            raise GenerationError(f"only {sc.attempt_words} words have an attempt that returns the word sent, "
+                                  f"the case wants {step['min_words']}")
     elif kind == "resume_counts":
         counts = sc.resume_counts
         sc.note("RESUME outcomes so far: " + ", ".join(f"{key} {value}" for key, value in sorted(counts.items())))
@@ -498,6 +513,8 @@ def run_step(scenario, step, state):
         else:
             command = "lat_check" if step.get("inner", True) else "lat_check_io"
         sc.emit(command, *sc.hexs(step.get("limit", 1200)))
+    elif kind == "status_latency":
+        sc.emit("stat_lat_check", *sc.hexs(step["limit"]))
     elif kind == "perf":
         jobs = state["perf_jobs"]
         if step.get("rule") == "short":
@@ -548,6 +565,9 @@ def write_case(case, out_dir, seed, records=False):
     if scenario.attempt_words:
         print(f"gen_scenarios: {case['name']}: the decision returns the word sent for {scenario.attempt_corrected} "
               f"of {scenario.attempt_words} words that one attempt corrects")
+    for key, (words, returned) in sorted(scenario.attempt_tally.items()):
+        print(f"gen_scenarios: {case['name']}: {key}: the decision returns the word sent for {returned} of {words} "
+              f"words that one attempt corrects")
     if scenario.attempt_counts["passes"]:
         counts = scenario.attempt_counts
         print(f"gen_scenarios: {case['name']}: {counts['attempts']} attempts of {counts['passes']} soft passes match "

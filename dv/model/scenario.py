@@ -164,6 +164,7 @@ class Scenario:
         self.link_passes = []
         self.attempt_words = 0
         self.attempt_corrected = 0
+        self.attempt_tally = {}
         self.resume_counts = {}
         self.attempts_checked = set()
         self.attempt_counts = {"passes": 0, "attempts": 0, "decoded": 0}
@@ -463,6 +464,10 @@ class Scenario:
             self.emit("err_add", *self.hexs(1, stat_addr, stat_addr + rec.STATUS_BYTES, resp))
             queue.error_seq = seq
 
+        # Hold back the response of the job's status write
+        if "status_response" in spec:
+            self.emit("wlat_add", *self.hexs(stat_addr, stat_addr + rec.STATUS_BYTES, spec["status_response"]))
+
         # Allow reads of what the job may read and writes of what it may write
         self.read_window(desc_addr, rec.DESC_BYTES)
         if job.src_len:
@@ -488,6 +493,16 @@ class Scenario:
                                       f"return the word sent ({errata.reason}), spec {spec}")
             self.attempt_words += 1
             self.attempt_corrected += int(outcome.word == self.last_codeword)
+        if spec.get("count_attempt"):
+            # Count the word when any attempt returns the word sent, whatever the decision takes
+            found = soft.gmd_attempts(profile, word, rel)
+            if any(entry[2].word == self.last_codeword for entry in found):
+                returned = int(outcome.word == self.last_codeword)
+                tally = self.attempt_tally.setdefault(f"{profile.describe()} ACCEPT 0x{profile.accept:04X}", [0, 0])
+                tally[0] += 1
+                tally[1] += returned
+                self.attempt_words += 1
+                self.attempt_corrected += returned
         wanted = spec.get("expect")
         if wanted is None:
             return
