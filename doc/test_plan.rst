@@ -290,8 +290,9 @@ Normal operation
        record and ``DST`` byte against the model. The generator counts the
        words for which some attempt returns the word sent, and how many of
        them the decision returns. At seed 1 that is 44 of 55, with 22 of 23
-       and 22 of 25 under 0x1FFF and none of 7 under the reset value. The
-       words it misses have another candidate at a lower generalized
+       and 22 of 25 under 0x1FFF and none of 7 under the reset value
+       (``make test-top TESTS=top_soft_channel``). The words that the
+       decision misses have another candidate at a lower generalized
        distance, or lie above the reset limit of 15d.
    * - top_resume
      - DECODE with ``PARK`` then RESUME, result against a fresh decode of
@@ -716,12 +717,12 @@ write response 400 cycles after its last data beat. Every response behind it
 waits as well, because the block uses one AXI ID. The queue 0 word starts
 its writes after that response, and the same run with a 40-cycle response
 gives the same figures, so they do not wait on it. Without a held claim
-(top_held_claim_baseline, seed 1) the word with no error takes 464 cycles and
-the words with 8 and 16 errors take 591 and 590 cycles. The bound of both
-tests is the largest of these, 591 cycles, plus a margin of 100 cycles for
-the input of the RESUME that shares the stream, so 691 cycles. A held claim
-that stopped acceptance on queue 0 would add about 300 cycles, the rest of
-the 400-cycle response after the doorbell.
+the word with no error takes 464 cycles and the words with 8 and 16 errors
+take 591 and 590 cycles (``make test-top TESTS=top_held_claim_baseline``,
+seed 1). The bound of both tests is the largest of these, 591 cycles, plus
+a margin of 100 cycles for the input of the RESUME that shares the stream,
+so 691 cycles. A held claim that stopped acceptance on queue 0 would add
+about 300 cycles, the rest of the 400-cycle response after the doorbell.
 
 perf_soft posts its words one at a time with the soft engine idle, then two
 pairs of adjacent words. The worst case is an RS(255,223) word with the 32
