@@ -83,9 +83,14 @@ VERILATOR_SIM := verilator --binary --assert --timing $(SIM_WARNINGS) --timescal
 	lint/verilator.vlt
 SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
-# Pass options to the make run that compiles the model, for example OPT_FAST=-O0
+# Compile the models at -O1 rather than the -Os of Verilator, because it halves the C++ compile
+# time of the top-level builds and their runs are no slower
+SIM_OPT ?= -O1
+
+# Pass options to the make run that compiles the model, for example OPT_FAST=-O0. They follow
+# the options of the build itself and override them.
 SIM_MAKE_ARGS ?=
-VERILATOR_SIM += $(addprefix -MAKEFLAGS ,$(SIM_MAKE_ARGS))
+VERILATOR_SIM += -MAKEFLAGS OPT_FAST=$(SIM_OPT) $(addprefix -MAKEFLAGS ,$(SIM_MAKE_ARGS))
 
 # Coverage builds go to their own folders
 ifeq ($(COVERAGE),1)
