@@ -22,6 +22,8 @@ PNR_UNFINISHED ?= bth_ctx_resume bth_sort_queue:reduced bth_newt:reduced
 RTL_LIST := rtl/bth.f
 PKG_FILES := rtl/pkg/bth_pkg.sv rtl/pkg/bth_gf_tables_pkg.sv rtl/pkg/bth_gf_pkg.sv rtl/pkg/bth_gmd_pkg.sv
 JOBS := 4
+TEST_JOBS ?= $(shell nproc)
+TEST_FIRST ?= unit/regs unit/sel unit/gmd unit/hdd unit/newt unit/ctxres
 MUTANT_JOBS ?= $(shell nproc)
 MUTANT_OPT ?= -O0
 SEED ?= 1
@@ -177,9 +179,11 @@ elab:
 	@ELAB_TOP=$(TOP) ELAB_FILELIST=$(RTL_LIST) ELAB_DIR=$(ELAB_DIR) ELAB_DEFINES="$(SIZE_DEFINES)" \
 		yosys -q -l $(ELAB_DIR)/yosys.log -c scripts/elab.tcl
 
-# Tests
-test: test-models
-	@python3 scripts/run_tests.py --units $(UNITS) --top $(TOP_TESTS) --toggle --make-var PYTHON=$(PYTHON)
+# Tests, on TEST_JOBS cores with the longest started first. The model checks and the toggle
+# count run beside the tests.
+test:
+	@python3 scripts/run_tests.py --models --toggle --units $(UNITS) --top $(TOP_TESTS) --first $(TEST_FIRST) \
+		--jobs $(TEST_JOBS) --make-var PYTHON=$(PYTHON)
 
 # Check the reference model and the soft engine's algorithm model against reedsolo
 test-models:
@@ -312,7 +316,6 @@ COVERAGE_DATA = $(UNITS:%=$(BUILD)/unit/%/coverage.dat) $(TOP_TESTS:%=$(BUILD)/t
 COVERAGE_SOURCES = Makefile $(RTL_LIST) dv/coverage.vlt dv/known_failing.txt $(wildcard rtl/*/*.sv rtl/*/*.f \
 	dv/tb/*.sv dv/tb/*.svh dv/tb/*.f dv/tb/*.vlt dv/unit/*/* dv/model/*.py dv/algo/*.py)
 COVERAGE_MIN ?= 90
-TEST_JOBS ?= 4
 
 .PHONY: coverage-clean
 
@@ -341,7 +344,7 @@ coverage:
 	if [ -n "$$reason" ]; then \
 		echo "coverage: $$reason, running every test with coverage builds"; \
 		$(MAKE) coverage-clean; \
-		python3 scripts/run_tests.py --units $(UNITS) --top $(TOP_TESTS) --jobs $(TEST_JOBS) \
+		python3 scripts/run_tests.py --units $(UNITS) --top $(TOP_TESTS) --first $(TEST_FIRST) --jobs $(TEST_JOBS) \
 			--make-var PYTHON=$(PYTHON) --make-var COVERAGE=1 || status=1; \
 	else \
 		echo "coverage: using the data of the test run started $$(cat $(COVERAGE_MARK))"; \

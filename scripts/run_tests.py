@@ -1,11 +1,27 @@
 #!/usr/bin/env python3
 """Run the unit and top-level tests and summarize the results."""
 import argparse
-import concurrent.futures
+import os
 import pathlib
 import subprocess
 import sys
+import threading
 import time
+
+print_lock = threading.Lock()
+
+
+def say(text):
+    """Print whole lines, so that parallel jobs do not interleave."""
+    with print_lock:
+        print(text, flush=True)
+
+
+def usable_cores():
+    """Count the CPUs this process may run on, which taskset or a container can limit."""
+    if hasattr(os, "sched_getaffinity"):
+        return len(os.sched_getaffinity(0))
+    return os.cpu_count() or 1
 
 
 def read_known_failing(path):
@@ -25,51 +41,82 @@ def read_known_failing(path):
 
 def make(target, variables, log_prefix):
     command = ["make", "--no-print-directory", target] + [f"{name}={value}" for name, value in variables.items()]
-    print(f"run_tests: {log_prefix}: make {target}", flush=True)
+    say(f"run_tests: {log_prefix}: make {target}")
     run = subprocess.run(command, check=False, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     # Print each run whole, so parallel runs do not interleave
-    print(f"run_tests: {log_prefix}: output of make {target}\n{run.stdout}", end="", flush=True)
+    say(f"run_tests: {log_prefix}: output of make {target}\n{run.stdout.rstrip()}")
     if run.returncode != 0:
         return False
     return "xfail" if f"test-top: {variables.get('TEST')} XFAIL" in run.stdout else True
 
 
-def run_unit(unit, variables):
-    name = f"unit/{unit}"
-    start = time.monotonic()
-    if not pathlib.Path(f"dv/unit/{unit}/tb.f").exists():
-        print(f"run_tests: {name}: dv/unit/{unit} has no tb.f", flush=True)
-        passed = False
-    else:
-        passed = make("unit-test", {**variables, "UNIT": unit}, name)
-    return name, passed, time.monotonic() - start
+class Job:
+    """One make call, the cores it keeps busy and the jobs that must pass before it starts."""
+
+    def __init__(self, name, target, variables, cores=1, after=()):
+        self.name = name
+        self.target = target
+        self.variables = variables
+        self.cores = cores
+        self.after = list(after)
+        self.passed = None
+        self.seconds = 0.0
+        self.started = 0.0
+
+    def done(self):
+        return self.passed is not None
 
 
-def run_top(tests, variables, jobs):
-    start = time.monotonic()
-    built = make("top-build", variables, "top")
-    build_time = time.monotonic() - start
+def schedule(jobs, cores):
+    """Start the jobs in list order whenever a core is free, each once its dependencies passed.
 
-    def one(test):
-        name = f"top/{test}"
-        begin = time.monotonic()
-        passed = built and make("top-test", {**variables, "TEST": test}, name)
-        return name, passed, time.monotonic() - begin
+    A job whose dependency failed does not run and fails. Each job counts its own number of
+    cores and starts while any core is free, so a build may take the last free core and go over
+    the count for a while.
+    """
+    condition = threading.Condition()
+    pending = list(jobs)
+    state = {"used": 0, "running": 0}
+    origin = time.monotonic()
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        results = list(pool.map(one, tests))
-    if results:
-        name, passed, seconds = results[0]
-        results[0] = (name, passed, seconds + build_time)
-    return results
+    def work(job):
+        start = time.monotonic()
+        try:
+            passed = make(job.target, job.variables, job.name)
+        except OSError as error:
+            say(f"run_tests: {job.name}: make did not start: {error}")
+            passed = False
+        with condition:
+            job.seconds = time.monotonic() - start
+            job.passed = passed
+            state["used"] -= job.cores
+            state["running"] -= 1
+            condition.notify_all()
 
-
-def run_toggle(variables):
-    name = "perf-toggle"
-    start = time.monotonic()
-    # The toggle build sets its own coverage options
-    passed = make("perf-toggle", {key: value for key, value in variables.items() if key != "COVERAGE"}, name)
-    return name, passed, time.monotonic() - start
+    cores = max(1, cores)
+    with condition:
+        while pending or state["running"]:
+            changed = False
+            for job in list(pending):
+                if any(dependency.passed is False for dependency in job.after):
+                    failed = ", ".join(dependency.name for dependency in job.after if dependency.passed is False)
+                    say(f"run_tests: {job.name}: not run, {failed} failed")
+                    job.passed = False
+                    pending.remove(job)
+                    changed = True
+                    continue
+                if not all(dependency.done() for dependency in job.after):
+                    continue
+                if state["used"] >= cores:
+                    break
+                pending.remove(job)
+                state["used"] += job.cores
+                state["running"] += 1
+                job.started = time.monotonic() - origin
+                threading.Thread(target=work, args=(job,), daemon=True).start()
+                changed = True
+            if not changed:
+                condition.wait()
 
 
 def main():
@@ -79,38 +126,67 @@ def main():
     parser.add_argument("--known-failing", type=pathlib.Path, default=pathlib.Path("dv/known_failing.txt"),
                         help="one test a line (unit/<unit> or top/<test>) followed by its reason")
     parser.add_argument("--make-var", action="append", default=[], help="NAME=VALUE passed to every make call")
-    parser.add_argument("--jobs", type=int, default=4, help="tests run at the same time")
+    parser.add_argument("--jobs", type=int, default=usable_cores(), help="cores that the tests share")
+    parser.add_argument("--build-jobs", type=int, default=4, help="C++ compile jobs of each Verilator build")
+    parser.add_argument("--build-cores", type=int, default=2,
+                        help="cores a build is counted as, fewer than its compile jobs because it verilates on one")
+    parser.add_argument("--first", nargs="*", default=[],
+                        help="tests to start before the others if they run, longest first (unit/<unit> or top/<test>)")
     parser.add_argument("--toggle", action="store_true", help="also run make perf-toggle in its own build")
+    parser.add_argument("--models", action="store_true", help="also run make test-models")
     args = parser.parse_args()
 
     variables = dict(item.split("=", 1) for item in args.make_var)
+    variables["JOBS"] = str(args.build_jobs)
+    build_cores = max(1, min(args.build_cores, args.jobs))
     # The top-level testbench reads the same list and reports XFAIL itself
     known = {name: reason for name, reason in read_known_failing(args.known_failing).items()
              if name.startswith("unit/") or name == "perf-toggle"}
-    results = []
 
-    # Run the unit tests, the top-level tests and the toggle count side by side. The toggle count
-    # takes a worker of its own, so that it does not hold up the other tests.
-    workers = args.jobs + (1 if args.toggle else 0)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        toggle_run = pool.submit(run_toggle, variables) if args.toggle else None
-        unit_runs = [pool.submit(run_unit, unit, variables) for unit in args.units]
-        top_run = pool.submit(run_top, args.top, variables, args.jobs) if args.top else None
-        results = [run.result() for run in unit_runs]
-        if top_run is not None:
-            results += top_run.result()
-        if toggle_run is not None:
-            results.append(toggle_run.result())
-
-    if not results:
+    # List every test as one or more jobs. Each top-level test generates its scenario while the
+    # shared build compiles, and runs once both are done.
+    tests = {}
+    if args.toggle:
+        # The toggle build sets its own coverage options
+        toggle_variables = {key: value for key, value in variables.items() if key != "COVERAGE"}
+        tests["perf-toggle"] = [Job("perf-toggle", "perf-toggle", toggle_variables, build_cores)]
+    if args.models:
+        tests["models"] = [Job("models", "test-models", variables, build_cores)]
+    for unit in args.units:
+        tests[f"unit/{unit}"] = [Job(f"unit/{unit}", "unit-test", {**variables, "UNIT": unit}, build_cores)]
+    top_build = Job("top/build", "top-build", variables, build_cores) if args.top else None
+    for test in args.top:
+        generate = Job(f"top/{test}/gen", "top-gen", {**variables, "TEST": test})
+        run = Job(f"top/{test}", "top-run", {**variables, "TEST": test}, after=[top_build, generate])
+        tests[f"top/{test}"] = [generate, run]
+    if not tests:
         sys.exit("run_tests: no tests to run")
+
+    # Start the shared top-level build, the toggle count and the model checks, which take
+    # longest, then the named long tests and then the rest
+    first = [name for name in dict.fromkeys(["perf-toggle", "models"] + args.first) if name in tests]
+    jobs = [top_build] if top_build is not None else []
+    jobs += [job for name in first for job in tests[name]]
+    jobs += [job for name, parts in tests.items() if name not in first for job in parts]
+    print(f"run_tests: {len(tests)} tests on {args.jobs} cores, builds with {args.build_jobs} compile jobs",
+          flush=True)
+    start = time.monotonic()
+    schedule(jobs, args.jobs)
+    print(f"run_tests: every job ended after {time.monotonic() - start:.0f} s", flush=True)
 
     # Report
     passed_count = 0
     failed_count = 0
     known_count = 0
-    print("run_tests: results")
-    for name, passed, seconds in results:
+    print("run_tests: results (start and length of each job in seconds)")
+    if top_build is not None:
+        status = "PASS" if top_build.passed else "FAIL"
+        print(f"  {top_build.name:32s} {top_build.started:7.1f} {top_build.seconds:7.1f} s  {status}")
+    for name, parts in tests.items():
+        passed = all(part.passed for part in parts)
+        if passed and any(part.passed == "xfail" for part in parts):
+            passed = "xfail"
+        seconds = sum(part.seconds for part in parts)
         if passed == "xfail":
             status = "XFAIL (listed in dv/known_failing.txt)"
             known_count += 1
@@ -126,7 +202,7 @@ def main():
         else:
             status = "FAIL"
             failed_count += 1
-        print(f"  {name:32s} {seconds:7.1f} s  {status}")
+        print(f"  {name:32s} {parts[0].started:7.1f} {seconds:7.1f} s  {status}")
     if known_count:
         print(f"test: {known_count} known failing tests ran and failed as listed")
     print(f"test: {passed_count} passed, {failed_count} failed")
