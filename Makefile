@@ -354,31 +354,36 @@ coverage:
 	test $$status -eq 0 || { echo "coverage: FAIL"; exit 1; }; \
 	echo "coverage: PASS"
 
-# Run sby from formal/, because the paths in each .sby file are relative to it. Every task
-# of a job must end in PASS.
+# Run the sby jobs side by side, each from formal/, because the paths in each .sby file are
+# relative to it. Every task of a job must end in PASS.
+FORMAL_PARALLEL ?= $(words $(FORMAL_JOBS))
+
 formal:
 	@test -n "$(FORMAL_JOBS)" || { echo "formal: no formal/*.sby found"; exit 1; }
 	@mkdir -p $(BUILD)/formal
-	@failed=0; \
-	for job in $(FORMAL_JOBS); do \
-		echo "formal: $$job"; \
-		start=$$(date +%s); \
-		rm -rf $(BUILD)/formal/$$job $(BUILD)/formal/$$job\_*; \
-		log=$(BUILD)/formal/$$job.log; \
-		code=0; \
-		(cd formal && timeout $(FORMAL_TIMEOUT) sby -f $$job.sby --prefix ../$(BUILD)/formal/$$job > ../$$log 2>&1) || code=$$?; \
-		seconds=$$(( $$(date +%s) - start )); \
-		if [ $$code -eq 0 ] && grep -q 'DONE (PASS' $$log && ! grep 'DONE (' $$log | grep -v -q 'DONE (PASS'; then \
-			grep 'DONE (' $$log | sed 's/^SBY [0-9:]* /formal:   /'; \
-			echo "formal: $$job PASS in $$seconds s"; \
-		else \
-			grep -E 'summary|DONE|ERROR' $$log | tail -n 20 || true; \
-			if [ $$code -eq 124 ]; then echo "formal: $$job timed out after $(FORMAL_TIMEOUT) s"; fi; \
-			echo "formal: $$job FAIL in $$seconds s, see $$log"; \
-			failed=$$((failed + 1)); \
-		fi; \
-	done; \
-	test $$failed -eq 0
+	@echo "formal: $(words $(FORMAL_JOBS)) jobs, $(FORMAL_PARALLEL) at a time: $(FORMAL_JOBS)"
+	@$(MAKE) -k -j $(FORMAL_PARALLEL) --output-sync=target $(FORMAL_JOBS:%=formal-job-%) \
+		|| { echo "formal: FAIL"; exit 1; }
+	@echo "formal: PASS"
+
+formal-job-%:
+	@mkdir -p $(BUILD)/formal
+	@start=$$(date +%s); \
+	rm -rf $(BUILD)/formal/$* $(BUILD)/formal/$*_*; \
+	log=$(BUILD)/formal/$*.log; \
+	code=0; \
+	(cd formal && timeout $(FORMAL_TIMEOUT) sby -f $*.sby --prefix ../$(BUILD)/formal/$* > ../$$log 2>&1) || code=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	echo "formal: $*"; \
+	if [ $$code -eq 0 ] && grep -q 'DONE (PASS' $$log && ! grep 'DONE (' $$log | grep -v -q 'DONE (PASS'; then \
+		grep 'DONE (' $$log | sed 's/^SBY [0-9:]* /formal:   /'; \
+		echo "formal: $* PASS in $$seconds s"; \
+	else \
+		grep -E 'summary|DONE|ERROR' $$log | tail -n 20 || true; \
+		if [ $$code -eq 124 ]; then echo "formal: $* timed out after $(FORMAL_TIMEOUT) s"; fi; \
+		echo "formal: $* FAIL in $$seconds s, see $$log"; \
+		exit 1; \
+	fi
 
 # Synthesis and layout
 # Yosys runs with TMPDIR=/tmp, because its abc can hang under a long TMPDIR.
