@@ -256,8 +256,10 @@ def main():
         report(f"{row['id']} {row['file']}:{row['line']} {row['kind']} {outcome} ({row['test']}, {seconds:.0f} s)")
         return row, outcome, seconds
 
-    # Run each named test on the unchanged RTL, and start its rows once it passes
-    baselines = [pool.submit(run_baseline, name) for name in tests]
+    # Run each named test on the unchanged RTL, those with the most rows first, and start the
+    # rows of a test once it passes
+    rows_of = {name: sum(row["test"] == name for row in rows) for name in tests}
+    baselines = [pool.submit(run_baseline, name) for name in sorted(tests, key=lambda name: -rows_of[name])]
     results = {}
     pending = []
     for future in concurrent.futures.as_completed(baselines):
