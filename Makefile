@@ -182,16 +182,32 @@ elab:
 # Tests, on TEST_JOBS cores with the longest started first. The model checks and the toggle
 # count run beside the tests.
 test:
-	@python3 scripts/run_tests.py --models --toggle --units $(UNITS) --top $(TOP_TESTS) --first $(TEST_FIRST) \
+	@python3 scripts/run_tests.py --models $(MODEL_PARTS) --toggle --units $(UNITS) --top $(TOP_TESTS) --first $(TEST_FIRST) \
 		--jobs $(TEST_JOBS) --make-var PYTHON=$(PYTHON)
 
-# Check the reference model and the soft engine's algorithm model against reedsolo
+# Check the reference model and the soft engine's algorithm model against reedsolo, one part
+# after the other. The test stage runs the parts side by side, the scenario check first
+# because it takes longest.
+MODEL_TESTS := $(basename $(notdir $(wildcard dv/model/test_*.py)))
+MODEL_PARTS := $(filter test_scenarios,$(MODEL_TESTS)) algo $(filter-out test_scenarios,$(MODEL_TESTS))
+
 test-models:
+	@status=0; \
+	for part in $(MODEL_PARTS); do \
+		$(MAKE) models-$$part || status=1; \
+	done; \
+	test $$status -eq 0
+
+models-algo:
 	$(call check_python,test-models)
-	@echo "test-models: reference model"
-	@$(PYTHON) -m unittest discover -s dv/model -p "test_*.py"
 	@echo "test-models: soft engine algorithm model"
 	@BTH_ALGO_WORDS=$(ALGO_WORDS) BTH_ALGO_EXT_WORDS=$(ALGO_EXT_WORDS) $(PYTHON) dv/algo/test_gmd_algo.py
+
+models-%:
+	$(call check_python,test-models)
+	@test -f dv/model/$*.py || { echo "test-models: dv/model/$*.py not found"; exit 1; }
+	@echo "test-models: reference model, $*"
+	@$(PYTHON) -m unittest discover -s dv/model -p "$*.py"
 
 # Print the figures of the models that the documents quote
 model-figures:

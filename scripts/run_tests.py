@@ -133,7 +133,8 @@ def main():
     parser.add_argument("--first", nargs="*", default=[],
                         help="tests to start before the others if they run, longest first (unit/<unit> or top/<test>)")
     parser.add_argument("--toggle", action="store_true", help="also run make perf-toggle in its own build")
-    parser.add_argument("--models", action="store_true", help="also run make test-models")
+    parser.add_argument("--models", nargs="*", default=[],
+                        help="also run these parts of make test-models, each as make models-<part>")
     args = parser.parse_args()
 
     variables = dict(item.split("=", 1) for item in args.make_var)
@@ -151,7 +152,7 @@ def main():
         toggle_variables = {key: value for key, value in variables.items() if key != "COVERAGE"}
         tests["perf-toggle"] = [Job("perf-toggle", "perf-toggle", toggle_variables, build_cores)]
     if args.models:
-        tests["models"] = [Job("models", "test-models", variables, build_cores)]
+        tests["models"] = [Job(f"models/{part}", f"models-{part}", variables) for part in args.models]
     for unit in args.units:
         tests[f"unit/{unit}"] = [Job(f"unit/{unit}", "unit-test", {**variables, "UNIT": unit}, build_cores)]
     top_build = Job("top/build", "top-build", variables, build_cores) if args.top else None
