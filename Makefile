@@ -21,6 +21,8 @@ PNR_LAYOUTS ?= bth_regs bth_ctx
 RTL_LIST := rtl/bth.f
 PKG_FILES := rtl/pkg/bth_pkg.sv rtl/pkg/bth_gf_tables_pkg.sv rtl/pkg/bth_gf_pkg.sv rtl/pkg/bth_gmd_pkg.sv
 JOBS := 4
+TEST_JOBS ?= $(shell nproc)
+TEST_FIRST ?= unit/hdd unit/regs unit/sel unit/gmd
 MUTANT_JOBS ?= $(shell nproc)
 MUTANT_OPT ?= -O0
 SEED ?= 1
@@ -83,9 +85,14 @@ VERILATOR_SIM := verilator --binary --assert --timing $(SIM_WARNINGS) --timescal
 	lint/verilator.vlt
 SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
-# Pass options to the make run that compiles the model, for example OPT_FAST=-O0
+# Compile the models at -O1 rather than the -Os of Verilator, because it halves the C++ compile
+# time of the top-level builds and their runs are no slower
+SIM_OPT ?= -O1
+
+# Pass options to the make run that compiles the model, for example OPT_FAST=-O0. They follow
+# the options of the build itself and override them.
 SIM_MAKE_ARGS ?=
-VERILATOR_SIM += $(addprefix -MAKEFLAGS ,$(SIM_MAKE_ARGS))
+VERILATOR_SIM += -MAKEFLAGS OPT_FAST=$(SIM_OPT) $(addprefix -MAKEFLAGS ,$(SIM_MAKE_ARGS))
 
 # Coverage builds go to their own folders
 ifeq ($(COVERAGE),1)
@@ -172,17 +179,35 @@ elab:
 	@ELAB_TOP=$(TOP) ELAB_FILELIST=$(RTL_LIST) ELAB_DIR=$(ELAB_DIR) ELAB_DEFINES="$(SIZE_DEFINES)" \
 		yosys -q -l $(ELAB_DIR)/yosys.log -c scripts/elab.tcl
 
-# Tests
-test: test-models
-	@python3 scripts/run_tests.py --units $(UNITS) --top $(TOP_TESTS) --toggle --make-var PYTHON=$(PYTHON)
+# Tests, on TEST_JOBS cores with the longest started first. The model checks and the toggle
+# count run beside the tests.
+test:
+	@python3 scripts/run_tests.py --models $(MODEL_PARTS) --toggle --units $(UNITS) --top $(TOP_TESTS) --first $(TEST_FIRST) \
+		--jobs $(TEST_JOBS) --make-var PYTHON=$(PYTHON)
 
-# Check the reference model and the soft engine's algorithm model against reedsolo
+# Check the reference model and the soft engine's algorithm model against reedsolo, one part
+# after the other. The test stage runs the parts side by side, the scenario check first
+# because it takes longest.
+MODEL_TESTS := $(basename $(notdir $(wildcard dv/model/test_*.py)))
+MODEL_PARTS := $(filter test_scenarios,$(MODEL_TESTS)) algo $(filter-out test_scenarios,$(MODEL_TESTS))
+
 test-models:
+	@status=0; \
+	for part in $(MODEL_PARTS); do \
+		$(MAKE) models-$$part || status=1; \
+	done; \
+	test $$status -eq 0
+
+models-algo:
 	$(call check_python,test-models)
-	@echo "test-models: reference model"
-	@$(PYTHON) -m unittest discover -s dv/model -p "test_*.py"
 	@echo "test-models: soft engine algorithm model"
 	@BTH_ALGO_WORDS=$(ALGO_WORDS) BTH_ALGO_EXT_WORDS=$(ALGO_EXT_WORDS) $(PYTHON) dv/algo/test_gmd_algo.py
+
+models-%:
+	$(call check_python,test-models)
+	@test -f dv/model/$*.py || { echo "test-models: dv/model/$*.py not found"; exit 1; }
+	@echo "test-models: reference model, $*"
+	@$(PYTHON) -m unittest discover -s dv/model -p "$*.py"
 
 # Print the figures of the models that the documents quote
 model-figures:
@@ -309,7 +334,6 @@ COVERAGE_DATA = $(UNITS:%=$(BUILD)/unit/%/coverage.dat) $(TOP_TESTS:%=$(BUILD)/t
 COVERAGE_SOURCES = Makefile $(RTL_LIST) dv/coverage.vlt dv/known_failing.txt $(wildcard rtl/*/*.sv rtl/*/*.f \
 	dv/tb/*.sv dv/tb/*.svh dv/tb/*.f dv/tb/*.vlt dv/unit/*/* dv/model/*.py dv/algo/*.py)
 COVERAGE_MIN ?= 90
-TEST_JOBS ?= 4
 
 .PHONY: coverage-clean
 
@@ -338,7 +362,7 @@ coverage:
 	if [ -n "$$reason" ]; then \
 		echo "coverage: $$reason, running every test with coverage builds"; \
 		$(MAKE) coverage-clean; \
-		python3 scripts/run_tests.py --units $(UNITS) --top $(TOP_TESTS) --jobs $(TEST_JOBS) \
+		python3 scripts/run_tests.py --units $(UNITS) --top $(TOP_TESTS) --first $(TEST_FIRST) --jobs $(TEST_JOBS) \
 			--make-var PYTHON=$(PYTHON) --make-var COVERAGE=1 || status=1; \
 	else \
 		echo "coverage: using the data of the test run started $$(cat $(COVERAGE_MARK))"; \
@@ -348,31 +372,36 @@ coverage:
 	test $$status -eq 0 || { echo "coverage: FAIL"; exit 1; }; \
 	echo "coverage: PASS"
 
-# Run sby from formal/, because the paths in each .sby file are relative to it. Every task
-# of a job must end in PASS.
+# Run the sby jobs side by side, each from formal/, because the paths in each .sby file are
+# relative to it. Every task of a job must end in PASS.
+FORMAL_PARALLEL ?= $(words $(FORMAL_JOBS))
+
 formal:
 	@test -n "$(FORMAL_JOBS)" || { echo "formal: no formal/*.sby found"; exit 1; }
 	@mkdir -p $(BUILD)/formal
-	@failed=0; \
-	for job in $(FORMAL_JOBS); do \
-		echo "formal: $$job"; \
-		start=$$(date +%s); \
-		rm -rf $(BUILD)/formal/$$job $(BUILD)/formal/$$job\_*; \
-		log=$(BUILD)/formal/$$job.log; \
-		code=0; \
-		(cd formal && timeout $(FORMAL_TIMEOUT) sby -f $$job.sby --prefix ../$(BUILD)/formal/$$job > ../$$log 2>&1) || code=$$?; \
-		seconds=$$(( $$(date +%s) - start )); \
-		if [ $$code -eq 0 ] && grep -q 'DONE (PASS' $$log && ! grep 'DONE (' $$log | grep -v -q 'DONE (PASS'; then \
-			grep 'DONE (' $$log | sed 's/^SBY [0-9:]* /formal:   /'; \
-			echo "formal: $$job PASS in $$seconds s"; \
-		else \
-			grep -E 'summary|DONE|ERROR' $$log | tail -n 20 || true; \
-			if [ $$code -eq 124 ]; then echo "formal: $$job timed out after $(FORMAL_TIMEOUT) s"; fi; \
-			echo "formal: $$job FAIL in $$seconds s, see $$log"; \
-			failed=$$((failed + 1)); \
-		fi; \
-	done; \
-	test $$failed -eq 0
+	@echo "formal: $(words $(FORMAL_JOBS)) jobs, $(FORMAL_PARALLEL) at a time: $(FORMAL_JOBS)"
+	@$(MAKE) -k -j $(FORMAL_PARALLEL) --output-sync=target $(FORMAL_JOBS:%=formal-job-%) \
+		|| { echo "formal: FAIL"; exit 1; }
+	@echo "formal: PASS"
+
+formal-job-%:
+	@mkdir -p $(BUILD)/formal
+	@start=$$(date +%s); \
+	rm -rf $(BUILD)/formal/$* $(BUILD)/formal/$*_*; \
+	log=$(BUILD)/formal/$*.log; \
+	code=0; \
+	(cd formal && timeout $(FORMAL_TIMEOUT) sby -f $*.sby --prefix ../$(BUILD)/formal/$* > ../$$log 2>&1) || code=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	echo "formal: $*"; \
+	if [ $$code -eq 0 ] && grep -q 'DONE (PASS' $$log && ! grep 'DONE (' $$log | grep -v -q 'DONE (PASS'; then \
+		grep 'DONE (' $$log | sed 's/^SBY [0-9:]* /formal:   /'; \
+		echo "formal: $* PASS in $$seconds s"; \
+	else \
+		grep -E 'summary|DONE|ERROR' $$log | tail -n 20 || true; \
+		if [ $$code -eq 124 ]; then echo "formal: $* timed out after $(FORMAL_TIMEOUT) s"; fi; \
+		echo "formal: $* FAIL in $$seconds s, see $$log"; \
+		exit 1; \
+	fi
 
 # Synthesis and layout
 # Yosys runs with TMPDIR=/tmp, because its abc can hang under a long TMPDIR.
