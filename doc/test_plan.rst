@@ -1100,7 +1100,7 @@ testbench or in the unit testbench that drives its event, or in both.
    * - cov_status_err_during_abort
      - Status write error while ABORTING
    * - cov_claim_held
-     - Claim held behind the status write of its context's owner
+     - Claim set aside in ``bth_cmdq`` behind the status write of its context's owner
    * - cov_resume_expiry_same_cycle
      - RESUME and expiry of one context in one cycle
    * - cov_resume_release_same_cycle

@@ -274,7 +274,7 @@ module tb_cover
 
   cov_claim_held :
   cover property (@(posedge clk) disable iff (!rst_n)
-      tb_top.u_dut.u_ctx.u_table.i_claim_valid && tb_top.u_dut.u_ctx.u_table.claim_held);
+      |tb_top.u_dut.u_cmdq.u_check.retry_valid_r);
 
   cov_resume_expiry_same_cycle :
   cover property (@(posedge clk) disable iff (!rst_n)
