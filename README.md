@@ -91,7 +91,7 @@ gives each stage. You can also run one part on its own, as below. Pass
 | `make formal` | SymbiYosys proofs, about five to eight minutes | yes |
 | `make mutants`, `make mutant-eqy` | mutant table with its eqy proofs, the proofs alone | `make mutants` only |
 | `make coverage` | line, branch and cover point report | yes |
-| `make model-figures` | figures of the reference and algorithm models that the documents quote, about three and a half minutes on two cores | no |
+| `make model-figures` | figures of the reference and algorithm models that the documents quote (the attempt search, hard decisions with check symbols held back, and the soft decision on BPSK channel words of RS(255,223) at five Es/N0 points), about two minutes on two cores | no |
 | `make synth`, `make pnr`, `make gl` | synthesis, layout and gate-level runs | no |
 
 ## Release 1.0
@@ -116,11 +116,12 @@ budgets of the units.
 | Flop toggles per symbol, error-free words against all soft at Es/N0 = 5.0 dB | <= 20% | 18.0% (216.8 against 1,205.6), and 69.9% against policy 2 on error-free words | `make perf-toggle` |
 | Soft-path enables on error-free traffic | never rise | never raised over 200 words | `make perf-toggle` |
 | Attempts equal to reedsolo with the least reliable positions erased | every attempt | 395 attempts of 32 soft passes, 189 with a codeword | `make test-top TESTS=top_soft_attempts` |
-| Pattern with 2e+s < d at some attempt corrected | every word | 15 of 28 words, missed (see Known issues) | `make test-top TESTS=top_soft_correct` |
+| Pattern with 2e+s < d at some attempt corrected | every word | 15 of 28 words with errors on the most reliable positions, missed (see Known issues) | `make test-top TESTS=top_soft_correct` |
+| Pattern with 2e+s < d at some attempt corrected, BPSK channel words | every word | RS(255,223) at Es/N0 = 4.2 to 5.4 dB, 2,000 words a point: 0 of 6,938 such words with `ACCEPT` at its reset value and 6,186 of 6,938 with `ACCEPT` at 0x1FFF. At the top level, RS(255,223) and RS(255,239): 44 of 55 words (44 of 48 at 0x1FFF, 0 of 7 at reset). Missed (see Known issues) | `make model-figures`, `make test-top TESTS=top_soft_channel` |
 | Output equal to the model, bit for bit | every job | every status record and `DST` byte of every top-level test | `make test` |
 | Resume equal to a fresh decode of the combined word | every RESUME | every RESUME of the RESUME tests | `make test` |
 | Codewords equal to reedsolo, punctured subsets as configured | every job | 24 ENCODE jobs of random profiles | `make test-top TESTS=top_encode` |
-| Coding gain, frame error rate | no figure given | not measured, because the requirements set no figure | none |
+| Coding gain, frame error rate | no figure given | RS(255,223) on BPSK at 4.2, 4.5, 4.8, 5.1 and 5.4 dB: hard path 0.861, 0.563, 0.219, 0.064, 0.007; policy 1 with `ACCEPT` at 0x1FFF 0.841, 0.529, 0.174, 0.039, 0.002; soft decision alone 0.912, 0.665, 0.263, 0.062, 0.005 | `make model-figures` |
 | Clock of IHP SG13G2 | 64 MHz, no negative setup slack | +4.146 ns worst setup slack at the slow corner, before placement, on the netlist of commit 3fea2d0. The units laid out from the release RTL have positive setup slack at both corners (see Layout) | `make synth` |
 | Layout, every net routed, no router DRC, no negative setup or hold slack at both corners | every unit or the whole block | met by `bth_sort`, `bth_syn`, `bth_cmdq` and `bth_enc` on the release RTL, by `bth_regs` on earlier RTL unchanged for it, and by the `bth_dma_wr` part of `bth_dma` at the reduced size. Missed by `bth_ctx` on hold (-0.390 ns) and by every other unit and `bth_top`, whose runs did not finish or did not start (see Layout) | `make pnr` |
 | Area | no figure given | 10,956,608 um^2 in synthesis, 538,030 cells and 36 SRAM macros, on the netlist of commit 3fea2d0 | `make synth` |
@@ -174,13 +175,13 @@ layout figure and run, and the gate-level runs.
   status CORRECTED_SOFT and equals the model's decision. The tests check
   every attempt against reedsolo and the decision against the model, and a
   reference-model test of the stronger claim runs as an expected failure.
-- The soft queue holds 24 entries, one per word store slot, with header and
-  syndromes in flops (10,372 flops against 3,139 for the eight entries
-  before). With the choice among 24 entries it synthesizes to 64,917 cells
-  against 12,731 (`make synth TOP=bth_sort_queue`), most of the growth of
-  `bth_top` from 455,427 to 538,013 cells (`make synth` at commit be25f07).
-  RESUME entries carry no syndromes, which `bth_ctx_resume` forms later, so
-  most context entries' flops hold the syndromes of DECODE words with `PARK`.
+- The soft queue's payload RAM of 24 entries of 378 bits is built from 12
+  two-port macros of 64 words by 32 bits, whose area (631,000 um^2) is most
+  of the queue's 713,072 um^2 in `make synth TOP=bth_sort_queue`.
+- The queue's payload write port is busy in the cycle a RESUME arrives, and
+  `bth_hdd` then takes no syndrome record. That makes a combinational path
+  from the RESUME request of `bth_ctx_resume` to the record ready of
+  `bth_hdd`, which `make elab` finds to be no loop.
 - A RESUME's Horner run starts at its first new position, so with a MASK that
   names the first check position it takes 32 steps before its pass leaves
   `bth_ctx_resume`, against 8 for the last 8 positions of RS(255,223).
@@ -192,9 +193,6 @@ layout figure and run, and the gate-level runs.
 - Verilator 5.052 miscounts toggles of signals wider than 64 bits, so
   `make perf-toggle` uses a patched copy of its runtime header (test plan,
   section Performance). Toggle figures of earlier releases lack the fix.
-- The hard path carries the job header (122 bits) and syndromes (256 bits)
-  through the three stages of `bth_hdd` for the soft queue, about 1,130
-  flops counted from the package type widths, not from a netlist.
 - A RESUME that the hard path corrects still takes its soft pass, which
   `bth_sel` drops on the verdict. Its tag is freed at the status write and
   can be reissued during that pass, so verdicts reach `bth_sel` through a
@@ -204,17 +202,17 @@ layout figure and run, and the gate-level runs.
   `bth_ctx_resume`, `bth_sort_queue` and `bth_newt` did not finish in two
   runs each, and `bth_hdd`, `bth_gmd`, `bth_sel`, the rest of `bth_dma` and
   `bth_top` have not been laid out.
-- In `bth_ctx_resume` the abort tags reach `o_sort_ready` with no register
-  between (+5.95 ns on that path in `make synth TOP=bth_ctx_resume`), so at
-  the top level that path adds to whatever drives the abort tags.
 - A soft word offered to `bth_sort` stays at the head of the soft queue until
   taken, so a more urgent word that arrives during a pass waits behind it.
-- A claim held behind its context's status write stops acceptance on every
-  queue until that write is answered, because the accept stage takes one
-  descriptor at a time. The block does not bound that one write response of
-  the memory, and fetches, issued jobs and status writes go on. An abort does
-  not withdraw a held claim, so a RESUME that wins its context in an aborting
-  queue completes ABORTED and frees it, as any claimed job there does.
+- A claim held behind its context's status write stops only its own queue,
+  and it is picked again under strict priority. While higher-priority queues
+  keep the accept stage busy, a held RESUME can therefore find its context
+  expired under a short `CTX_TIMEOUT`. An abort does not withdraw a held
+  claim, so a RESUME that wins its context in an aborting queue completes
+  ABORTED and frees the context, as any claimed job of an aborted queue does.
+- The hold rule of a claim exists twice, in `bth_ctx_table` and as a copy in
+  `bth_cmdq_hold`, so that the accept stage never offers a claim that would
+  be held. The ownership proof checks that the two agree.
 - Under policy 0 or 1 a DECODE with `PARK` or a RESUME that holds back most
   check symbols is decided by the hard path with few checks, as the
   specification's rules say, and gets a wrong codeword for many words beyond
@@ -222,8 +220,14 @@ layout figure and run, and the gate-level runs.
   miscorrected, and its context freed, in 866 of 1,000 trials with 30 check
   symbols held back, 377 with 28, 123 with 26 and 24 with 24. Use policy 2
   for a context whose first transmission holds back most check symbols.
-- The toggle ratio has about half a point of margin at some seeds (19.4% and
-  19.6% in `make perf-toggle SEED=2` and `SEED=3`, on the RTL before the
-  RESUME changes).
+- On BPSK channel words the reset `ACCEPT` limit of 15d (495 for
+  RS(255,223)) accepts no candidate, because the word sent lies at a
+  generalized distance of 2,150 to 3,090 at 4.2 to 5.4 dB, where most
+  symbols' 4-bit reliabilities are below 15. With `ACCEPT` at 0x1FFF the
+  decision passes over the word sent for 752 of the 6,938 words that an
+  attempt corrects, each time for another codeword at a lower distance,
+  mostly from the attempt with 30 erasures. The soft decision alone then has
+  a higher frame error rate than the hard path below about 5 dB, and policy 1
+  a lower one (`make model-figures`).
 - Top-level tests listed in `dv/known_failing.txt` fail for the reason given
   there and do not fail CI.
