@@ -35,11 +35,18 @@ export ADDITIONAL_TYP_LIBS = $(wildcard $(SRAM_VIEWS)/lib/RM_IHPSG13_*_typ_1p20V
 export CORE_UTILIZATION = 35
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 30 30
+
+# The soft queue's payload RAM is 12 macros of 703 by 75 um, which with their halos need a
+# taller core than 35% utilization gives its 5,000 cells
+ifeq ($(DESIGN_NAME),bth_sort_queue)
+export CORE_UTILIZATION = 20
+endif
 export PDN_TCL = $(BETHEL_ROOT)/syn/pdn.tcl
 export FASTROUTE_TCL = $(BETHEL_ROOT)/syn/fastroute.tcl
 
 export HOLD_SLACK_MARGIN = 0.2
-export PRE_CTS_TCL = $(BETHEL_ROOT)/syn/hold_guard_set.tcl
+export PRE_CTS_TCL = $(BETHEL_ROOT)/syn/cts_setup.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(BETHEL_ROOT)/syn/buffer_limit.tcl
 export PRE_FINAL_REPORT_TCL = $(BETHEL_ROOT)/syn/hold_guard_clear.tcl
 export TNS_END_PERCENT = 100
 
