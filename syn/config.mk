@@ -41,6 +41,14 @@ export MACRO_PLACE_HALO = 30 30
 ifeq ($(DESIGN_NAME),bth_sort_queue)
 export CORE_UTILIZATION = 20
 endif
+
+# bth_ctx_resume has 3,043 ports. Placed by connectivity one track apart they crowded the
+# bottom edge, where global route overflowed, so its pins are kept two tracks apart on a
+# larger core.
+ifeq ($(DESIGN_NAME),bth_ctx_resume)
+export CORE_UTILIZATION = 20
+export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
+endif
 export PDN_TCL = $(BETHEL_ROOT)/syn/pdn.tcl
 export FASTROUTE_TCL = $(BETHEL_ROOT)/syn/fastroute.tcl
 
