@@ -126,7 +126,14 @@ bth_hdd_resume inside bth_hdd.
      - bth_cmdq with a stub bth_dma and bth_ctx. Fetch order, priority,
        prefetch depth, tag limits, completions in random order, status order
        per queue, abort, descriptor read errors, status write errors with
-       drain and restart, records already sent when an error returns.
+       drain and restart, records already sent when an error returns. A
+       model of the context table's hold follows the grants, status write
+       starts and tag frees, and every test fails when a claim is offered on
+       a context that the model holds. In the held_claim case a queue 3
+       RESUME waits on a 400-cycle status write response of its context's
+       owner while 8 queue 0 DECODEs and a queue 2 claim of another context
+       are issued. The RESUME must be offered in the cycle after the owner's
+       tag free, and the ENCODE behind it on queue 3 must wait for it.
    * - ``make test-dma``
      - bth_dma with the AXI memory model. DECODE and RESUME input on the
        decode stream. Unaligned buffers, 4 KB splits,
@@ -149,7 +156,12 @@ bth_hdd_resume inside bth_hdd.
        extension flag, erasure locator) are checked against those bth_syn
        forms. The cases include every check symbol still held back, zero syndromes
        with erasures, too many erasures, the extension held back, erased or
-       wrong, and aborts. Data beats carry one word-store row each.
+       wrong, and aborts. Data beats carry one word-store row each. The
+       testbench models the soft queue's payload RAM and keeps its write
+       port busy at random. It fails when an error-free word writes its
+       payload, when a payload is written with the port busy, and when a
+       word is handed to the soft queue by a slot that holds no payload or
+       another slot's, and it requires records held off by a busy port.
    * - ``make test-syn``
      - bth_syn's word store writes and RESUME requests. DECODE and RESUME
        jobs of random codes and masks, every write's slot, position, flags
@@ -161,7 +173,14 @@ bth_hdd_resume inside bth_hdd.
        queue (bth_sort_queue) with words of the hard path and RESUME
        requests on both inputs, in the same cycle as well, every slot
        waiting at once, priority and age order, a RESUME offered only to
-       bth_ctx_resume, and no word ever refused.
+       bth_ctx_resume, and no word ever refused. The payload of a hard-path
+       word is written as bth_hdd would take its record, and the slot
+       arrives some cycles later, or never when the hard decision succeeds.
+       No payload is written in a cycle a RESUME arrives, and the port's
+       free flag must be low then. Every offered header and syndrome set
+       must equal the one written. The run must include payloads that are
+       never queued, payloads held off by a RESUME, and RESUMEs offered from
+       the header register that bypasses the RAM.
    * - ``make test-newt``
      - bth_newt starting values against the model's erasure decoder. Chains
        of a DECODE with ``PARK`` and its RESUMEs, with other passes between,
@@ -178,6 +197,14 @@ bth_hdd_resume inside bth_hdd.
        comes by context with every other context's flag inverted, and a
        policy 0 or 1 RESUME must send exactly one hard decision request, with
        the merged syndromes and the held positions, no later than its pass.
+       Besides the aborts at the header, after the data and after the hard
+       request, an abort is raised in the cycle the request is taken and in
+       the cycle the job commits to its pass, by its hard request or by the
+       pass itself. An abort at the take must complete the job ABORTED from
+       bth_ctx_resume. One at the commit must let the pass leave, with its
+       hard request, and no outcome beat, and both kinds of commit must be
+       hit. ``make synth TOP=bth_ctx_resume`` fails when the abort tags have
+       a path to ``o_sort_ready``.
    * - ``make test-gmd``
      - bth_gmd candidate values at every checkpoint against the model for
        random tails and long runs of zero discrepancy. Chains of a DECODE
@@ -214,7 +241,10 @@ bth_hdd_resume inside bth_hdd.
    * - ``make test-ctx``
      - bth_ctx claims, compare-and-set, expiry and release in random cycles
        against a scoreboard of owners, and word store rows against a model,
-       including the partial rows of a RESUME over a context word
+       including the partial rows of a RESUME over a context word. Directed
+       claims are held with ``o_claim_ready`` low behind an owner's status
+       write, one for 200 cycles, and then decided. bth_cmdq never offers
+       such a claim, so this hold is run only here.
 
 
 Top-level tests
@@ -538,8 +568,9 @@ The last column names the finding of the design review that the test covers.
      - Write responses 300 cycles late. A ``CTX_RELEASE`` written 100
        cycles after the doorbell of a held RESUME must find the context
        busy and be ignored. A second held RESUME meets a ``CTX_TIMEOUT`` of 3
-       cycles and must still get its context, because the claim is decided
-       in the first cycle the context is parked. Both RESUMEs decode and
+       cycles and must still get its context, because with no other
+       descriptor waiting the claim is decided in the first cycle the
+       context is parked. Both RESUMEs decode and
        ``IRQ_STATUS.CTX_EXPIRED`` stays clear.
      - 17
    * - top_resume_no_stall
@@ -567,8 +598,8 @@ The last column names the finding of the design review that the test covers.
        cycles after that doorbell queue 0 posts a hard RS(255,223) DECODE,
        whose status record must reach ``o_awvalid`` within 691 cycles of its
        doorbell (see Performance). Three rounds, with words of 0, 8 and 16
-       errors. The test fails while a held claim stops acceptance on every
-       queue.
+       errors. A held claim that stopped acceptance on every queue would
+       fail the test.
      - 17
    * - top_held_claim_baseline
      - The traffic of top_held_claim_latency, except that each RESUME names
@@ -850,17 +881,17 @@ indices are turned into bit numbers and only those bits are counted. The
 script prints the signals named like registers that hold no flop.
 
 ``SEED`` (1 unless you set it) seeds the words of the three runs and the X
-initialization of the simulation. Every seed writes the same folders, so
-run one seed after another. On the current RTL the ratio is 18.0% at seed
-1 (216.8 against 1,205.6 toggles per symbol, 783.9 of them in ``u_gmd``),
-and 69.9% against policy 2 on error-free words. Seeds 2 and 3 have not been
-run on the current RTL. On the RTL before the RESUME changes they gave 19.4%
-and 19.6%, against 18.7% at seed 1, with the policy 1 count at 225.4 to
-225.5 toggles per symbol and the soft-always count moving from 1,149.8 to
-1,203.0 with the channel words. The figures before the flop list (18.3% to
-19.2% at seeds 1 to 3) took every signal with an ``_r`` suffix, the
-registers of the assertions included, and missed the flops named otherwise,
-such as ports and ``_q`` stages.
+initialization of the simulation. Every seed writes the same folders, so run
+one seed after another. On the RTL of commit 82c8f50 the ratio was 18.0% at
+seed 1 (216.8 against 1,205.6 toggles per symbol, 783.9 of them in
+``u_gmd``), and 69.9% against policy 2 on error-free words. No figure of
+seeds 2 and 3 is recorded for that RTL or a later one. On the RTL before the
+RESUME changes they gave 19.4% and 19.6%, against 18.7% at seed 1, with the
+policy 1 count at 225.4 to 225.5 toggles per symbol and the soft-always
+count moving from 1,149.8 to 1,203.0 with the channel words. The figures
+before the flop list (18.3% to 19.2% at seeds 1 to 3) took every signal with
+an ``_r`` suffix, the registers of the assertions included, and missed the
+flops named otherwise, such as ports and ``_q`` stages.
 
 Verilator 5.052 counts the toggles of a signal wider than 64 bits wrongly.
 Its counter runs the bit loop of every 32-bit word to the end of the signal,
@@ -936,8 +967,11 @@ therefore run on the netlist.
 ``make gl-reset`` and ``make gl-smoke`` (top_smoke, top_reset_first_access,
 top_reset_traffic and top_qchannel_reset) passed on the netlist that ``make
 synth`` wrote from the RTL at commit 3fea2d0 (538,030 cells), whose RTL
-differs from this release only in one comment. They had passed on the
-netlists of commits be25f07 (538,013 cells) and 14950e0 (540,803 cells) too.
+differs from that of commit 82c8f50 only in one comment. They had passed on
+the netlists of commits be25f07 (538,013 cells) and 14950e0 (540,803 cells)
+too. No gate-level run is recorded yet for the RTL with the soft queue's
+payload RAM, the claims set aside in bth_cmdq and the registered abort of
+bth_ctx_resume.
 
 The figures below are from an earlier netlist of 455,427 cells (53,157
 flops, 36 SRAM macros and 2 clock gates) that ``make synth`` wrote for the
@@ -968,15 +1002,15 @@ context claims and the soft queue's head register were added.
      - 1 to 3 s each
 
 Every other top-level test was also run once on this netlist with ``make
-gl-smoke GL_TESTS=<test>``. 30 of the 68 pass, among them perf_hard at
-0.985 symbols per cycle, the same figure as on the RTL of that time.
+gl-smoke GL_TESTS=<test>``. 30 of the 68 pass, among them perf_hard at 0.985
+symbols per cycle, the same figure as on the RTL of that time.
 top_short_codes missed its rate at 0.962 symbols per cycle, as it then did
-on the RTL. It passes on the current RTL and is no longer in
-``dv/known_failing.txt``. 32 tests of the soft path match every status record and buffer with the model
-but fail, because the check of the soft passes on the link needs the link
-monitor. perf_soft, perf_resume and the three race tests fail on their
-latency and race commands. No macro model reported a same-edge conflict in
-any of the 68 runs.
+on the RTL. It passed in the clean run of commit 82c8f50 and is no longer in
+``dv/known_failing.txt``. 32 tests of the soft path match every status
+record and buffer with the model but fail, because the check of the soft
+passes on the link needs the link monitor. perf_soft, perf_resume and the
+three race tests fail on their latency and race commands. No macro model
+reported a same-edge conflict in any of the 68 runs.
 
 
 Proofs
@@ -1002,19 +1036,24 @@ inverses of gf_field are also checked for every operand pair by
      - Property
      - Engine and mode
    * - cmdq_order
-     - bth_cmdq with its fetch, check, tag and status units, 2 queues,
-       rings of 4, 4 tags, at most 3 tags a queue
+     - bth_cmdq with its fetch, check, hold, tag and status units, 2
+       queues, rings of 4, 4 tags, at most 3 tags a queue
      - Descriptors are fetched in ring order, each status record is
        written once in ring order, none is lost in a drain, ``CONS`` moves
        after the write response, tags stay unique and within the queue
-       limit, and every valid holds its payload until ready
+       limit, and every valid holds its payload until ready. A claim set
+       aside holds a used, unissued tag of its own queue, and a claim once
+       offered stays offered until it is taken. The cover task reaches a
+       queue 0 job issued while a queue 1 claim is set aside.
      - smtbmc yices, prove at depth 4, cover at depth 32
    * - ctx_owner
-     - bth_ctx_table, 4 contexts
+     - bth_ctx_table and bth_cmdq_hold, 4 contexts
      - A context is in exactly one state, is granted only from free or to
        its parking queue, keeps its owner queue while owned, is parked or
        freed only by its owner's tag, and a held claim waits exactly while
-       its owner's status write is unanswered
+       its owner's status write is unanswered. The copy of the hold in
+       bth_cmdq_hold, fed with the table's grants, status write starts and
+       tag frees, holds a context exactly when the table does.
      - abc pdr, unbounded prove, cover at depth 12 with smtbmc yices
    * - qch_handshake
      - bth_regs_qch with bth_sync
@@ -1179,21 +1218,22 @@ of every test with coverage builds would about double the test stage.
 ``make coverage`` on its own first runs every test with coverage builds
 when no such run has started since the last change to a source.
 
-``make mutants`` applies 46 one-line faults, each against the test named for
+``make mutants`` applies 50 one-line faults, each against the test named for
 it in the mutant table, and a surviving mutant gets a new test or a proof of
-equivalence. The first 30 rows were drawn across the units. Six more were
-drawn later with seed 2 for the RTL files added since then, and each runs
-against the unit testbench that instantiates its file. The rows of
-``bth_ctx_resume`` and ``bth_ctx_resume_build`` therefore run against
-tb_ctxres, because tb_ctx does not instantiate them. The row of ``bth_ws_reader``
-runs against tb_hdd, which drives both the buffered reader of ``bth_hdd_out``
-and the unbuffered one of ``bth_hdd_resume``.
+equivalence. The table holds 25 control rows and 25 datapath rows. The first
+30 rows were drawn across the units. Six more were drawn later with seed 2
+for the RTL files added since then, and each runs against the unit testbench
+that instantiates its file. The rows of ``bth_ctx_resume`` and
+``bth_ctx_resume_build`` therefore run against tb_ctxres, because tb_ctx
+does not instantiate them. The row of ``bth_ws_reader`` runs against tb_hdd,
+which drives both the buffered reader of ``bth_hdd_out`` and the unbuffered
+one of ``bth_hdd_resume``.
 
 Those 36 rows held 23 control rows and 13 datapath rows, because the draw
 gave the odd row of a unit to control. Rows M037 to M046 were therefore drawn
 with seed 3 from datapath lines only, two each from the four units with the
 most datapath lines (``bth_sel``, ``bth_hdd``, ``bth_gmd`` and ``bth_dma``)
-and one each from ``bth_newt`` and ``bth_sort``, which brings the table to 23
+and one each from ``bth_newt`` and ``bth_sort``, which brought the table to 23
 rows of each kind. The draws ran in that order, one per unit:
 
 .. code-block:: sh
@@ -1204,6 +1244,27 @@ rows of each kind. The draws ran in that order, one per unit:
    python3 scripts/mutants_draw.py --unit dma --count 2 --kind datapath --seed 3 --limit 46
    python3 scripts/mutants_draw.py --unit newt --count 1 --kind datapath --seed 3 --limit 46
    python3 scripts/mutants_draw.py --unit sort --count 1 --kind datapath --seed 3 --limit 46
+
+Row M046 (``older_r`` of ``bth_sort_queue`` reset to ones) has left the
+table, because the soft queue no longer has that line, and its eqy proof and
+waiver row were removed with it. Rows M047 to M051 were then drawn with seed
+4 from the files that the resume and soft queue changes rewrote, half of
+each kind: two rows from ``bth_ctx_resume_build``, two from
+``bth_sort_queue`` and one from ``bth_hdd_bm``, whose odd row went to
+datapath, the kind the table then held fewer of. The sort and hdd rows were
+drawn on another branch than the ctx rows, as M046 to M048, and were
+numbered M049 to M051 when the branches were merged. Each draw also needs a
+``--limit`` that covers the new total.
+
+.. code-block:: sh
+
+   python3 scripts/mutants_draw.py --unit ctx --count 2 --seed 4 --files rtl/ctx/bth_ctx_resume_build.sv
+   python3 scripts/mutants_draw.py --unit sort --count 2 --seed 4 --files rtl/sort/bth_sort_queue.sv
+   python3 scripts/mutants_draw.py --unit hdd --count 1 --seed 4 --files rtl/hdd/bth_hdd_bm.sv
+
+The same changes moved the lines of M004 and M005 in ``bth_cmdq_check``, M018,
+M019, M039 and M040 in ``bth_hdd_chien`` and M035 in ``bth_sort_queue``, and
+these rows follow their lines.
 
 .. list-table::
    :header-rows: 1
@@ -1235,7 +1296,7 @@ rows of each kind. The draws ran in that order, one per unit:
      - unit/hdd
      - killed, erasure count of a RESUME record wrong
    * - M035
-     - ``bth_sort_queue.sv`` 102
+     - ``bth_sort_queue.sv`` 272
      - ``head_valid_r`` never set
      - unit/sort
      - killed, the soft queue offers no word
@@ -1255,12 +1316,12 @@ rows of each kind. The draws ran in that order, one per unit:
      - unit/sel
      - killed, assertion a_parked_only_if_held
    * - M039
-     - ``bth_hdd_chien.sv`` 339
+     - ``bth_hdd_chien.sv`` 321
      - ``roots_r`` counts down
      - unit/hdd
      - killed, decode failure reported for correctable words
    * - M040
-     - ``bth_hdd_chien.sv`` 327
+     - ``bth_hdd_chien.sv`` 309
      - fix index counts down
      - unit/hdd
      - killed, assertion a_list_fits
@@ -1289,11 +1350,31 @@ rows of each kind. The draws ran in that order, one per unit:
      - quotient ternary arms swapped
      - unit/newt
      - killed, sigma lanes of a RESUME case wrong
-   * - M046
-     - ``bth_sort_queue.sv`` 140
-     - ``older_r`` reset to ones
+   * - M047
+     - ``bth_ctx_resume_build.sv`` 346
+     - ``load_rsp_r`` held at its old value
+     - unit/ctxres
+     - killed
+   * - M048
+     - ``bth_ctx_resume_build.sv`` 509
+     - ``group_r`` set to ones where it is cleared
+     - unit/ctxres
+     - killed
+   * - M049
+     - ``bth_sort_queue.sv`` 126
+     - the winner's valid bit kept when it moves to the head register
      - unit/sort
-     - survived, proved equivalent by eqy
+     - killed
+   * - M050
+     - ``bth_sort_queue.sv`` 248
+     - ``bypass_r`` held at its old value
+     - unit/sort
+     - killed
+   * - M051
+     - ``bth_hdd_bm.sv`` 245
+     - evaluator coefficient ``omega_r`` never written
+     - unit/hdd
+     - killed
 
 The results of M031 to M036 are those of one ``make mutants MUTANT_JOBS=2``
 run of the table when it held 36 rows, held to two of the eight cores while
@@ -1302,16 +1383,20 @@ M010 and M011 survived and were proved equivalent by eqy.
 
 Rows M037 to M046 were run on their own with the arguments of ``make
 mutants``, ``--jobs 2`` and ``--ids M037 ... M046``, under ``taskset -c 6,7``.
-The first run failed in 528 s with nine rows killed and M046 surviving. M046
-survives because an order row is read only while its entry is valid and the
-push that makes the entry valid clears the row, so its reset value is never
-seen. ``formal/eqy/bth_sort_queue_m046.eqy`` proves it equivalent. The second
-run, with that proof, passed in 527 s with the same nine rows killed, each
-within 5 s of run time, and the proof took 341 s of it. The same setup fails
-on a mutant that sets the row to ones at a push. No row is waived. The
-mutants stage of a clean ``.ci/run`` of commit 82c8f50 then ran the whole
-table of 46 rows in 388 s, with 43 rows killed and M010, M011 and M046
-proved equivalent by eqy.
+The first run failed in 528 s with nine rows killed and M046 surviving,
+because an order row of the soft queue of that time was read only while its
+entry was valid. An eqy proof showed M046 equivalent, and the second run,
+with that proof, passed in 527 s with the same nine rows killed, each within
+5 s of run time. The mutants stage of a clean ``.ci/run`` of commit 82c8f50
+then ran the whole table of 46 rows in 388 s, with 43 rows killed and M010,
+M011 and M046 proved equivalent by eqy. The results of M031 to M045 above
+come from those runs, on the RTL of commit 82c8f50 or earlier.
+
+Rows M047 to M051 were run in unit runs of their rows, with
+``scripts/mutants_run.py --ids``, on the branches where they were drawn.
+M047 and M048 were killed by unit/ctxres, M049 and M050 by unit/sort and
+M051 by unit/hdd. The whole table of 50 rows has not been run yet in a clean
+``.ci/run`` of this release.
 
 
 Running the tests
@@ -1319,21 +1404,49 @@ Running the tests
 
 ``.ci/run`` is the test command. It checks the tools, creates a Python virtual
 environment in ``build/venv`` with pinned galois, reedsolo and NumPy, and then
-runs each stage as its own make target, in this order:
+runs each stage as its own make target:
 
 .. code-block:: sh
 
    make lint test elab formal mutants coverage
 
-It ends with the time and result of each stage. A missing tool fails the run
-before any stage starts. The test stage runs as ``make test COVERAGE=1`` and
-runs ``make perf-toggle`` at seed 1 in a build of its own, beside the other
-tests. The sections Performance and Coverage and mutants describe both.
-``make formal`` runs the SymbiYosys proofs in about five to eight minutes.
+Lint, test, elab, formal and mutants start together once the environment is
+ready. Coverage starts when the test stage has ended, because it only merges
+the coverage data that the test stage leaves. Each stage writes its output to
+``build/ci/<stage>.log``, and the run prints that log when the stage ends.
+The summary gives the time of the environment and, for each stage, its start,
+its own time and its result, followed by the total. The stages overlap, so
+their times add up to more than the total. A missing tool fails the run
+before any stage starts.
+
+The test stage runs as ``make test COVERAGE=1``. ``make test`` shares
+``TEST_JOBS`` cores (by default ``nproc``) between its jobs and starts the
+next job whenever a core is free, with the longest jobs first. A job that
+builds a Verilator model counts as two cores, and every model is compiled at
+``-O1`` (``SIM_OPT``) rather than Verilator's default ``-Os``. The jobs start
+in this order:
+
+#. the build of the top-level testbench that every top-level test shares,
+#. ``make perf-toggle`` at seed 1 in a build of its own,
+#. the parts of ``make test-models``, each as ``make models-<part>``, with the
+   scenario check (``test_scenarios``) first, then the algorithm model and
+   then the other model tests,
+#. the unit tests named in ``TEST_FIRST`` (by default hdd, regs, sel and
+   gmd),
+#. the other unit tests, then the top-level tests.
+
+Each top-level test generates its scenario while the shared build compiles,
+and runs once both have passed. ``make test-models`` on its own runs its
+parts one after the other. ``make formal`` runs its jobs side by side
+(``FORMAL_PARALLEL``, by default all of them), and ``make mutants`` starts the
+baselines of the tests with the most rows first. The sections Performance and
+Coverage and mutants describe the toggle count and the coverage.
 
 On this machine with 8 cores, ``.ci/run`` on a clean clone of commit 82c8f50
 passed in 2,030 s. Two to four layout runs shared the machine during that
-run.
+run. Its stages still ran one after the other, the model checks ran before
+the tests, and the formal jobs ran one at a time. No clean run with the
+stages side by side is recorded yet.
 
 .. list-table::
    :header-rows: 1
@@ -1461,11 +1574,12 @@ entry perf-toggle of the test summary is ``make perf-toggle``.
      - top_soft_attempts, top_soft_zero_disc, top_soft_odd_check
    * - Each attempt's errors and values equal to reedsolo with the same
        positions erased
-     - top_soft_attempts
+     - top_soft_attempts, top_soft_channel
    * - Selection by generalized distance under ``ACCEPT``, syndrome check,
        failures never written
      - top_soft_accept_limit, top_soft_accept_mid, top_soft_too_many,
-       top_soft_tail_wrong, top_soft_correct, top_soft_d1_clean
+       top_soft_tail_wrong, top_soft_correct, top_soft_d1_clean,
+       top_soft_channel
    * - Soft engine clock gate shut and soft units idle on error-free hard
        traffic
      - perf-toggle
@@ -1488,20 +1602,23 @@ entry perf-toggle of the test summary is ``make perf-toggle``.
        a short timeout, a failed write or an abort meeting them
      - top_park_race, top_held_claim_release, top_ctx_status_err,
        top_abort_held_claim
+   * - A held claim stops only its own queue
+     - top_held_claim_latency, with its bound from top_held_claim_baseline
    * - Reset under traffic, in a soft pass, with parked contexts, while
        stopped, and an APB access in the first cycle after it
      - top_reset_traffic, top_reset_soft_pass, top_ctx_reset,
        top_qchannel_reset, top_reset_first_access
 
 Some cases of the specification have no top-level test. A RESUME in the
-exact cycle of its context's expiry or release is placed only by the ctx unit
-test (see Errors, races and reset). An APB write in the cycle a quiescence request is accepted
-is run only by the qch unit test, as activity on an input of the Q-Channel
-logic, so no ``PROD`` write meets that cycle. Nothing tests an expiry in the
-cycle a held claim is decided, a status write error in the cycle ``QERR`` is
-cleared, or a DECODE with ``PARK`` in the cycle its context is freed by a
-drain. Operand isolation has no test of its own and shows only in the toggle
-count.
+exact cycle of its context's expiry or release is placed only by the ctx
+unit test (see Errors, races and reset). An APB write in the cycle a
+quiescence request is accepted is run only by the qch unit test, as activity
+on an input of the Q-Channel logic, so no ``PROD`` write meets that cycle.
+Nothing tests an expiry in the cycle a held claim is decided, an expiry of a
+context whose set-aside claim higher-priority queues delay past its first
+parked cycle, a status write error in the cycle ``QERR`` is cleared, or a
+DECODE with ``PARK`` in the cycle its context is freed by a drain. Operand
+isolation has no test of its own and shows only in the toggle count.
 
 
 Unit and test-plan figures
@@ -1509,7 +1626,8 @@ Unit and test-plan figures
 
 These are the budgets of the units and the bounds of this plan. The figures
 are from the clean ``.ci/run`` of commit 82c8f50 given in Running the tests,
-at seed 1. The targets of the requirements and their figures are in the
+at seed 1, and have not been measured again in a clean run since the changes
+to the soft queue, bth_hdd, bth_cmdq and bth_ctx_resume_build. The targets of the requirements and their figures are in the
 Bethel-RS README, section Release 1.0.
 
 .. list-table::
@@ -1578,10 +1696,10 @@ cycle watchdog. A mutant that does not build or that runs past its wall-clock
 limit is not killed. A row leaves the table only when it no longer builds or
 its line is gone, and the stage lists such rows.
 
-Every test first runs once on the unchanged RTL. Its mutants then reuse the
-baseline's vectors and Verilator runtime objects, and every model is compiled
-with ``-O0`` (``MUTANT_OPT``), because the C++ compile takes far longer than
-the run. The rows run on every core that the process may use (``nproc``), and
+Every test first runs once on the unchanged RTL, the tests with the most rows
+first. Its mutants then reuse the baseline's vectors and Verilator runtime
+objects, and every model is compiled with ``-O0`` (``MUTANT_OPT``), because
+the C++ compile takes far longer than the run. The rows run on every core that the process may use (``nproc``), and
 ``MUTANT_JOBS`` sets another number. Each build gets an equal share of those
 cores, so ``taskset -c 6,7 make mutants MUTANT_JOBS=2`` keeps the stage on two
 cores.
@@ -1590,8 +1708,9 @@ A surviving mutant fails the stage unless ``dv/mutants/waivers.tsv`` holds a
 row for it. A row either waives it with a reason, for at most two mutants, or
 names an eqy setup that proves the mutant equivalent to the original. The
 proof runs in the stage, and ``make mutant-eqy`` runs the proofs alone. Each
-proof starts both designs from the state after one reset cycle. No waiver is
-in use.
+proof starts both designs from the state after one reset cycle. The file
+holds two rows, M010 and M011, and both name an eqy proof, so no mutant is
+waived by reason.
 
 .. list-table::
    :header-rows: 1
@@ -1609,10 +1728,6 @@ in use.
      - ``bth_enc``
      - the encoder test
      - ``formal/eqy/bth_enc_m011.eqy``
-   * - M046
-     - ``bth_sort_queue``
-     - the sort test
-     - ``formal/eqy/bth_sort_queue_m046.eqy``
 
 The first 30 rows were drawn per unit once its tests passed, and Coverage and
 mutants gives the later draws. A draw leaves the existing rows alone and
