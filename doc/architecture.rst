@@ -87,7 +87,8 @@ Units
    * - bth_hdd
      - errors-and-erasures Berlekamp-Massey, Chien search and Forney at four
        or more positions per cycle, correction of the stored word
-     - hard result, or the word to the soft queue
+     - hard result, or the payload and then the slot of a word to the soft
+       queue
    * - bth_hdd_resume
      - inside bth_hdd, erasures and erasure locator of a RESUME's combined
        word from its context slot and the positions still held back
@@ -127,12 +128,15 @@ Every link between units is a valid/ready stream. A valid, once raised, holds
 with a stable payload until it is taken. Each stream carries a job header
 ahead of its data, with the job tag, queue, operation, profile copy, park
 flag, context and mask, so every stage finds the fields it needs without a
-side table. Output streams carry the job's data symbols in output order, one
-to eight symbols a beat, and then one outcome beat. bth_enc sends one symbol
-a beat at the input rate, and bth_hdd and bth_sel send one word-store row a
-beat. bth_dma's packer places a beat's symbols on consecutive bytes from the
-job's current address, so a beat can complete one 64-bit AXI beat and start
-the next. A job that hits an error or an abort sends only its outcome beat.
+side table. The exception is the hard path inside bth_hdd, whose stages carry
+only the slot, the tag and the code fields they use, because a word's header
+and syndromes wait in the soft queue's payload RAM (see Hard path). Output
+streams carry the job's data symbols in output order, one to eight symbols a
+beat, and then one outcome beat. bth_enc sends one symbol a beat at the input
+rate, and bth_hdd and bth_sel send one word-store row a beat. bth_dma's
+packer places a beat's symbols on consecutive bytes from the job's current
+address, so a beat can complete one 64-bit AXI beat and start the next. A job
+that hits an error or an abort sends only its outcome beat.
 
 Errors and aborts ride the streams as flags. bth_cmdq also drives a level per
 job tag that is high while the tag's queue is aborting, and every place where
