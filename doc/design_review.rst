@@ -418,3 +418,66 @@ specification, found these cases.
        check symbols held back, RESUMEs of 1, 1, 3 and 27 symbols under
        policies 1 and 2, and a chain that leaves one position held back,
        each against the model.
+
+A review of the release RTL, read as a chip team would before tape-out,
+found these cases. Each changed the architecture of one unit, and the
+changes were reviewed against the specification in the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 32 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 19
+     - The soft queue keeps 24 entries of job header, slot and syndromes
+       (about 430 bits each) in flops, read through a 24-way multiplexer
+       and written by two ports: 10,372 flops and 64,917 cells in
+       ``make synth TOP=bth_sort_queue``. bth_hdd carries the header and
+       syndromes through its three stages only to hand them to the queue.
+     - medium
+     - bth_hdd writes the header and syndromes of a word that may go to the
+       soft path into a two-port payload RAM of the queue, indexed by the
+       word store slot, as it takes the syndrome record, and carries only
+       the slot through its stages. The queue chooses on per-slot valid and
+       queue bits and pairwise arrival order, and reads the winner from the
+       RAM into its offer register. A RESUME's header goes to a bypass
+       register when it wins in the cycle it is written. 5,062 cells,
+       861 flops and 12 macros in ``make synth TOP=bth_sort_queue``.
+     - the sort and hdd unit tests with the payload RAM, perf_soft,
+       perf_resume, top_resume_no_stall and every soft and RESUME
+       top-level test, and ``make perf-toggle`` at seeds 1 to 3 (pass)
+   * - 20
+     - RESUME R of queue 3 is rung as soon as the FAILED_PARKED record of
+       its context is in memory, and the status write gets a 400-cycle
+       response. The held claim stops the accept stage, so queue 0's
+       DECODE jobs wait for that response, 758 to 885 cycles from doorbell
+       to status record against 464 to 591 without the held claim, and
+       the faults use case requires that no other queue is disturbed.
+     - medium
+     - bth_cmdq keeps a copy of the context table's hold (bth_cmdq_hold)
+       and sets a claim on a held context aside in a register of its
+       queue. That queue takes no further descriptor until the claim is
+       offered again at the owner's tag free. The other queues are checked,
+       claimed and issued meanwhile.
+     - top_held_claim_latency against the bound of top_held_claim_baseline,
+       the held_claim case of the cmdq unit test, the cmdq_order proof with
+       a claim set aside and the ctx_owner proof of the copy (pass)
+   * - 21
+     - In bth_ctx_resume the abort tags reach ``o_sort_ready`` through
+       logic with no register between (+5.95 ns of that path in
+       ``make synth TOP=bth_ctx_resume``), so at the top level the path
+       adds to whatever drives the abort tags.
+     - low
+     - ``o_aborted`` comes from the abort register alone, which samples the
+       tags at the take and in every later cycle of the job. A tag that
+       rises in the cycle a RESUME commits is seen one cycle later, and the
+       job completes once, as ABORTED, further down the soft engine.
+       ``make synth TOP=bth_ctx_resume`` fails when a path from the abort
+       tags to ``o_sort_ready`` exists.
+     - the abort cases of the ctxres unit test in the take and commit
+       cycles, top_abort_soft_queue and top_abort_soft_engine (pass), and
+       ``make synth TOP=bth_ctx_resume`` (no path)
