@@ -18,12 +18,18 @@ results in ``build/synth/<unit>/report.txt``. ``make synth-units`` runs every
 unit, three at a time. Only data pins are timed at this step, because the
 reset is buffered only during layout.
 
-``bth_cmdq``, ``bth_ctx_resume``, ``bth_hdd`` and ``bth_sel`` were synthesized
-from the RTL of this release. The other units were synthesized from the RTL
-of commit bdc31cc, which differs from the release for them only in the
-package's derived widths, whose values are the same at full size, and in an
-elaboration check of ``bth_gmd``. The ``bth_top`` row is from commit 3fea2d0,
-whose RTL differs from this release only in one comment.
+``bth_top``, ``bth_cmdq``, ``bth_ctx_resume``, ``bth_hdd`` and
+``bth_sort_queue`` were synthesized from the RTL of this release, and
+``bth_sel`` from RTL that is unchanged for it since. The other units were
+synthesized from the RTL of commit bdc31cc, which differs from the release
+for them only in the package's derived widths, whose values are the same at
+full size, and in an elaboration check of ``bth_gmd``. Before the soft queue
+kept its payload in RAM, ``bth_top`` was 538,030 cells, 63,853 flops, 36
+macros and 10,956,608 um^2 at +4.146 ns (commit 3fea2d0). Its worst path now
+ends at the write enable of the soft queue's payload RAM. The worst path of
+``bth_hdd`` alone runs from its record valid input to its payload write
+output, which at unit level gets both port budgets, and in ``bth_top`` runs
+from a register. The worst path of ``bth_cmdq`` ends at ``o_stat_sent_tag``.
 
 .. list-table::
    :header-rows: 1
@@ -36,11 +42,11 @@ whose RTL differs from this release only in one comment.
      - Worst setup slack, slow (ns)
      - Command
    * - ``bth_top``
-     - 538,030
-     - 63,853
-     - 36
-     - 10,956,608
-     - +4.146
+     - 474,709
+     - 53,349
+     - 48
+     - 10,638,742
+     - +2.303
      - ``make synth TOP=bth_top``
    * - ``bth_regs``
      - 6,070
@@ -50,11 +56,11 @@ whose RTL differs from this release only in one comment.
      - +5.670
      - ``make synth TOP=bth_regs``
    * - ``bth_cmdq``
-     - 18,074
-     - 3,860
+     - 21,081
+     - 4,838
      - 0
-     - 346,417
-     - +2.515
+     - 427,174
+     - +0.982
      - ``make synth TOP=bth_cmdq``
    * - ``bth_dma``
      - 52,655
@@ -78,11 +84,11 @@ whose RTL differs from this release only in one comment.
      - +6.445
      - ``make synth TOP=bth_syn``
    * - ``bth_hdd``
-     - 64,715
-     - 6,318
+     - 62,149
+     - 5,469
      - 0
-     - 947,142
-     - +4.079
+     - 886,885
+     - +1.753
      - ``make synth TOP=bth_hdd``
    * - ``bth_sort``
      - 10,494
@@ -92,11 +98,11 @@ whose RTL differs from this release only in one comment.
      - +8.351
      - ``make synth TOP=bth_sort``
    * - ``bth_sort_queue``
-     - 64,917
-     - 10,372
-     - 0
-     - 967,824
-     - +6.287
+     - 5,062
+     - 861
+     - 12
+     - 713,072
+     - +3.256
      - ``make synth TOP=bth_sort_queue``
    * - ``bth_newt``
      - 42,855
@@ -127,17 +133,81 @@ whose RTL differs from this release only in one comment.
      - +6.144
      - ``make synth TOP=bth_ctx``
    * - ``bth_ctx_resume``
-     - 26,014
-     - 3,836
+     - 23,641
+     - 3,862
      - 1
-     - 478,216
-     - +5.065
+     - 457,048
+     - +5.706
      - ``make synth TOP=bth_ctx_resume``
 
 ``bth_top`` is flattened and optimized across the unit boundaries, so its
 cell count is below the sum of the units. Note that ``bth_ctx_resume`` and
 ``bth_sort_queue`` are instantiated in ``bth_top`` beside ``bth_ctx`` and
 ``bth_sort``, so their figures are not part of those two units.
+
+The submodules below were synthesized alone at full size from the RTL of
+this release, to choose the layouts of the units that are too large to lay
+out whole.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Submodule
+     - Cells
+     - Flops
+     - SRAM macros
+     - Area (um^2)
+     - Worst setup slack, slow (ns)
+     - Command
+   * - ``bth_hdd_bm``
+     - 22,815
+     - 1,639
+     - 0
+     - 300,355
+     - +2.619
+     - ``make synth TOP=bth_hdd_bm``
+   * - ``bth_hdd_chien``
+     - 23,266
+     - 1,709
+     - 0
+     - 327,584
+     - +5.504
+     - ``make synth TOP=bth_hdd_chien``
+   * - ``bth_hdd_out``
+     - 5,329
+     - 1,060
+     - 0
+     - 103,588
+     - +6.422
+     - ``make synth TOP=bth_hdd_out``
+   * - ``bth_hdd_resume``
+     - 10,347
+     - 1,019
+     - 0
+     - 143,252
+     - +7.029
+     - ``make synth TOP=bth_hdd_resume``
+   * - ``bth_dma_rd``
+     - 5,832
+     - 1,643
+     - 0
+     - 138,793
+     - +5.741
+     - ``make synth TOP=bth_dma_rd``
+   * - ``bth_sel_score``
+     - 13,151
+     - 2,319
+     - 0
+     - 221,225
+     - +4.445
+     - ``make synth TOP=bth_sel_score``
+   * - ``bth_sel_fix``
+     - 26,112
+     - 2,373
+     - 0
+     - 366,449
+     - +7.188
+     - ``make synth TOP=bth_sel_fix``
 
 Reduced size
 ~~~~~~~~~~~~
@@ -161,10 +231,12 @@ RESUME. Its register file keeps the check count of a profile in 5 bits, so a
 check count above 31 written to a profile is truncated rather than refused.
 
 ``make synth-units SIZE=reduced`` synthesizes the units and submodules of the
-table below, and ``make pnr-report SIZE=reduced PNR_UNITS= PNR_UNFINISHED=``
-tabulates them. These figures were taken before the changes of this release
-to ``bth_ctx_resume_build``, ``bth_hdd_resume`` and ``bth_ws_reader``, so the
-rows of ``bth_hdd`` and ``bth_sel`` may differ slightly on the release RTL.
+table below, and ``make synth-report SIZE=reduced`` tabulates them. Only the
+``bth_sort_queue`` row was taken on the release RTL. The others were taken
+before the changes of this release to ``bth_ctx_resume_build``,
+``bth_hdd_resume``, ``bth_ws_reader`` and the payload path of ``bth_hdd``, so
+the rows of ``bth_hdd`` and ``bth_sel`` differ on the release RTL, and
+``bth_hdd`` is smaller by the header and syndrome copies of its stages.
 
 .. list-table::
    :header-rows: 1
@@ -191,11 +263,11 @@ rows of ``bth_hdd`` and ``bth_sel`` may differ slightly on the release RTL.
      - +5.102
      - ``make synth TOP=bth_hdd SIZE=reduced``
    * - ``bth_sort_queue``
-     - 32,328
-     - 5,063
-     - 0
-     - 476,163
-     - +6.458
+     - 3,363
+     - 569
+     - 7
+     - not recorded
+     - +3.796
      - ``make synth TOP=bth_sort_queue SIZE=reduced``
    * - ``bth_newt``
      - 20,126
