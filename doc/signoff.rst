@@ -352,51 +352,82 @@ check symbols on 32 lanes, so their reduced builds stop on width warnings.
 Layout
 ------
 
-``make pnr PNR_TOP=<unit>`` takes one unit through the OpenROAD flow from
-``syn/config.mk`` and ``syn/constraints.sdc``, with its work folder in
-``build/pnr/<unit>``. Set the flow's ``NUM_CORES`` on the same command line
-to give it more threads. Every unit is its own design, with its ports on the
-die edge and the same budgets on every port (4.0 ns maximum input and output
+``make pnr PNR_TOP=<unit>`` takes one unit, or one submodule of a unit,
+through the OpenROAD flow from ``syn/config.mk`` and ``syn/constraints.sdc``,
+with its work folder in ``build/pnr/<unit>``. Add ``SIZE=reduced`` for the
+reduced size, and set the flow's ``NUM_CORES`` on the same command line to
+give it more threads. Every unit is its own design, with its ports on the die
+edge and the same budgets on every port (4.0 ns maximum input and output
 delay, 0.5 ns minimum input delay and 0.3 ns minimum output delay). After the
 final report the flow runs ``syn/final_checks.tcl``, which writes the worst
 setup and hold slack of the slow and fast corners and the count of unrouted
-signal nets.
+signal nets. ``bth_top`` as a whole is synthesized and timed by
+``make synth`` and not laid out.
 
-The flow also sets a hold guard band of 0.8 ns at the clock pins of the SRAM
-macros for the hold repairs of clock tree synthesis and global route, and
-clears it before the final report, so sign-off uses the clock uncertainty of
-``syn/constraints.sdc`` alone. Global route reserves more Metal2 capacity
-than the platform default, to move wire up from Metal2. Both settings were
-added after every layout run below, so none of the figures of this section
-was taken with them.
+A layout passes when every signal net is routed, the detailed router leaves
+no violation, no net has an antenna violation, and setup and hold slack are
+positive at both corners. The settings below are part of ``syn/config.mk``.
+None of them relaxes the clock, a port budget or a check.
 
-``make pnr-report PNR_UNITS="<unit> ..."`` reads the figures of
-``syn/final_checks.tcl``, the router's violation and antenna counts, the cell
-count, area, utilization and run time of each listed unit, and prints the
-tables below. A unit laid out at the reduced size is named ``<unit>:reduced``
-in either list. Units named in ``PNR_UNFINISHED`` get the last stage their run
-finished, the worst setup and hold slack of the last timed stage (clock tree
-or global route) and the router's last violation count. The report fails on a
-missing report or a line it cannot parse.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
 
-Laid out
-~~~~~~~~
+   * - Setting
+     - Reason
+   * - Hold guard band of 0.8 ns at the clock pins of the SRAM macros,
+       set before clock tree synthesis and cleared before the final report
+       (``syn/hold_guard_set.tcl``, ``syn/hold_guard_clear.tcl``)
+     - The hold repairs of clock tree synthesis and global route see
+       estimated parasitics. In an earlier ``bth_ctx`` run the extracted
+       parasitics after detailed route took up to 0.59 ns of hold slack
+       from the macro inputs (library hold time 0.85 ns at the slow
+       corner), and 25 of them ended negative. Sign-off uses the clock
+       uncertainty of ``syn/constraints.sdc`` alone.
+   * - Global-route capacity reserved on Metal2 (35%), Metal3 (20%) and
+       Metal4 and Metal5 (10%) instead of 5% on every layer
+       (``syn/fastroute.tcl``)
+     - Nearly all violations of the first detailed-route iterations of
+       earlier runs were Metal2 spacing and shorts, while Metal4 and Metal5
+       carried under 7% of the wire.
+   * - Hold repairs may add buffers up to 60% of the instances instead of
+       20% (``syn/buffer_limit.tcl``)
+     - A unit laid out alone has its inputs on the die edge with a 0.5 ns
+       minimum input delay against an ideal clock, so a unit that registers
+       wide inputs directly needs a delay buffer on nearly every input bit
+       (1,957 hold endpoints in the 9,408 instances of ``bth_dma_pack``,
+       whose first run stopped at the limit).
+   * - 20% core utilization for ``bth_sort_queue``
+     - Its 12 payload macros of 703 by 75 um and their halos did not fit
+       the core of 35%, and macro placement failed.
+   * - 20% core utilization and pins two tracks apart for
+       ``bth_ctx_resume``
+     - Its 3,043 ports, placed one track apart, crowded the bottom edge,
+       where global route overflowed and failed.
 
-These units have every signal net routed, no violation left by the detailed
-router, no antenna violation and positive setup and hold slack at both
-corners. The cell count excludes fill cells and includes the buffers, clock
-tree and diodes that the flow added. The units of the release RTL ran on two
-threads each. ``bth_sort`` shared the machine with up to five other layout
-runs and a ``.ci/run``, and the others with three or four layout runs, a
-gate-level build and mutant runs.
+``make pnr-report`` reads every layout of ``PNR_LAYOUTS`` in the Makefile
+from its work folder and prints one table with a row per layout, finished or
+not, and then, for every module of ``rtl/bth.f`` but ``bth_top``, the passing
+layouts that contain it. It takes the module names of a layout from the
+design that its synthesis read. For a run that did not finish it gives the
+last finished stage, the worst slack over both corners of the last stage that
+times the design and the router's last violation count. It fails on a
+missing work folder, a missing report or a line it cannot parse.
+
+Layouts of this release
+~~~~~~~~~~~~~~~~~~~~~~~
+
+All seven runs used the RTL of this release for their unit, three or four
+threads each and at most two runs at a time, on a machine that also ran
+simulations. ``make pnr-report`` printed this table.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
+   * - Layout
      - Size
+     - Result
      - Cells
-     - Area (um^2)
      - Utilization
      - Setup slow (ns)
      - Setup fast (ns)
@@ -407,235 +438,282 @@ gate-level build and mutant runs.
      - Antenna nets
      - Run time
      - Command
-   * - ``bth_sort``
-     - full
-     - 14,908
-     - 203,951
-     - 44.3%
-     - +5.591
-     - +6.622
-     - +0.391
-     - +0.178
-     - 0 of 15,266
-     - 0
-     - 0
-     - 183 min
-     - ``make pnr PNR_TOP=bth_sort``
-   * - ``bth_syn``
-     - full
-     - 15,084
-     - 224,617
-     - 44.2%
-     - +4.644
-     - +6.255
-     - +0.532
-     - +0.164
-     - 0 of 15,133
-     - 0
-     - 0
-     - 115 min
-     - ``make pnr PNR_TOP=bth_syn``
-   * - ``bth_cmdq``
-     - full
-     - 29,080
-     - 492,983
-     - 47.2%
-     - +1.104
-     - +5.528
-     - +0.607
-     - +0.187
-     - 0 of 30,043
-     - 0
-     - 0
-     - 184 min
-     - ``make pnr PNR_TOP=bth_cmdq``
-   * - ``bth_enc``
-     - full
-     - 10,694
-     - 138,444
-     - 40.5%
-     - +4.440
-     - +7.072
-     - +0.290
-     - +0.178
-     - 0 of 10,764
-     - 0
-     - 0
-     - 53 min
-     - ``make pnr PNR_TOP=bth_enc``
-   * - ``bth_dma_wr``
-     - reduced
-     - 16,948
-     - 256,034
-     - 48.0%
-     - +4.383
-     - +6.113
-     - +0.354
-     - +0.178
-     - 0 of 17,534
-     - 0
-     - 0
-     - 88 min
-     - ``make pnr PNR_TOP=bth_dma_wr SIZE=reduced``
    * - ``bth_regs``
      - full
-     - 10,232
-     - 150,143
+     - pass
+     - 10,237
      - 46.6%
-     - +1.201
-     - +6.395
-     - +0.539
-     - +0.192
-     - 0 of 10,441
+     - +1.641
+     - +6.392
+     - +0.509
+     - +0.196
+     - 0 of 10,438
      - 0
      - 0
-     - 147 min
+     - 59 min
      - ``make pnr PNR_TOP=bth_regs``
+   * - ``bth_ctx``
+     - full
+     - pass
+     - 22,674
+     - 39.5%
+     - +2.244
+     - +5.772
+     - +0.531
+     - +0.159
+     - 0 of 22,803
+     - 0
+     - 0
+     - 80 min
+     - ``make pnr PNR_TOP=bth_ctx``
+   * - ``bth_newt``
+     - reduced
+     - pass
+     - 29,209
+     - 39.4%
+     - +3.452
+     - +5.762
+     - +0.389
+     - +0.163
+     - 0 of 29,805
+     - 0
+     - 0
+     - 97 min
+     - ``make pnr PNR_TOP=bth_newt SIZE=reduced``
+   * - ``bth_ctx_resume``
+     - full
+     - failed in 5_1_grt (GRT-0116: Global routing finished with congestion. Check the congestion regions in the DRC Viewer.)
+     - not reached
+     - not reached
+     - +2.819 (4_1_cts, both corners)
+     - -
+     - +0.200 (4_1_cts, both corners)
+     - -
+     - not reached
+     - not reached
+     - not reached
+     - 10 min in finished stages
+     - ``make pnr PNR_TOP=bth_ctx_resume``
+   * - ``bth_sort_queue``
+     - full
+     - failed in 5_1_grt (GRT-0183: Net net6394: heap underflow during 3D maze routing.)
+     - not reached
+     - not reached
+     - +0.104 (4_1_cts, both corners)
+     - -
+     - +0.201 (4_1_cts, both corners)
+     - -
+     - not reached
+     - not reached
+     - not reached
+     - 4 min in finished stages
+     - ``make pnr PNR_TOP=bth_sort_queue``
+   * - ``bth_sel_fix``
+     - full
+     - not finished, last stage 5_1_grt
+     - not reached
+     - not reached
+     - +3.855 (5_1_grt, both corners)
+     - -
+     - +0.202 (5_1_grt, both corners)
+     - -
+     - not reached
+     - 21,875 at the last iteration
+     - not reached
+     - 14 min in finished stages
+     - ``make pnr PNR_TOP=bth_sel_fix``
+   * - ``bth_dma_pack``
+     - full
+     - not finished, last stage 5_1_grt
+     - not reached
+     - not reached
+     - +2.716 (5_1_grt, both corners)
+     - -
+     - +0.199 (5_1_grt, both corners)
+     - -
+     - not reached
+     - 37 at the last iteration
+     - not reached
+     - 4 min in finished stages
+     - ``make pnr PNR_TOP=bth_dma_pack``
 
-Every unit except ``bth_regs`` ran on the RTL of this release.
-``bth_regs`` was laid out on the RTL from before the hard decision of a
-RESUME, and its RTL has not changed since. Its work folder is not kept, so
-``make pnr-report`` cannot print its row again without a new run.
+``bth_ctx`` passes with the hold guard band: its worst hold slack is
++0.531 ns at the slow corner and +0.159 ns at the fast one, where an earlier
+run without it missed by 0.390 ns at 25 macro inputs. ``bth_newt`` at the
+reduced size passes after three detailed-route runs, two of them after the
+antenna repair added diodes.
 
-``bth_dma_wr`` is the write engine of ``bth_dma``, with its bursts, status
-records and their order, laid out alone at the reduced size. The rest of
-``bth_dma`` has not been laid out. The cells that ``bth_cmdq`` and
-``bth_dma_wr`` gain over synthesis include 4,429 and 2,261 hold buffers, which
-the hold repair adds against the 0.2 ns margin of ``HOLD_SLACK_MARGIN``.
+``bth_ctx_resume`` failed global route twice on this release's RTL, first
+with an overflow of 4,294 at 35% utilization, then with 6,521 at 20%
+utilization with its pins two tracks apart. Both times every congested
+region lay along the bottom edge, below 250 um, where its ports and its
+record RAM macro meet. Its best figure is +2.819 ns setup and +0.200 ns hold
+after the clock tree. ``bth_sort_queue`` failed global route twice with the
+same router error (GRT-0183, heap underflow in 3D maze routing on one net),
+with the reserved capacity of ``syn/fastroute.tcl`` and with the platform's,
+after +0.104 ns setup and +0.201 ns hold at the clock tree. Its worst path
+there runs from an input port into the payload macros under both port
+budgets.
 
-Routed with hold violations
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
+``bth_sel_fix`` was stopped by hand in the first detailed-route iteration,
+so that the units whose RTL changed in this release could have the machine.
+``bth_dma_pack`` was stopped by hand after 21 iterations of detailed route
+that left 36 or 37 violations. Its first run had stopped at the buffer limit
+of the hold repair, which ``syn/buffer_limit.tcl`` now raises.
 
-``bth_ctx`` routed cleanly, with positive setup slack, but ends with negative
-hold slack at 25 endpoints, the hold violation count of its final report.
-Every one is an input of the SRAM macros in ``bth_ctx_store``, whose hold time
-is 0.85 ns at the slow corner. The hold repair in global route left +0.20 ns
-on those paths, and with the parasitics of the detailed route the data from
-the row register of ``bth_ctx_store`` reaches the macro 0.39 ns too early.
-The flow repairs hold only before detailed route. A larger hold margin at
-the macro inputs than the 0.2 ns of ``HOLD_SLACK_MARGIN`` is the likely fix.
-The flow now sets one with the hold guard band above, and no run of
-``bth_ctx`` has used it yet.
+Modules and their layouts
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The list is the second part of ``make pnr-report`` for the layouts above.
+
+- `bth_sync`: `bth_regs`
+- `bth_clock_gate`: none
+- `bth_fifo`: none
+- `bth_ws_reader`: none
+- `bth_ram_sp_macro`: `bth_ctx`, `bth_newt:reduced`
+- `bth_ram_sp`: `bth_newt:reduced`
+- `bth_ram_sp_masked`: `bth_ctx`
+- `bth_ram_tp_macro`: none
+- `bth_ram_tp`: none
+- `bth_gf_mul`: none
+- `bth_gf_inv`: none
+- `bth_synd_lanes`: none
+- `bth_regs_qch`: `bth_regs`
+- `bth_regs`: `bth_regs`
+- `bth_cmdq_fetch`: none
+- `bth_cmdq_hold`: none
+- `bth_cmdq_check`: none
+- `bth_cmdq_tags`: none
+- `bth_cmdq_status`: none
+- `bth_cmdq`: none
+- `bth_dma_arb`: none
+- `bth_dma_bytebuf`: none
+- `bth_dma_rd`: none
+- `bth_dma_unpack`: none
+- `bth_dma_pack`: none
+- `bth_dma_wr`: none
+- `bth_dma`: none
+- `bth_enc`: none
+- `bth_ctx_store`: `bth_ctx`
+- `bth_ctx_table`: `bth_ctx`
+- `bth_ctx_resume_build`: none
+- `bth_ctx_resume`: none
+- `bth_ctx`: `bth_ctx`
+- `bth_syn`: none
+- `bth_hdd_resume`: none
+- `bth_hdd_bm`: none
+- `bth_hdd_chien`: none
+- `bth_hdd_out`: none
+- `bth_hdd`: none
+- `bth_sort`: none
+- `bth_sort_queue`: none
+- `bth_newt`: `bth_newt:reduced`
+- `bth_gmd_ctrl`: none
+- `bth_gmd_tail`: none
+- `bth_gmd_script`: none
+- `bth_gmd_body_step`: none
+- `bth_gmd_bank`: none
+- `bth_gmd_body`: none
+- `bth_gmd`: none
+- `bth_sel_score`: none
+- `bth_sel_summary`: none
+- `bth_sel_choose`: none
+- `bth_sel_fix`: none
+- `bth_sel`: none
+
+Earlier runs
+~~~~~~~~~~~~
+
+These runs were made before the settings above, some on earlier RTL. Their
+work folders are not kept, so ``make pnr-report`` cannot print them, and
+they are not counted in the list above.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Size
-     - Cells
-     - Area (um^2)
-     - Utilization
-     - Setup slow (ns)
-     - Setup fast (ns)
-     - Hold slow (ns)
-     - Hold fast (ns)
-     - Unrouted nets
-     - DRC
-     - Antenna nets
+     - RTL
+     - Result
+     - Setup slow / fast (ns)
+     - Hold slow / fast (ns)
      - Run time
-     - Command
+   * - ``bth_sort``
+     - full
+     - unchanged since
+     - pass
+     - +5.591 / +6.622
+     - +0.391 / +0.178
+     - 183 min
+   * - ``bth_syn``
+     - full
+     - unchanged since
+     - pass
+     - +4.644 / +6.255
+     - +0.532 / +0.164
+     - 115 min
+   * - ``bth_enc``
+     - full
+     - unchanged since
+     - pass
+     - +4.440 / +7.072
+     - +0.290 / +0.178
+     - 53 min
+   * - ``bth_dma_wr``
+     - reduced
+     - unchanged since
+     - pass
+     - +4.383 / +6.113
+     - +0.354 / +0.178
+     - 88 min
+   * - ``bth_cmdq``
+     - full
+     - before the held claim of one queue
+     - pass
+     - +1.104 / +5.528
+     - +0.607 / +0.187
+     - 184 min
+   * - ``bth_regs``
+     - full
+     - unchanged since
+     - pass
+     - +1.201 / +6.395
+     - +0.539 / +0.192
+     - 147 min
    * - ``bth_ctx``
      - full
-     - 22,416
-     - 776,835
-     - 39.3%
-     - +1.805
-     - +5.639
-     - -0.390
-     - -0.156
-     - 0 of 22,525
-     - 0
-     - 0
+     - unchanged since
+     - hold missed at 25 SRAM macro inputs
+     - +1.805 / +5.639
+     - -0.390 / -0.156
      - 179 min
-     - ``make pnr PNR_TOP=bth_ctx``
-
-Not finished
-~~~~~~~~~~~~
-
-These units did not finish in two attempts each. The last attempt of each was
-stopped by hand so that the units nearer the end could have the machine.
-``make pnr-report`` prints the table from the work folders with the default
-``PNR_UNFINISHED`` of the Makefile. The slack is the worst setup and hold
-slack over both corners at the last stage that times the design.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Last finished stage
-     - Stopped by
-     - Stage after it, time to its last log line
-     - Router violations
-     - Worst setup / hold slack (ns)
-     - Time in finished stages
-     - Command
    * - ``bth_ctx_resume``
-     - 4_1_cts
-     - not finished
-     - 5_1_grt, 42 min
-     - not reached
-     - +0.793 / +0.200 (4_1_cts)
-     - 34 min
-     - ``make pnr PNR_TOP=bth_ctx_resume``
-   * - ``bth_sort_queue`` (reduced)
-     - 4_1_cts
-     - not finished
-     - 5_1_grt, 15 min
-     - not reached
-     - +2.826 / +0.200 (4_1_cts)
-     - 29 min
-     - ``make pnr PNR_TOP=bth_sort_queue SIZE=reduced``
-   * - ``bth_newt`` (reduced)
-     - 5_1_grt
-     - not finished
-     - 5_2_route, 42 min
-     - iteration 0 not finished
-     - +3.912 / +0.193 (5_1_grt)
-     - 44 min
-     - ``make pnr PNR_TOP=bth_newt SIZE=reduced``
+     - full
+     - before the registered abort and the pick tree
+     - two runs stopped by hand in global route while it removed overflow
+     - +0.793 (clock tree, both corners)
+     - +0.200 (clock tree, both corners)
+     - 34 min to the clock tree
+   * - ``bth_sort_queue``
+     - reduced
+     - before the payload RAM
+     - stopped by hand after the clock tree
+     - +2.826 (clock tree, both corners)
+     - +0.200 (clock tree, both corners)
+     - 29 min to the clock tree
+   * - ``bth_newt``
+     - reduced
+     - unchanged since
+     - two runs stopped by hand in the first detailed-route iteration
+     - +3.912 (global route, both corners)
+     - +0.193 (global route, both corners)
+     - 44 min to global route
 
-``bth_ctx_resume`` ran first on the RTL before its request was pipelined
-(+0.146 ns after the clock tree) and then on the release RTL, where it loses
-most of its synthesis slack in placement, from +5.065 ns in ``make synth`` to
-+0.793 ns after the clock tree. Both runs were stopped in global route while
-it removed overflow, the second in the 18th of its 30 extra iterations.
-
-An earlier full-size run of ``bth_sort_queue``, on the RTL before the RESUME
-changes (8 entries, 12,731 cells), stopped in clock tree synthesis. Its hold
-repair found 3,137 endpoints below the 0.2 ns margin, most of them entry
-registers loaded straight from an input port with its 0.5 ns minimum input
-delay, and reached the resizer's buffer limit after 2,946 hold buffers. On
-the release RTL the unit has 24 entries and 64,917 cells, so it ran at the
-reduced size, with 20 entries, where the hold repair passed. At the reduced
-size Yosys infers the entry array as a memory, which is why ``syn/config.mk``
-raises ``SYNTH_MEMORY_MAX_BITS``.
-
-``bth_newt`` at the reduced size was stopped twice in the first iteration of
-its detailed route.
-
-Not laid out
-~~~~~~~~~~~~
-
-``bth_hdd``, ``bth_gmd`` and ``bth_sel`` have had no layout run at any size,
-and ``bth_dma`` only its write half. Neither has ``bth_top`` as a whole. At
-the reduced size ``bth_hdd`` is 38,388 cells, and ``bth_dma``, ``bth_gmd`` and
-``bth_sel`` stay above 46,000 and are to be laid out by their submodules. At
-the rate of the runs above, one and a half to three hours for 10,000 to
-30,000 cells on two threads, each of these needs the machine to itself.
-
-Run time
-~~~~~~~~
-
-Most of the run time is in routing. Pin access runs once in global route and
-again in detailed route, and the detailed router needs five or six iterations
-to reach zero violations. ``bth_cmdq`` went from 16,640 violations after the
-first iteration to 8,193, 7,393, 743, 14 and 0. When the antenna check after
-detailed route adds diodes, the detailed route runs again, pin access
-included, twice for ``bth_cmdq`` and ``bth_ctx``. ``bth_syn`` took 115
-minutes, 14 of them in global route and 95 in detailed route. Nearly all of
-the violations of the first iterations are Metal2 spacing and shorts, while
-Metal4 and Metal5 carry under 7% of the wire length. The Metal2 adjustment of
-global route is aimed at them, and no run above has used it.
+Those runs used two threads each on a machine shared by up to six layout
+runs, a ``.ci/run`` and gate-level builds. Most of their time was in
+detailed route, which needed five or six iterations (``bth_cmdq`` went from
+16,640 violations to 8,193, 7,393, 743, 14 and 0) and ran again after the
+antenna repair added diodes.
 
 
 Gate-level runs
@@ -667,8 +745,9 @@ It runs three parts, which you can also run alone.
 
 The test plan, section Gate-level runs, gives the benches and their checks.
 
-``make gl`` passes on the netlist of commit 3fea2d0 (538,030 cells), whose
-RTL differs from this release only in one comment. ``make gl-reset`` found
+``make gl`` has not been run on the netlist of this release, whose soft
+queue, held-claim and abort-path changes came after the last run. It passed
+on the netlist of commit 3fea2d0 (538,030 cells). ``make gl-reset`` found
 every control output at its reset value from the first reset edge on, and
 without reset the same bench saw 459 unknown or wrong control outputs, as it
 must. ``make gl-smoke`` passed ``top_smoke``, which ends at cycle 952, and the
