@@ -5,7 +5,7 @@ The architecture was reviewed before design work began, against the
 requirements only, by working concrete cases through it. Every fault found
 is listed below with the case that shows it and the change made. The last
 column names the tests, proofs and runs that cover the case. A test or proof
-marked as passing passed in the clean ``.ci/run`` of commit 82c8f50, whose
+marked as passing passed in the clean ``.ci/run`` of commit 0017e0b, whose
 test stage also runs ``make test-models``, and a row that cites another run
 names it.
 

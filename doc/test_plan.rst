@@ -1395,8 +1395,9 @@ come from those runs, on the RTL of commit 82c8f50 or earlier.
 Rows M047 to M051 were run in unit runs of their rows, with
 ``scripts/mutants_run.py --ids``, on the branches where they were drawn.
 M047 and M048 were killed by unit/ctxres, M049 and M050 by unit/sort and
-M051 by unit/hdd. The whole table of 50 rows has not been run yet in a clean
-``.ci/run`` of this release.
+M051 by unit/hdd. The clean ``.ci/run`` of commit 0017e0b then ran the whole
+table of 50 rows in 296 s, with 48 rows killed and M010 and M011 proved
+equivalent by eqy.
 
 
 Running the tests
@@ -1442,11 +1443,52 @@ parts one after the other. ``make formal`` runs its jobs side by side
 baselines of the tests with the most rows first. The sections Performance and
 Coverage and mutants describe the toggle count and the coverage.
 
-On this machine with 8 cores, ``.ci/run`` on a clean clone of commit 82c8f50
-passed in 2,030 s. Two to four layout runs shared the machine during that
-run. Its stages still ran one after the other, the model checks ran before
-the tests, and the formal jobs ran one at a time. No clean run with the
-stages side by side is recorded yet.
+On this machine with 8 cores to itself, ``.ci/run`` on a clean clone of
+commit 0017e0b passed in 661 s with its stages side by side. Each stage's own
+time includes the wait for the cores that the other stages held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 16 52
+
+   * - Stage
+     - Start (s)
+     - Time (s)
+     - Result
+   * - venv
+     - 0
+     - 11
+     -
+   * - lint
+     - 11
+     - 259
+     - passed
+   * - test
+     - 11
+     - 562
+     - 99 tests passed
+   * - elab
+     - 11
+     - 317
+     - passed
+   * - formal
+     - 11
+     - 648
+     - 5 of 5 jobs passed, ``cmdq_order`` 648 s
+   * - mutants
+     - 11
+     - 296
+     - 50 rows, 48 killed, M010 and M011 proved equivalent by eqy
+   * - coverage
+     - 573
+     - 3
+     - lines 99.2% (3,777 of 3,806), branches 99.3% (1,501 of 1,511), 38 of
+       38 cover points
+
+Before the stages ran side by side, ``.ci/run`` on a clean clone of commit
+82c8f50 passed in 2,030 s with two to four layout runs sharing the machine.
+Its stages ran one after the other, the model checks ran before the tests,
+and the formal jobs ran one at a time.
 
 .. list-table::
    :header-rows: 1
