@@ -75,12 +75,17 @@ These work at the top level and are covered by its tests:
 ## Running the tests
 
 The test command is `.ci/run`. It checks the tools, installs pinned galois,
-reedsolo and NumPy in a virtual environment in `build/venv`, runs the stages
-`make lint test elab formal mutants coverage` and ends with the time and
-result of each stage. A clean run of commit 82c8f50 passed in 2,030 s on 8
-cores shared with layout runs, and the test plan, section Running the tests,
-gives each stage. You can also run one part on its own, as below. Pass
-`PYTHON=<python>` to use another environment with the same packages.
+reedsolo and NumPy in a virtual environment in `build/venv`, then starts the
+stages `make lint`, `test`, `elab`, `formal` and `mutants` side by side and
+`make coverage` once the test stage has ended. Each stage writes its log to
+`build/ci/<stage>.log`, and the run ends with the start, time and result of
+every stage. A failure in any stage fails the run. On this machine with 8
+cores to itself, a clean clone of commit 0017e0b passed in 661 s (venv
+11 s, and from 11 s on lint 259 s, test 562 s, elab 317 s, formal 648 s and
+mutants 296 s side by side, then coverage 3 s). The test plan,
+section Running the tests, describes the schedule. You can also run one part
+on its own, as below. Pass `PYTHON=<python>` to use another environment with
+the same packages.
 
 | Make target | Runs | In CI |
 |---|---|---|
@@ -88,11 +93,12 @@ gives each stage. You can also run one part on its own, as below. Pass
 | `make test-<unit>`, `make test-top TESTS=<test>` | one unit test, or the named top-level tests | in `make test` |
 | `make perf-hard`, `perf-soft`, `perf-resume`, `perf-toggle` | one performance test | in `make test` |
 | `make lint`, `make elab` | lint and elaboration checks | yes |
-| `make formal` | SymbiYosys proofs, about five to eight minutes | yes |
+| `make formal` | SymbiYosys proofs, side by side, 648 s in the clean run, nearly all of it `cmdq_order` | yes |
 | `make mutants`, `make mutant-eqy` | mutant table with its eqy proofs, the proofs alone | `make mutants` only |
 | `make coverage` | line, branch and cover point report | yes |
 | `make model-figures` | figures of the reference and algorithm models that the documents quote (the attempt search, hard decisions with check symbols held back, and the soft decision on BPSK channel words of RS(255,223) at five Es/N0 points), about two minutes on two cores | no |
 | `make synth`, `make pnr`, `make gl` | synthesis, layout and gate-level runs | no |
+| `make synth-report`, `make pnr-report` | tables of the synthesis and layout figures from `build/` | no |
 
 ## Release 1.0
 
@@ -102,7 +108,7 @@ feature of the requirements with the top-level tests that cover it, and the
 cases that no top-level test runs.
 
 The table gives every target of the requirements with its figure. The
-figures are those of the clean `.ci/run` of commit 82c8f50, at seed 1, which
+figures are those of the clean `.ci/run` of commit 0017e0b, at seed 1, which
 runs every make target named in the table except `make synth`, `make pnr` and
 `make gl`. The synthesis, layout and gate-level figures are from the Sign-off
 document in `doc/`. The test plan, section Unit and test-plan figures, gives the
@@ -113,7 +119,7 @@ budgets of the units.
 | Hard throughput, 200 back-to-back RS(255,223), 40-cycle memory | >= 0.95 symbols per cycle | 0.991 (51,000 symbols in 51,450 cycles) | `make perf-hard` |
 | Soft decision of a worst-case RS(255,223), last symbol in to decision | <= 1,200 cycles | 817 cycles at most from the last read beat to the first `o_awvalid`, and 723 from the last symbol into `bth_syn` to the decision, over ten words of five profiles, interleaved | `make perf-soft` |
 | Resume with 8 more check symbols of RS(255,223) | <= 300 cycles | 263 and 265 cycles when the soft decision stands, 231 and 231 when the hard path corrects | `make perf-resume` |
-| Flop toggles per symbol, error-free words against all soft at Es/N0 = 5.0 dB | <= 20% | 18.0% (216.8 against 1,205.6), and 69.9% against policy 2 on error-free words | `make perf-toggle` |
+| Flop toggles per symbol, error-free words against all soft at Es/N0 = 5.0 dB | <= 20% | 18.0% (216.8 against 1,203.5) at seed 1, 18.7% (216.9 against 1,162.5) at seed 2 and 18.8% (216.8 against 1,150.3) at seed 3, and 69.9% against policy 2 on error-free words | `make perf-toggle`, `make perf-toggle SEED=2`, `SEED=3` |
 | Soft-path enables on error-free traffic | never rise | never raised over 200 words | `make perf-toggle` |
 | Attempts equal to reedsolo with the least reliable positions erased | every attempt | 395 attempts of 32 soft passes, 189 with a codeword | `make test-top TESTS=top_soft_attempts` |
 | Pattern with 2e+s < d at some attempt corrected | every word | 15 of 28 words with errors on the most reliable positions, missed (see Known issues) | `make test-top TESTS=top_soft_correct` |
@@ -122,36 +128,42 @@ budgets of the units.
 | Resume equal to a fresh decode of the combined word | every RESUME | every RESUME of the RESUME tests | `make test` |
 | Codewords equal to reedsolo, punctured subsets as configured | every job | 24 ENCODE jobs of random profiles | `make test-top TESTS=top_encode` |
 | Coding gain, frame error rate | no figure given | RS(255,223) on BPSK at 4.2, 4.5, 4.8, 5.1 and 5.4 dB: hard path 0.861, 0.563, 0.219, 0.064, 0.007; policy 1 with `ACCEPT` at 0x1FFF 0.841, 0.529, 0.174, 0.039, 0.002; soft decision alone 0.912, 0.665, 0.263, 0.062, 0.005 | `make model-figures` |
-| Clock of IHP SG13G2 | 64 MHz, no negative setup slack | +4.146 ns worst setup slack at the slow corner, before placement, on the netlist of commit 3fea2d0. The units laid out from the release RTL have positive setup slack at both corners (see Layout) | `make synth` |
-| Layout, every net routed, no router DRC, no negative setup or hold slack at both corners | every unit or the whole block | met by `bth_sort`, `bth_syn`, `bth_cmdq` and `bth_enc` on the release RTL, by `bth_regs` on earlier RTL unchanged for it, and by the `bth_dma_wr` part of `bth_dma` at the reduced size. Missed by `bth_ctx` on hold (-0.390 ns) and by every other unit and `bth_top`, whose runs did not finish or did not start (see Layout) | `make pnr` |
-| Area | no figure given | 10,956,608 um^2 in synthesis, 538,030 cells and 36 SRAM macros, on the netlist of commit 3fea2d0 | `make synth` |
-| Netlist passes one top-level test and leaves reset from X with every control output known | both | both pass on the netlist of commit 3fea2d0, as they did on those of commits be25f07 and 14950e0 | `make gl` |
-| Line and branch coverage, test plan cover points | >= 90% each, every point | 99.2% of lines (3,667 of 3,696), 99.3% of branches (1,465 of 1,475), 38 of 38 points | `make coverage` |
-| Mutants, 30 one-line faults | every mutant killed or proved equivalent, at most 2 waived | 46 rows, the 30 of the first draw and 16 drawn later, 23 control and 23 datapath. 43 killed, M010, M011 and M046 proved equivalent by eqy, none waived | `make mutants` |
+| Clock of IHP SG13G2 | 64 MHz, no negative setup slack | +2.303 ns worst setup slack at the slow corner, before placement, on the release RTL (the write enable of the soft queue's payload RAM). Every finished layout has positive setup slack at both corners (see Layout) | `make synth` |
+| Layout, every net routed, no router DRC, no negative setup or hold slack at both corners | every unit or the whole block | met by `bth_regs`, `bth_ctx` and `bth_newt` (reduced) in this release's runs. Missed by `bth_ctx_resume` and `bth_sort_queue` (global route failed twice each), by `bth_sel_fix` and `bth_dma_pack` (stopped by hand) and by every module with no finished run (see Layout) | `make pnr` |
+| Area | no figure given | 10,638,742 um^2 in synthesis, 474,709 cells, 53,349 flops and 48 SRAM macros on the release RTL, against 10,956,608 um^2, 538,030 cells, 63,853 flops and 36 macros before the soft queue kept its payload in RAM (commit 3fea2d0) | `make synth` |
+| Netlist passes one top-level test and leaves reset from X with every control output known | both | not run on the netlist of the release RTL. Both passed on the netlist of commit 3fea2d0, before the soft queue, held-claim and abort-path changes, as they did on those of commits be25f07 and 14950e0 | `make gl` |
+| Line and branch coverage, test plan cover points | >= 90% each, every point | 99.2% of lines (3,777 of 3,806), 99.3% of branches (1,501 of 1,511), 38 of 38 points | `make coverage` |
+| Mutants, 30 one-line faults | every mutant killed or proved equivalent, at most 2 waived | 50 rows, 25 control and 25 datapath. 48 killed, M010 and M011 proved equivalent by eqy, none waived | `make mutants` |
 | Proofs (order, ownership, Q-Channel, pass bound, field tables) | each proved | 5 of 5 pass. The pass bound is proved unbounded by abc pdr at d-1 = 4, 8 steps and 11 cycles | `make formal` |
-| CI run time once every unit runs at the top level | about half an hour | 2,030 s on commit 82c8f50 with layout runs sharing the machine, 2,203 s earlier without, missed | `.ci/run` |
+| CI run time once every unit runs at the top level | about half an hour | 661 s on a clean clone of commit 0017e0b with the machine to itself, 99 tests passed | `.ci/run` |
 
 ## Layout
 
-Each unit is laid out as its own design with the OpenROAD flow
-(`make pnr PNR_TOP=<unit>`, with `SIZE=reduced` for the reduced size). The
-table gives the worst setup and hold slack over both corners. The Sign-off
-document in `doc/` gives the synthesis of every unit, the reduced size, every
-layout figure and run, and the gate-level runs.
+Each unit, or a submodule of a large unit, is laid out as its own design
+with the OpenROAD flow (`make pnr PNR_TOP=<unit>`, with `SIZE=reduced` for
+the reduced size), and `bth_top` as a whole is synthesized and timed by
+`make synth` and not laid out. `make pnr-report` prints the table of every
+layout and, for every module of `rtl/bth.f`, the passing layouts that contain
+it. The Sign-off document in `doc/` gives the full table, the flow settings
+with their reasons, the earlier runs, the synthesis of every unit and the
+gate-level runs. This release's runs:
 
-| Unit | Size | Result | Worst setup / hold slack (ns) |
-|---|---|---|---|
-| `bth_sort` | full | every net routed, no DRC, positive slack | +5.591 / +0.178 |
-| `bth_syn` | full | every net routed, no DRC, positive slack | +4.644 / +0.164 |
-| `bth_cmdq` | full | every net routed, no DRC, positive slack | +1.104 / +0.187 |
-| `bth_enc` | full | every net routed, no DRC, positive slack | +4.440 / +0.178 |
-| `bth_dma_wr` | reduced | every net routed, no DRC, positive slack | +4.383 / +0.178 |
-| `bth_regs` | full | every net routed, no DRC, positive slack, on earlier RTL unchanged for it | +1.201 / +0.192 |
-| `bth_ctx` | full | every net routed, no DRC, hold missed at 25 SRAM macro inputs | +1.805 / -0.390 |
-| `bth_ctx_resume` | full | stopped in global route | +0.793 / +0.200 after the clock tree |
-| `bth_sort_queue` | reduced | stopped in global route | +2.826 / +0.200 after the clock tree |
-| `bth_newt` | reduced | stopped in detailed route | +3.912 / +0.193 after global route |
-| `bth_hdd`, `bth_gmd`, `bth_sel`, rest of `bth_dma`, `bth_top` | | not run | |
+| Layout | Size | Result | Setup slow / fast (ns) | Hold slow / fast (ns) |
+|---|---|---|---|---|
+| `bth_regs` | full | pass | +1.641 / +6.392 | +0.509 / +0.196 |
+| `bth_ctx` | full | pass | +2.244 / +5.772 | +0.531 / +0.159 |
+| `bth_newt` | reduced | pass | +3.452 / +5.762 | +0.389 / +0.163 |
+| `bth_ctx_resume` | full | global route failed on congestion, twice | +2.819 after the clock tree | +0.200 after the clock tree |
+| `bth_sort_queue` | full | global route failed with a router error, twice | +0.104 after the clock tree | +0.201 after the clock tree |
+| `bth_sel_fix` | full | stopped by hand in detailed route | +3.855 after global route | +0.202 after global route |
+| `bth_dma_pack` | full | stopped by hand with 37 router violations | +2.716 after global route | +0.199 after global route |
+
+Earlier runs, before this release's flow settings and in part on earlier
+RTL, passed `bth_sort`, `bth_syn`, `bth_enc`, `bth_cmdq` (before its
+held-claim change), `bth_regs` and `bth_dma_wr` at the reduced size. Their
+work folders are not kept, so `make pnr-report` does not count them. Only
+`bth_regs`, `bth_ctx` and `bth_newt` with their submodules and RAM wrappers
+are inside a passing layout of this release.
 
 ## Known issues
 
@@ -197,11 +209,15 @@ layout figure and run, and the gate-level runs.
   `bth_sel` drops on the verdict. Its tag is freed at the status write and
   can be reissued during that pass, so verdicts reach `bth_sel` through a
   queue in pass order rather than a table by tag.
-- The layout is not complete (see Layout). `bth_ctx` misses hold at its SRAM
-  macro inputs (-0.390 ns slow, -0.156 ns fast, 25 endpoints).
-  `bth_ctx_resume`, `bth_sort_queue` and `bth_newt` did not finish in two
-  runs each, and `bth_hdd`, `bth_gmd`, `bth_sel`, the rest of `bth_dma` and
-  `bth_top` have not been laid out.
+- The layout is not complete (see Layout). Of the modules of `rtl/bth.f`,
+  only those of `bth_regs`, `bth_ctx` and `bth_newt` sit inside a passing
+  layout of this release. `bth_ctx_resume` fails global route on congestion
+  along its bottom edge, where its 3,043 ports and its record RAM meet, and
+  `bth_sort_queue` fails it with a router error (GRT-0183), each in two runs.
+  The submodules of `bth_hdd`, `bth_dma`, `bth_gmd` and `bth_sel`, and
+  `bth_cmdq`, `bth_syn`, `bth_enc` and `bth_sort` on this release's flow, have
+  no finished layout. No gate-level run was made on the netlist of this
+  release.
 - A soft word offered to `bth_sort` stays at the head of the soft queue until
   taken, so a more urgent word that arrives during a pass waits behind it.
 - A claim held behind its context's status write stops only its own queue,
