@@ -13,7 +13,6 @@ CHECK_LINE = re.compile(r"Worst (setup|hold) slack, (\w+) corner: (-?\d+\.\d+) n
 COUNT_LINE = re.compile(r"(Signal nets|Unrouted nets): (\d+)")
 ELAPSED_LINE = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\.")
 DRT_LINE = re.compile(r"\[INFO DRT-0199\]   Number of violations = (\d+)\.")
-DRT_ITERATION = re.compile(r"\[INFO DRT-0195\] Start (\d+)(?:st|nd|rd|th) optimization iteration\.")
 FAILED_LINE = "Command exited with non-zero status"
 ERROR_LINE = re.compile(r"^\[ERROR (\S+)\] (.*)$", re.MULTILINE)
 MODULE_LINE = re.compile(r"^\s*module\s+(?:automatic\s+)?(\w+)", re.MULTILINE)

@@ -37,8 +37,9 @@ export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 30 30
 
 # The soft queue's payload RAM is 12 macros of 703 by 75 um, which with their halos need a
-# taller core than 35% utilization gives its 5,000 cells. Global route with the reserved capacity of fastroute.tcl stopped with a maze-routing error
-# (GRT-0183) between those macros, so this unit keeps the platform's capacity.
+# taller core than 35% utilization gives its 5,000 cells. Global route with the reserved
+# capacity of fastroute.tcl stopped with a maze-routing error (GRT-0183) between those
+# macros, so this unit keeps the platform's capacity.
 ifeq ($(DESIGN_NAME),bth_sort_queue)
 export CORE_UTILIZATION = 20
 export FASTROUTE_TCL = $(PLATFORM_DIR)/fastroute.tcl
