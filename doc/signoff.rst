@@ -397,9 +397,12 @@ None of them relaxes the clock, a port budget or a check.
        wide inputs directly needs a delay buffer on nearly every input bit
        (1,957 hold endpoints in the 9,408 instances of ``bth_dma_pack``,
        whose first run stopped at the limit).
-   * - 20% core utilization for ``bth_sort_queue``
+   * - 20% core utilization and the platform's global-route capacity for
+       ``bth_sort_queue``
      - Its 12 payload macros of 703 by 75 um and their halos did not fit
-       the core of 35%, and macro placement failed.
+       the core of 35%, and macro placement failed. Global route with the
+       reserved capacity then stopped twice with a router error (GRT-0183)
+       between the macros. No run has used the platform's capacity yet.
    * - 20% core utilization and pins two tracks apart for
        ``bth_ctx_resume``
      - Its 3,043 ports, placed one track apart, crowded the bottom edge,
@@ -550,8 +553,11 @@ region lay along the bottom edge, below 250 um, where its ports and its
 record RAM macro meet. Its best figure is +2.819 ns setup and +0.200 ns hold
 after the clock tree. ``bth_sort_queue`` failed global route twice with the
 same router error (GRT-0183, heap underflow in 3D maze routing on one net),
-with the reserved capacity of ``syn/fastroute.tcl`` and with the platform's,
-after +0.104 ns setup and +0.201 ns hold at the clock tree. Its worst path
+after +0.104 ns setup and +0.201 ns hold at the clock tree. Both runs used
+the reserved capacity of ``syn/fastroute.tcl``, because the override of the
+second run came before the general setting in ``syn/config.mk`` and had no
+effect. The override now takes effect, and no run has used the platform's
+capacity for this unit yet. Its worst path
 there runs from an input port into the payload macros under both port
 budgets.
 

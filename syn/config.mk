@@ -35,11 +35,13 @@ export ADDITIONAL_TYP_LIBS = $(wildcard $(SRAM_VIEWS)/lib/RM_IHPSG13_*_typ_1p20V
 export CORE_UTILIZATION = 35
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 30 30
+export PDN_TCL = $(BETHEL_ROOT)/syn/pdn.tcl
+export FASTROUTE_TCL = $(BETHEL_ROOT)/syn/fastroute.tcl
 
 # The soft queue's payload RAM is 12 macros of 703 by 75 um, which with their halos need a
 # taller core than 35% utilization gives its 5,000 cells. Global route with the reserved
 # capacity of fastroute.tcl stopped with a maze-routing error (GRT-0183) between those
-# macros, so this unit keeps the platform's capacity.
+# macros, so this unit keeps the platform's capacity. No run has used this yet.
 ifeq ($(DESIGN_NAME),bth_sort_queue)
 export CORE_UTILIZATION = 20
 export FASTROUTE_TCL = $(PLATFORM_DIR)/fastroute.tcl
@@ -52,8 +54,6 @@ ifeq ($(DESIGN_NAME),bth_ctx_resume)
 export CORE_UTILIZATION = 20
 export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
 endif
-export PDN_TCL = $(BETHEL_ROOT)/syn/pdn.tcl
-export FASTROUTE_TCL = $(BETHEL_ROOT)/syn/fastroute.tcl
 
 export HOLD_SLACK_MARGIN = 0.2
 export PRE_CTS_TCL = $(BETHEL_ROOT)/syn/cts_setup.tcl
