@@ -196,11 +196,11 @@ test:
 	@python3 scripts/run_tests.py --models $(MODEL_PARTS) --toggle --units $(UNITS) --top $(TOP_TESTS) --first $(TEST_FIRST) \
 		--jobs $(TEST_JOBS) --make-var PYTHON=$(PYTHON)
 
-# Check the reference model and the soft engine's algorithm model against reedsolo, and the
-# report scripts on small work folders, one part after the other. The test stage runs the
-# parts side by side, the scenario check first because it takes longest.
+# Check the reference model and the soft engine's algorithm model against reedsolo, one part
+# after the other. The test stage runs the parts side by side, the scenario check first because
+# it takes longest.
 MODEL_TESTS := $(basename $(notdir $(wildcard dv/model/test_*.py)))
-MODEL_PARTS := $(filter test_scenarios,$(MODEL_TESTS)) algo scripts $(filter-out test_scenarios,$(MODEL_TESTS))
+MODEL_PARTS := $(filter test_scenarios,$(MODEL_TESTS)) algo $(filter-out test_scenarios,$(MODEL_TESTS))
 
 test-models:
 	@status=0; \
@@ -213,11 +213,6 @@ models-algo:
 	$(call check_python,test-models)
 	@echo "test-models: soft engine algorithm model"
 	@BTH_ALGO_WORDS=$(ALGO_WORDS) BTH_ALGO_EXT_WORDS=$(ALGO_EXT_WORDS) $(PYTHON) dv/algo/test_gmd_algo.py
-
-models-scripts:
-	$(call check_python,test-models)
-	@echo "test-models: report scripts"
-	@$(PYTHON) -m unittest discover -s scripts -p "test_*.py" -v
 
 models-%:
 	$(call check_python,test-models)

@@ -1702,10 +1702,8 @@ in this order:
 #. the build of the top-level testbench that every top-level test shares,
 #. ``make perf-toggle`` at seed 1 in a build of its own,
 #. the parts of ``make test-models``, each as ``make models-<part>``, with the
-   scenario check (``test_scenarios``) first, then the algorithm model, the
-   tests of the layout report script (``scripts/test_pnr_report.py``, run on
-   small work folders made in a temporary folder) and then the other model
-   tests,
+   scenario check (``test_scenarios``) first, then the algorithm model and
+   then the other model tests,
 #. the unit tests named in ``TEST_FIRST`` (by default hdd, regs, sel and
    gmd),
 #. the other unit tests, then the top-level tests.
@@ -1721,6 +1719,9 @@ On this machine with 8 cores to itself, ``.ci/run`` on a clean clone of
 commit 43344fa passed in 654 s with its stages side by side. Each stage's own
 time includes the wait for the cores that the other stages held. The RTL and
 testbench of that commit are those of commit 0017e0b, which passed in 661 s.
+The model checks of commit 43344fa also held a part that tested the layout
+report script, which has since been taken out of the repository. The run
+has not been repeated without it, so its times were not measured again.
 
 .. list-table::
    :header-rows: 1
