@@ -23,10 +23,6 @@ PNR_LAYOUTS ?= bth_regs bth_ctx bth_newt:reduced bth_cmdq bth_hdd:reduced bth_cl
 # Tables of pnr-report and synth-report, md or rst
 PNR_REPORT_FORMAT ?= md
 
-# Layouts of pnr-report from their work folders in build/pnr (build) or their records in syn/layouts (record)
-PNR_REPORT_SOURCE ?= build
-PNR_RECORDS := syn/layouts
-
 RTL_LIST := rtl/bth.f
 PKG_FILES := rtl/pkg/bth_pkg.sv rtl/pkg/bth_gf_tables_pkg.sv rtl/pkg/bth_gf_pkg.sv rtl/pkg/bth_gmd_pkg.sv
 JOBS := 4
@@ -124,14 +120,14 @@ SRAM_SLOW_LIBS = $(wildcard $(SG13G2)/sg13g2_sram/lib/RM_IHPSG13_*_slow_1p08V_12
 
 .PHONY: help lint lint-rtl lint-macros lint-header elab test test-top unit-test unit-gen \
 	unit-build unit-run top-build top-test top-gen top-run formal synth synth-units synth-report pnr pnr-abstract \
-	pnr-block-check pnr-report pnr-record gl gl-sram gl-check gl-reset gl-smoke gl-run gl-layout gl-layout-check gl-layout-build \
+	pnr-block-check pnr-report gl gl-sram gl-check gl-reset gl-smoke gl-run gl-layout gl-layout-check gl-layout-build \
 	gl-layout-run mutants mutant-eqy coverage \
 	perf-hard perf-soft perf-resume perf-toggle test-models model-figures clean
 
 help:
 	@echo "CI targets: lint test elab formal mutants coverage"
 	@echo "By hand:    mutant-eqy model-figures"
-	@echo "Sign-off:   synth synth-units synth-report pnr pnr-abstract pnr-report pnr-record gl gl-layout"
+	@echo "Sign-off:   synth synth-units synth-report pnr pnr-abstract pnr-report gl gl-layout"
 	@echo "One test:   test-<unit> (units: $(UNITS)), test-top TESTS='<test> ...', perf-hard, perf-soft, perf-resume, perf-toggle"
 
 define check_python
@@ -748,16 +744,10 @@ synth-unit-%:
 	$(MAKE) synth TOP=$* > $$log 2>&1 || { tail -20 $$log; exit 1; }; \
 	echo "synth: $* done, log in $$log"
 
-# Table of the layouts and the passing layouts of every module, from the work folders or the records
+# Table of the layouts and the passing layouts of every module, from the work folders
 pnr-report:
-	@python3 scripts/pnr_report.py --build $(BUILD) --source $(PNR_REPORT_SOURCE) --records $(PNR_RECORDS) \
-		--layouts $(PNR_LAYOUTS) --rtl $(RTL_LIST) --exclude $(TOP) --format $(PNR_REPORT_FORMAT)
-
-# Copy the files that pnr-report reads of a finished layout into its record. The flow leaves no
-# file with the commit it ran on, so the caller gives it as PNR_COMMIT.
-pnr-record:
-	@python3 scripts/pnr_record.py --build $(BUILD) --records $(PNR_RECORDS) --layout $(PNR_TOP):$(SIZE) \
-		--commit "$(PNR_COMMIT)"
+	@python3 scripts/pnr_report.py --build $(BUILD) --layouts $(PNR_LAYOUTS) --rtl $(RTL_LIST) --exclude $(TOP) \
+		--format $(PNR_REPORT_FORMAT)
 
 # Table of the synthesis figures of every unit at the size given
 synth-report:

@@ -22,9 +22,6 @@ RTLIL_BOX = re.compile(r"^attribute \\(blackbox|whitebox) 1$", re.MULTILINE)
 MARKDOWN_CODE = re.compile(r"`([^`]+)`")
 RST_MARKUP = re.compile(r"[\\*`|]|_(?!\w)")
 RST_BULLET = re.compile(r"[-*+](\s|$)")
-RECORD_FILE = "record.txt"
-RECORD_LINE = re.compile(r"(commit) ([0-9a-f]{40})|(command) (make pnr PNR_TOP=\S+(?: SIZE=reduced)?)")
-SOURCES = ("build", "record")
 SYNTH_LINES = {
     "Worst setup slack": r"(-?\d+\.\d+) ns",
     "Cell count": r"(\d+)",
@@ -49,17 +46,11 @@ class ReportError(Exception):
     pass
 
 
-# Every file read so far, in order, which make pnr-record copies
-files_read = []
-
-
 def read_text(path):
     try:
-        text = path.read_text(encoding="utf-8")
+        return path.read_text(encoding="utf-8")
     except OSError as error:
         raise ReportError(f"{path}: {error.strerror}") from error
-    files_read.append(path)
-    return text
 
 
 def read_metrics(path, keys):
@@ -236,41 +227,15 @@ def unfinished_row(work, unit, finished, result):
                     f"{seconds / 60:.0f} min in finished stages"]
 
 
-def read_record(folder, command):
-    """Commit of a layout record, after its command is checked against the one expected."""
-    path = folder / RECORD_FILE
-    values = {}
-    for number, line in enumerate(read_text(path).splitlines(), start=1):
-        match = RECORD_LINE.fullmatch(line)
-        if not match:
-            raise ReportError(f"{path}:{number}: cannot parse '{line[:60]}'")
-        name, value = [group for group in match.groups() if group is not None]
-        values[name] = value
-    for name in ("commit", "command"):
-        if name not in values:
-            raise ReportError(f"{path}: no line '{name}'")
-    if values["command"] != command:
-        raise ReportError(f"{path}: records '{values['command']}', expected '{command}'")
-    return values["commit"]
-
-
-def layout_row(work, unit, size, command, record=False):
-    """Read one layout into a table row, finished or not, or from its record, finished only."""
+def layout_row(work, unit, size, command):
+    """Read one layout into a table row, finished or not."""
     if not work.is_dir():
-        raise ReportError(f"{work}: no {'record' if record else 'work folder'}")
-    if record:
-        read_record(work, command)
-    logs = work / "logs" / PLATFORM / unit / "base"
-    finished, stop = run_progress(logs)
+        raise ReportError(f"{work}: no work folder")
+    finished, stop = run_progress(work / "logs" / PLATFORM / unit / "base")
     if len(finished) < len(STAGE_LOGS):
-        # Fail on the stage log that is missing or short, because a record holds finished layouts only
-        if record:
-            stage = STAGE_LOGS[len(finished)]
-            read_text(logs / f"{stage}.log")
-            raise ReportError(f"{work}: record of a layout that did not finish, {stop or 'stopped in ' + stage}")
         result, cells = unfinished_row(work, unit, finished, stop)
-        return False, [f"`{unit}`", size, result, *cells, f"`{command}`"]
-    result, cells = finished_row(finish_figures(work, unit))
+    else:
+        result, cells = finished_row(finish_figures(work, unit))
     return result == "pass", [f"`{unit}`", size, result, *cells, f"`{command}`"]
 
 
@@ -370,10 +335,6 @@ FORMATS = {"md": markdown_table, "rst": rst_table}
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", type=pathlib.Path, default=pathlib.Path("build"))
-    parser.add_argument("--source", choices=SOURCES, default="build",
-                        help="layouts from their work folders in the build folder, or from their records")
-    parser.add_argument("--records", type=pathlib.Path, default=pathlib.Path("syn/layouts"),
-                        help="folder of the layout records of make pnr-record")
     parser.add_argument(
         "--synth", nargs="*", default=[], metavar="UNIT[:SIZE]",
         help="units synthesized by make synth, each with an optional size (full or reduced, default full)",
@@ -403,16 +364,15 @@ def main():
                          "Worst setup slack, slow (ns)", "Command"), rows))
             print()
         if args.layouts:
-            record = args.source == "record"
-            folders = args.records if record else args.build / "pnr"
-            source = f"{'records' if record else 'work folders'} in {folders.as_posix()}"
+            folders = args.build / "pnr"
+            source = f"work folders in {folders.as_posix()}"
             rows = []
             passing = {}
             for entry in args.layouts:
                 unit, size, folder, arguments = split_size(entry)
-                print(f"pnr report: layout of {unit} at {size} size from {folders / folder}", file=sys.stderr)
                 work = folders / folder
-                passed, row = layout_row(work, unit, size, f"make pnr PNR_TOP={unit}{arguments}", record)
+                print(f"pnr report: layout of {unit} at {size} size from {work}", file=sys.stderr)
+                passed, row = layout_row(work, unit, size, f"make pnr PNR_TOP={unit}{arguments}")
                 rows.append(row)
                 if passed:
                     passing[entry] = layout_modules(work, unit)
