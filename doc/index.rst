@@ -54,6 +54,7 @@ The repository holds these folders.
    * - ``scripts/``
      - table generator, elaboration check, test runner, mutant scripts,
        coverage report, toggle count with its flop list and patched Verilator
-       runtime, and the synthesis and layout report
+       runtime, the synthesis and layout report, and the block choice and
+       abstract views of hierarchical layouts
    * - ``lint/``
      - Verilator waivers, each with its reason

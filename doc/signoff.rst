@@ -695,39 +695,38 @@ worst slack over both corners of the last stage that times the design and
 the router's last violation count. It fails on a missing work folder, a
 missing report or a line it cannot parse.
 
-The work folders are not kept in git, so every finished layout of a release
-is also kept as a record in ``syn/layouts/<layout>``, named like its work
-folder. After the layout finishes, you run ``make pnr-record PNR_TOP=<unit>
-PNR_COMMIT=<hash>`` (with ``SIZE=reduced`` for the reduced size), where the
-hash is the output of ``git rev-parse HEAD`` in the checkout that ran the
-layout. The flow leaves no file with that commit, so the target refuses to
-run without it. The target copies, unchanged, exactly the files that ``make
-pnr-report`` reads of that layout and writes ``record.txt`` with the commit
-and the ``make pnr`` command. It refuses a layout that has not finished, a
-missing file or a commit that the repository does not hold, and it replaces
-an earlier record only after the new one reads the same as the work folder.
-
-``make pnr-report PNR_REPORT_SOURCE=record`` reads the records instead of the
-work folders, with the same parsing. It fails on a missing record, a missing
-or unparsed file, or a ``record.txt`` whose command does not match the
-layout. The line above the table, or the title of the RST table, names the
-folder that the figures were read from.
+The work folders are not kept in git. Each layout's figures are given once,
+in the table under Layouts of this release, with the commit of the run and
+its ``make pnr`` command.
 
 Layouts of this release
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Every run below used the RTL of this release for its unit. The runs of the
-first table have no record, because their work folders were lost when the
-machine that held them was shut down. ``make pnr-report`` printed the table
-from those folders before the loss. These runs used four threads (three for
-``bth_regs``, ``bth_ctx`` and ``bth_newt``) and at most two runs at a time.
-``bth_regs``, ``bth_ctx`` and ``bth_newt`` were run on commit cc2ed7c, whose
-RTL of those units is that of this release. Two settings of that commit
-differ from those above: the hold repairs had the resizer's buffer limit of
-20%, and synthesis still had ``SYNTH_MEMORY_MAX_BITS`` at 8192, which commit
-927f545 removed. The ``bth_sort_queue`` run came before the unit's 0.5 ns
-setup margin and before the setting that counts half the TopMetal1 tracks.
-The other runs used the settings above.
+Every run below used the RTL of this release for its unit, and each row holds
+the figures that ``make pnr-report`` printed from the run's work folder. The
+Commit column gives the commit that the run was made on or, where that was
+not recorded and the cell says row added, the commit that added the row to
+this document. The Work folder column says whether the run's work folder was
+lost. ``make pnr-report`` can no longer print the row of a lost folder, and
+``make gl-layout`` cannot run on its netlist, but a passing row stays, because
+the RTL of its unit has not changed since. A new run is added as a row of this
+table, with its commit and its command.
+
+The runs on commit f5dfafc used four threads each and two runs at a time.
+The other runs used four threads (three for ``bth_regs``, ``bth_ctx`` and
+``bth_newt``) and at most two runs at a time, and their work folders were
+lost when the machine that held them was shut down. The RTL of
+``bth_regs``, ``bth_ctx`` and ``bth_newt`` in commit cc2ed7c is that of this
+release. Two settings of that commit differ from those above: the hold
+repairs had the resizer's buffer limit of 20%, and synthesis still had
+``SYNTH_MEMORY_MAX_BITS`` at 8192, which commit 927f545 removed. The
+``bth_sort_queue`` run came before the unit's 0.5 ns setup margin and before
+the setting that counts half the TopMetal1 tracks. The other runs used the
+settings above. ``bth_dma_rd``, ``bth_dma_bytebuf``, ``bth_dma_pack``,
+``bth_enc``, ``bth_syn`` and ``bth_sort`` had also been run in the lost work
+folders, on the same RTL and settings, and each gave the same cell count,
+utilization, slacks and net counts both times. Their run times differ,
+because the machine was shared.
 
 .. list-table::
    :header-rows: 1
@@ -745,6 +744,8 @@ The other runs used the settings above.
      - DRC
      - Antenna nets
      - Run time
+     - Commit
+     - Work folder
      - Command
    * - ``bth_regs``
      - full
@@ -759,6 +760,8 @@ The other runs used the settings above.
      - 0
      - 0
      - 59 min
+     - cc2ed7c
+     - lost
      - ``make pnr PNR_TOP=bth_regs``
    * - ``bth_ctx``
      - full
@@ -773,6 +776,8 @@ The other runs used the settings above.
      - 0
      - 0
      - 80 min
+     - cc2ed7c
+     - lost
      - ``make pnr PNR_TOP=bth_ctx``
    * - ``bth_newt``
      - reduced
@@ -787,6 +792,8 @@ The other runs used the settings above.
      - 0
      - 0
      - 97 min
+     - cc2ed7c
+     - lost
      - ``make pnr PNR_TOP=bth_newt SIZE=reduced``
    * - ``bth_cmdq``
      - full
@@ -801,6 +808,8 @@ The other runs used the settings above.
      - 0
      - 0
      - 48 min
+     - 83feb8e, row added
+     - lost
      - ``make pnr PNR_TOP=bth_cmdq``
    * - ``bth_hdd``
      - reduced
@@ -815,6 +824,8 @@ The other runs used the settings above.
      - 0
      - 0
      - 111 min
+     - 83feb8e, row added
+     - lost
      - ``make pnr PNR_TOP=bth_hdd SIZE=reduced``
    * - ``bth_clock_gate``
      - full
@@ -829,6 +840,8 @@ The other runs used the settings above.
      - 0
      - 0
      - 1 min
+     - 83feb8e, row added
+     - lost
      - ``make pnr PNR_TOP=bth_clock_gate``
    * - ``bth_gmd_ctrl``
      - full
@@ -843,6 +856,8 @@ The other runs used the settings above.
      - 0
      - 0
      - 10 min
+     - 83feb8e, row added
+     - lost
      - ``make pnr PNR_TOP=bth_gmd_ctrl``
    * - ``bth_dma_unpack``
      - full
@@ -857,7 +872,57 @@ The other runs used the settings above.
      - 0
      - 0
      - 3 min
+     - 83feb8e, row added
+     - lost
      - ``make pnr PNR_TOP=bth_dma_unpack``
+   * - ``bth_dma_rd``
+     - full
+     - pass
+     - 11,166
+     - 48.6%
+     - +4.638
+     - +6.258
+     - +0.365
+     - +0.176
+     - 0 of 11,367
+     - 0
+     - 0
+     - 36 min
+     - f5dfafc
+     - kept
+     - ``make pnr PNR_TOP=bth_dma_rd``
+   * - ``bth_dma_bytebuf``
+     - full
+     - pass
+     - 6,637
+     - 44.4%
+     - +5.072
+     - +8.843
+     - +0.319
+     - +0.186
+     - 0 of 6,653
+     - 0
+     - 0
+     - 15 min
+     - f5dfafc
+     - kept
+     - ``make pnr PNR_TOP=bth_dma_bytebuf``
+   * - ``bth_dma_pack``
+     - full
+     - pass
+     - 11,795
+     - 46.1%
+     - +2.989
+     - +6.683
+     - +0.446
+     - +0.168
+     - 0 of 12,299
+     - 0
+     - 0
+     - 31 min
+     - f5dfafc
+     - kept
+     - ``make pnr PNR_TOP=bth_dma_pack``
    * - ``bth_sel_summary``
      - full
      - pass
@@ -871,6 +936,8 @@ The other runs used the settings above.
      - 0
      - 0
      - 12 min
+     - 83feb8e, row added
+     - lost
      - ``make pnr PNR_TOP=bth_sel_summary``
    * - ``bth_sel_choose``
      - full
@@ -885,6 +952,8 @@ The other runs used the settings above.
      - 0
      - 0
      - 15 min
+     - 17a41ca, row added
+     - lost
      - ``make pnr PNR_TOP=bth_sel_choose``
    * - ``bth_sort_queue``
      - full
@@ -899,14 +968,80 @@ The other runs used the settings above.
      - 3
      - 0
      - 59 min
+     - 83feb8e, row added
+     - lost
      - ``make pnr PNR_TOP=bth_sort_queue``
+   * - ``bth_enc``
+     - full
+     - pass
+     - 10,667
+     - 40.2%
+     - +4.080
+     - +7.093
+     - +0.292
+     - +0.174
+     - 0 of 10,738
+     - 0
+     - 0
+     - 34 min
+     - f5dfafc
+     - kept
+     - ``make pnr PNR_TOP=bth_enc``
+   * - ``bth_syn``
+     - full
+     - pass
+     - 15,097
+     - 44.1%
+     - +4.818
+     - +6.323
+     - +0.532
+     - +0.153
+     - 0 of 15,139
+     - 0
+     - 0
+     - 33 min
+     - f5dfafc
+     - kept
+     - ``make pnr PNR_TOP=bth_syn``
+   * - ``bth_sort``
+     - full
+     - pass
+     - 14,955
+     - 44.1%
+     - +5.695
+     - +6.665
+     - +0.327
+     - +0.165
+     - 0 of 15,300
+     - 0
+     - 0
+     - 44 min
+     - f5dfafc
+     - kept
+     - ``make pnr PNR_TOP=bth_sort``
+   * - ``bth_dma``
+     - full
+     - pass
+     - 28,132
+     - 57.6%
+     - +0.391
+     - +4.588
+     - +0.574
+     - +0.162
+     - 0 of 29,235
+     - 0
+     - 0
+     - 132 min
+     - f5dfafc
+     - kept
+     - ``make pnr PNR_TOP=bth_dma``
 
-Ten layouts of this table pass. ``bth_cmdq`` passes on its second run. The first, with
-the 17.5 um core margin, stayed at 87 Metal3 spacing violations and shorts
-from the fifth to the eighteenth detailed-route iteration, every one of them
-between an input or output pin and the VDD via pads of the ring at its right
-edge, and was stopped in the nineteenth. That run gave the 18.5 um margin its
-second case.
+Seventeen layouts of this table pass. ``bth_cmdq`` passes on its second run.
+The first, with the 17.5 um core margin, stayed at 87 Metal3 spacing
+violations and shorts from the fifth to the eighteenth detailed-route
+iteration, every one of them between an input or output pin and the VDD via
+pads of the ring at its right edge, and was stopped in the nineteenth. That
+run gave the 18.5 um margin its second case.
 
 ``bth_hdd`` at the reduced size passes on its second run. The first routed
 with no violation and missed setup by 0.073 ns at the slow corner, on the
@@ -950,136 +1085,13 @@ in detailed route at 21,875 violations and has not been run with its
 padding. The second run of ``bth_sort_queue``, with its 0.5 ns setup margin,
 has not been made.
 
-The runs of the second table used commit f5dfafc, four threads each and two
-runs at a time, and ``make pnr-report PNR_REPORT_SOURCE=record`` prints it
-from their records in ``syn/layouts``. ``bth_dma_rd``, ``bth_dma_bytebuf``,
-``bth_dma_pack``, ``bth_enc``, ``bth_syn`` and ``bth_sort`` had also been run
-before the loss, on the same RTL and settings, and each gave the same cell
-count, utilization, slacks and net counts both times. Their run times differ,
-because the machine was shared. ``bth_dma`` passes on its second run (see
-Hierarchical layouts).
-
-.. list-table:: Layouts from the records in syn/layouts
-   :header-rows: 1
-
-   * - Layout
-     - Size
-     - Result
-     - Cells
-     - Utilization
-     - Setup slow (ns)
-     - Setup fast (ns)
-     - Hold slow (ns)
-     - Hold fast (ns)
-     - Unrouted nets
-     - DRC
-     - Antenna nets
-     - Run time
-     - Command
-   * - ``bth_dma_rd``
-     - full
-     - pass
-     - 11,166
-     - 48.6%
-     - +4.638
-     - +6.258
-     - +0.365
-     - +0.176
-     - 0 of 11,367
-     - 0
-     - 0
-     - 36 min
-     - ``make pnr PNR_TOP=bth_dma_rd``
-   * - ``bth_dma_bytebuf``
-     - full
-     - pass
-     - 6,637
-     - 44.4%
-     - +5.072
-     - +8.843
-     - +0.319
-     - +0.186
-     - 0 of 6,653
-     - 0
-     - 0
-     - 15 min
-     - ``make pnr PNR_TOP=bth_dma_bytebuf``
-   * - ``bth_dma_pack``
-     - full
-     - pass
-     - 11,795
-     - 46.1%
-     - +2.989
-     - +6.683
-     - +0.446
-     - +0.168
-     - 0 of 12,299
-     - 0
-     - 0
-     - 31 min
-     - ``make pnr PNR_TOP=bth_dma_pack``
-   * - ``bth_enc``
-     - full
-     - pass
-     - 10,667
-     - 40.2%
-     - +4.080
-     - +7.093
-     - +0.292
-     - +0.174
-     - 0 of 10,738
-     - 0
-     - 0
-     - 34 min
-     - ``make pnr PNR_TOP=bth_enc``
-   * - ``bth_syn``
-     - full
-     - pass
-     - 15,097
-     - 44.1%
-     - +4.818
-     - +6.323
-     - +0.532
-     - +0.153
-     - 0 of 15,139
-     - 0
-     - 0
-     - 33 min
-     - ``make pnr PNR_TOP=bth_syn``
-   * - ``bth_sort``
-     - full
-     - pass
-     - 14,955
-     - 44.1%
-     - +5.695
-     - +6.665
-     - +0.327
-     - +0.165
-     - 0 of 15,300
-     - 0
-     - 0
-     - 44 min
-     - ``make pnr PNR_TOP=bth_sort``
-   * - ``bth_dma``
-     - full
-     - pass
-     - 28,132
-     - 57.6%
-     - +0.391
-     - +4.588
-     - +0.574
-     - +0.162
-     - 0 of 29,235
-     - 0
-     - 0
-     - 132 min
-     - ``make pnr PNR_TOP=bth_dma``
+``bth_dma`` passes on its second run (see Hierarchical layouts).
 
 Modules and their layouts
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The list joins the second part of ``make pnr-report`` for the two tables
-above.
+The list joins the second part of ``make pnr-report`` for the passing
+layouts of the table above.
 
 - ``bth_sync``: ``bth_regs``
 - ``bth_clock_gate``: ``bth_clock_gate``
@@ -1143,7 +1155,7 @@ laid out with their children as blocks, as is ``bth_sel`` at full size.
 have no finished run. ``bth_gmd_script``, the reduced ``bth_gmd_body_step``
 and ``bth_ctx_resume`` (with ``bth_ctx_resume_build``) passed, and
 ``bth_sel_score`` reached no violation in detailed route, in runs whose work
-folders were lost before they entered the tables. ``bth_sort_queue`` misses,
+folders were lost before they entered the table. ``bth_sort_queue`` misses,
 and ``bth_ram_tp`` and ``bth_ram_tp_macro`` sit only in it.
 
 Hierarchical layouts

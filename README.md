@@ -99,7 +99,7 @@ the same packages.
 | `make model-figures` | figures of the reference and algorithm models that the documents quote (the attempt search, hard decisions with check symbols held back, and the soft decision on BPSK channel words of RS(255,223) at five Es/N0 points), about two minutes on two cores | no |
 | `make synth`, `make pnr`, `make gl` | synthesis, layout and gate-level runs | no |
 | `make gl-layout PNR_TOP=<unit>` | the unit's own test on the final netlist of its layout | no |
-| `make synth-report`, `make pnr-report`, `make pnr-record`, `make pnr-report PNR_REPORT_SOURCE=record` | tables of the synthesis and layout figures from `build/`, a finished layout's record in `syn/layouts/` and the table from those records | no |
+| `make synth-report`, `make pnr-report` | tables of the synthesis and layout figures from the work folders in `build/` | no |
 
 ## Release 1.0
 
@@ -146,50 +146,15 @@ the reduced size), and `bth_top` as a whole is synthesized and timed by
 `make synth` and not laid out. A unit above 40,000 cells is laid out with its
 large children as hard blocks. `make pnr-report` prints the table of every
 layout and, for every module of `rtl/bth.f`, the passing layouts that contain
-it. The Sign-off document in `doc/` gives the full table, the flow settings
-with their reasons, the hierarchical layouts, the earlier runs, the
-synthesis of every unit and the gate-level runs.
+it. The layout table of the Sign-off document in `doc/`, section Layouts of
+this release, gives the figures, commit and `make pnr` command of every run.
+That document also gives the flow settings with their reasons, the
+hierarchical layouts, the earlier runs, the synthesis of every unit and the
+gate-level runs.
 
-Every layout below was run on the RTL of this release. The rows marked
-recorded were run on commit f5dfafc, and their report files are kept in
-`syn/layouts/` by `make pnr-record`, so that
-`make pnr-report PNR_REPORT_SOURCE=record` prints them again. The other rows
-are as `make pnr-report` printed them from their work folders, which were
-lost when the machine that held them was shut down, so they have no record.
-Six layouts were run both before and after that loss on the same RTL and
-settings (`bth_enc`, `bth_syn`, `bth_sort`, `bth_dma_rd`, `bth_dma_bytebuf`
-and `bth_dma_pack`), and each gave the same cell count, slacks and net count
-both times. Run times differ, because the machine was shared.
-
-| Layout | Size | Result | Cells | Setup slow / fast (ns) | Hold slow / fast (ns) | Run time | Recorded |
-|---|---|---|---|---|---|---|---|
-| `bth_regs` | full | pass | 10,237 | +1.641 / +6.392 | +0.509 / +0.196 | 59 min | no |
-| `bth_ctx` | full | pass | 22,674 | +2.244 / +5.772 | +0.531 / +0.159 | 80 min | no |
-| `bth_newt` | reduced | pass | 29,209 | +3.452 / +5.762 | +0.389 / +0.163 | 97 min | no |
-| `bth_cmdq` | full | pass | 35,858 | +0.531 / +5.557 | +0.518 / +0.159 | 48 min | no |
-| `bth_hdd` | reduced | pass | 48,162 | +0.491 / +4.620 | +0.538 / +0.162 | 111 min | no |
-| `bth_clock_gate` | full | pass | 4 | +3.299 / +3.421 | +0.445 / +0.306 | 1 min | no |
-| `bth_gmd_ctrl` | full | pass | 1,346 | +3.661 / +5.873 | +0.400 / +0.191 | 10 min | no |
-| `bth_dma_unpack` | full | pass | 1,422 | +5.428 / +6.590 | +0.214 / +0.200 | 3 min | no |
-| `bth_dma_rd` | full | pass | 11,166 | +4.638 / +6.258 | +0.365 / +0.176 | 36 min | yes |
-| `bth_dma_bytebuf` | full | pass | 6,637 | +5.072 / +8.843 | +0.319 / +0.186 | 15 min | yes |
-| `bth_dma_pack` | full | pass | 11,795 | +2.989 / +6.683 | +0.446 / +0.168 | 31 min | yes |
-| `bth_sel_summary` | full | pass | 1,901 | +4.560 / +8.745 | +0.616 / +0.193 | 12 min | no |
-| `bth_sel_choose` | full | pass | 9,249 | +6.134 / +9.294 | +0.261 / +0.158 | 15 min | no |
-| `bth_sort_queue` | full | miss: DRC, setup | 11,933 | -0.367 / +6.071 | +0.527 / +0.152 | 59 min | no |
-| `bth_enc` | full | pass | 10,667 | +4.080 / +7.093 | +0.292 / +0.174 | 34 min | yes |
-| `bth_syn` | full | pass | 15,097 | +4.818 / +6.323 | +0.532 / +0.153 | 33 min | yes |
-| `bth_sort` | full | pass | 14,955 | +5.695 / +6.665 | +0.327 / +0.165 | 44 min | yes |
-| `bth_dma` | full, with blocks | pass | 28,132 | +0.391 / +4.588 | +0.574 / +0.162 | 132 min | yes |
-
-Seventeen layouts pass, and 39 of the 54 modules of `rtl/bth.f` other than
-`bth_top` sit inside one of them: every module of `bth_regs`, `bth_cmdq`,
-`bth_ctx`, `bth_hdd`, `bth_newt`, `bth_enc`, `bth_syn`, `bth_sort` and
-`bth_dma`, the clock gate, the soft engine's controller and the selector's
-summary and choice. Note that `bth_hdd` and `bth_newt` pass at the reduced
-size only. `bth_dma` is laid out with its reader, source buffer and three
-data packers as blocks, each of them a passing layout of its own. The other 15
-modules have no passing layout (see Known issues).
+Seventeen layouts of that table pass, and 39 of the 54 modules of `rtl/bth.f`
+below `bth_top` sit inside one of them (those of `bth_hdd` and `bth_newt` at
+the reduced size only), while the known issues list the other 15.
 
 ## Known issues
 
@@ -260,10 +225,9 @@ modules have no passing layout (see Known issues).
     and the reduced `bth_gmd_body_step` passed in runs whose work folders
     were lost. The others have no run, and `bth_gmd_body` and `bth_gmd` at
     the reduced size wait for the layouts of their children.
-- The work folders of eleven layouts of the table (those not recorded) were
-  lost, so `make pnr-report PNR_REPORT_SOURCE=record` fails on them until
-  they are run again and recorded, and `make gl-layout` cannot run on their
-  netlists.
+- The work folders of eleven layouts of the layout table were lost, as its
+  Work folder column shows, so `make pnr-report` cannot print their rows and
+  `make gl-layout` cannot run on their netlists until they are run again.
 - No foundry DRC deck and no LVS have been run on the merged GDS of any
   layout. The DRC figure of a layout is the detailed router's own count, and
   KLayout only merges the GDS. Timing is checked at the slow and fast corners
