@@ -712,10 +712,10 @@ lost. ``make pnr-report`` can no longer print the row of a lost folder, and
 the RTL of its unit has not changed since. A new run is added as a row of this
 table, with its commit and its command.
 
-The runs on commit f5dfafc used four threads each and two runs at a time.
-The other runs used four threads (three for ``bth_regs``, ``bth_ctx`` and
-``bth_newt``) and at most two runs at a time, and their work folders were
-lost when the machine that held them was shut down. The RTL of
+Every run used four threads (three for ``bth_regs``, ``bth_ctx`` and
+``bth_newt``) and at most two runs at a time. The work folders of the runs
+before commit f5dfafc were lost when the machine that held them was shut
+down, and those of the runs on f5dfafc in a later shutdown. The RTL of
 ``bth_regs``, ``bth_ctx`` and ``bth_newt`` in commit cc2ed7c is that of this
 release. Two settings of that commit differ from those above: the hold
 repairs had the resizer's buffer limit of 20%, and synthesis still had
@@ -889,7 +889,7 @@ because the machine was shared.
      - 0
      - 36 min
      - f5dfafc
-     - kept
+     - lost
      - ``make pnr PNR_TOP=bth_dma_rd``
    * - ``bth_dma_bytebuf``
      - full
@@ -905,7 +905,7 @@ because the machine was shared.
      - 0
      - 15 min
      - f5dfafc
-     - kept
+     - lost
      - ``make pnr PNR_TOP=bth_dma_bytebuf``
    * - ``bth_dma_pack``
      - full
@@ -921,7 +921,7 @@ because the machine was shared.
      - 0
      - 31 min
      - f5dfafc
-     - kept
+     - lost
      - ``make pnr PNR_TOP=bth_dma_pack``
    * - ``bth_sel_summary``
      - full
@@ -985,7 +985,7 @@ because the machine was shared.
      - 0
      - 34 min
      - f5dfafc
-     - kept
+     - lost
      - ``make pnr PNR_TOP=bth_enc``
    * - ``bth_syn``
      - full
@@ -1001,7 +1001,7 @@ because the machine was shared.
      - 0
      - 33 min
      - f5dfafc
-     - kept
+     - lost
      - ``make pnr PNR_TOP=bth_syn``
    * - ``bth_sort``
      - full
@@ -1017,7 +1017,7 @@ because the machine was shared.
      - 0
      - 44 min
      - f5dfafc
-     - kept
+     - lost
      - ``make pnr PNR_TOP=bth_sort``
    * - ``bth_dma``
      - full
@@ -1033,7 +1033,7 @@ because the machine was shared.
      - 0
      - 132 min
      - f5dfafc
-     - kept
+     - lost
      - ``make pnr PNR_TOP=bth_dma``
 
 Seventeen layouts of this table pass. ``bth_cmdq`` passes on its second run.
@@ -1572,10 +1572,7 @@ Earlier runs
 These runs were made before some of the settings above, three of them on
 earlier RTL. They are not counted in the list above, and ``make pnr-report``
 does not print them, because it reads only the layouts of ``PNR_LAYOUTS``.
-The work folders of the first ten runs were not kept. Those of the last four
-were kept on the build machine, as were those of the first runs of
-``bth_cmdq``, ``bth_hdd``, ``bth_sel_summary`` (two) and ``bth_sort_queue``
-that are described under Layouts of this release.
+None of their work folders is kept.
 
 .. list-table::
    :header-rows: 1
