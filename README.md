@@ -225,9 +225,10 @@ the reduced size only), while the known issues list the other 15.
     and the reduced `bth_gmd_body_step` passed in runs whose work folders
     were lost. The others have no run, and `bth_gmd_body` and `bth_gmd` at
     the reduced size wait for the layouts of their children.
-- The work folders of every layout of the layout table up to commit f5dfafc were lost, as its
-  Work folder column shows, so `make pnr-report` cannot print their rows and
-  `make gl-layout` cannot run on their netlists until they are run again.
+- The work folders of every layout of the layout table up to commit f5dfafc
+  were lost, as its Work folder column shows, so `make pnr-report` cannot
+  print their rows and `make gl-layout` cannot run on their netlists until
+  they are run again.
 - No foundry DRC deck and no LVS have been run on the merged GDS of any
   layout. The DRC figure of a layout is the detailed router's own count, and
   KLayout only merges the GDS. Timing is checked at the slow and fast corners
