@@ -24,3 +24,16 @@ def build_size(size, names=("CHK_MAX", "LANES", "STREAM_SLOTS")):
     if missing:
         raise SystemExit(f"FAIL: {', '.join(missing)} not set for the {size} build in {PACKAGE}")
     return {name: values[name] for name in names}
+
+
+def sized(size, full, reduced):
+    """A directed value for the full or reduced build."""
+    if size not in SIZES:
+        raise SystemExit(f"FAIL: build size {size} is neither full nor reduced")
+    return full if size == "full" else reduced
+
+
+def size_line(size):
+    """First line of every unit vector file, which the testbench checks against its own build."""
+    values = build_size(size)
+    return f"size {size} {values['CHK_MAX']} {values['STREAM_SLOTS']}"

@@ -11,7 +11,7 @@ import numpy as np
 import reedsolo
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "algo"))
-from build_size import SIZES, build_size  # noqa: E402
+from build_size import SIZES, build_size, size_line, sized  # noqa: E402
 
 PRIM = 0x11D
 GF = galois.GF(2**8, irreducible_poly=PRIM, primitive_element=2)
@@ -46,16 +46,6 @@ def set_size(size):
     SIZE = size
     CHK_MAX = values["CHK_MAX"]
     STREAM_SLOTS = values["STREAM_SLOTS"]
-
-
-def sized(full, reduced):
-    """A directed value for the build size being generated."""
-    return full if SIZE == "full" else reduced
-
-
-def size_line():
-    """First line of every vector file, which the testbench checks against its own build."""
-    return f"size {SIZE} {CHK_MAX} {STREAM_SLOTS}"
 
 
 class Code:
@@ -414,9 +404,9 @@ def directed_words(rng):
     words.append(make_word(rng, "all_held", Code(256, 3, 9, 0b111), 0, 0))
 
     # Erased symbols that were right, next to real errors
-    check = sized(20, 16)
-    words.append(make_word(rng, "right_erasures", Code(200, check, 33, 0, 12), sized(5, 4), 8, keep_erased=True))
-    words.append(make_word(rng, "right_erasures", Code(256, check, 33, 0b11, 12), sized(4, 3), 6, keep_erased=True))
+    check = sized(SIZE, 20, 16)
+    words.append(make_word(rng, "right_erasures", Code(200, check, 33, 0, 12), sized(SIZE, 5, 4), 8, keep_erased=True))
+    words.append(make_word(rng, "right_erasures", Code(256, check, 33, 0b11, 12), sized(SIZE, 4, 3), 6, keep_erased=True))
 
     # Everything erased and a zero syndrome
     for n in (255, 256):
@@ -493,7 +483,7 @@ def expect_lines(word):
 
 
 def write_words(path, words, tag_base=0, tags=16, contexts=16):
-    lines = [size_line()]
+    lines = [size_line(SIZE)]
     parked = 0
     for index, word in enumerate(words):
         code = word.code
@@ -613,7 +603,7 @@ def random_resume(rng, index):
 
 
 def write_resumes(path, resumes):
-    lines = [size_line()]
+    lines = [size_line(SIZE)]
     for index, resume in enumerate(resumes):
         code = resume.code
         word = resume.word

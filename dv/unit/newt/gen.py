@@ -10,7 +10,7 @@ import reedsolo
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "algo"))
 import gmd_algo as algo  # noqa: E402
-from build_size import SIZES, build_size  # noqa: E402
+from build_size import SIZES, build_size, size_line, sized  # noqa: E402
 from words import encode  # noqa: E402
 
 SEED = 20260313
@@ -39,11 +39,6 @@ def set_size(size):
     SLOTS = STREAM_SLOTS + NUM_CTX
     if CHK_MAX > algo.LANES:
         raise SystemExit(f"FAIL: the {size} build has {CHK_MAX} check symbols, the model only {algo.LANES} lanes")
-
-
-def sized(full, reduced):
-    """A directed value for the build size being generated."""
-    return full if SIZE == "full" else reduced
 
 
 def top_bits(count):
@@ -273,12 +268,12 @@ def directed(rng):
     add("all_held", algo.Code(200, CHK_MAX, 2, every), 0)
     add("all_held_n40", algo.Code(40, CHK_MAX, 60, every), 3)
     add("held_one", algo.Code(255, CHK_MAX, 0, 0x1), 0, lambda t: 15 if t < 255 - CHK_MAX else 0)
-    add("held_every_other", algo.Code(100, sized(20, 16), 1, sized(0x55555, 0x5555)), 4)
+    add("held_every_other", algo.Code(100, sized(SIZE, 20, 16), 1, sized(SIZE, 0x55555, 0x5555)), 4)
     add("punct_example", algo.Code(20, 4, 1, 0x8), 1)
     add("ties_all_equal", algo.Code(255, CHK_MAX, 0), 0, lambda t: 7)
     add("ties_two_levels", algo.Code(255, CHK_MAX, 4), 10, lambda t: 3 if t % 5 else 9)
     add("ties_rel_down", algo.Code(255, CHK_MAX, 0), 0, lambda t: 15 - t % 16)
-    add("ties_zero", algo.Code(129, sized(17, 15), 33), 6, lambda t: 0)
+    add("ties_zero", algo.Code(129, sized(SIZE, 17, 15), 33), 6, lambda t: 0)
     return jobs
 
 
@@ -319,7 +314,7 @@ def resume_jobs(rng):
     jobs = []
 
     # Budget case: d-1 = CHK_MAX, 8 check symbols held, all arriving, passes in between
-    puncts = [top_bits(8), 0xFF, sized(0x0F0F0F0F, 0x0F0F), sized(0x81818181, 0xC3C3)]
+    puncts = [top_bits(8), 0xFF, sized(SIZE, 0x0F0F0F0F, 0x0F0F), sized(SIZE, 0x81818181, 0xC3C3)]
     for index, punct in enumerate(puncts):
         code = algo.Code(255, CHK_MAX, rng.randrange(256), punct)
         flow = Flow(f"budget{index}", rng, code, index, CHK_MAX // 2 - 2)
@@ -334,8 +329,8 @@ def resume_jobs(rng):
     jobs.append(flow.decode)
     jobs.append(flow.resume(count=1))
     jobs.append(other_pass(rng, {flow.ctx}))
-    jobs.append(flow.resume(count=sized(6, 3)))
-    jobs.append(flow.resume(count=sized(13, 6)))
+    jobs.append(flow.resume(count=sized(SIZE, 6, 3)))
+    jobs.append(flow.resume(count=sized(SIZE, 13, 6)))
     jobs.append(other_pass(rng, {flow.ctx}))
     jobs.append(flow.resume())
 
@@ -356,16 +351,16 @@ def resume_jobs(rng):
     jobs.append(flow.resume())
 
     # Odd d-1, and d-1 = 2
-    odd = sized(17, 15)
-    flow = Flow(f"odd_{odd}", rng, algo.Code(129, odd, 200, sized(0x1A5A5, 0x25A5)), 9, 6)
+    odd = sized(SIZE, 17, 15)
+    flow = Flow(f"odd_{odd}", rng, algo.Code(129, odd, 200, sized(SIZE, 0x1A5A5, 0x25A5)), 9, 6)
     jobs.append(flow.decode)
     jobs.append(flow.resume(count=3))
     jobs.append(flow.resume())
     upper = ((1 << (CHK_MAX // 2 - 1)) - 1) << (CHK_MAX // 2)
     flow = Flow(f"odd_{CHK_MAX - 1}", rng, algo.Code(250, CHK_MAX - 1, 254, upper), 10, 9)
     jobs.append(flow.decode)
-    jobs.append(flow.resume(count=sized(8, 4)))
-    jobs.append(flow.resume(count=sized(7, 3)))
+    jobs.append(flow.resume(count=sized(SIZE, 8, 4)))
+    jobs.append(flow.resume(count=sized(SIZE, 7, 3)))
     flow = Flow("check_2", rng, algo.Code(16, 2, 3, 0x3), 11, 0)
     jobs.append(flow.decode)
     jobs.append(flow.resume(count=1))
@@ -375,7 +370,7 @@ def resume_jobs(rng):
     jobs.append(flow.resume([255]))
 
     # Ties between the new reliabilities, so the order falls back to the positions
-    flow = Flow("ties", rng, algo.Code(100, sized(20, 16), 1, sized(0x55555, 0x5555)), 13, 4)
+    flow = Flow("ties", rng, algo.Code(100, sized(SIZE, 20, 16), 1, sized(SIZE, 0x55555, 0x5555)), 13, 4)
     jobs.append(flow.decode)
     jobs.append(flow.resume(count=6, rel_of=lambda t: 9))
     jobs.append(flow.resume(rel_of=lambda t: 0))
@@ -383,8 +378,8 @@ def resume_jobs(rng):
     # Two contexts interleaved, then one reused by a new DECODE after its last RESUME
     first = Flow("pair_a", rng, algo.Code(255, CHK_MAX, 112, top_bits(CHK_MAX // 2)), 14, 9)
     second = Flow("pair_b", rng, algo.Code(64, 16, 5, 0xFF00), 15, 3)
-    jobs += [first.decode, second.decode, first.resume(count=sized(4, 2)), second.resume(count=2),
-             other_pass(rng, {14, 15}), first.resume(count=sized(8, 4)), second.resume()]
+    jobs += [first.decode, second.decode, first.resume(count=sized(SIZE, 4, 2)), second.resume(count=2),
+             other_pass(rng, {14, 15}), first.resume(count=sized(SIZE, 8, 4)), second.resume()]
     reused = Flow("reuse_b", rng, algo.Code(40, 8, 60, 0xF0), 15, 2)
     jobs += [reused.decode, first.resume(), reused.resume(count=2), reused.resume()]
 
@@ -407,7 +402,7 @@ def resume_jobs(rng):
 
 def write_set(path, jobs):
     with open(path, "w") as handle:
-        handle.write(f"size {SIZE} {CHK_MAX} {STREAM_SLOTS}\n")
+        handle.write(size_line(SIZE) + "\n")
         for job in jobs:
             for line in job.lines():
                 handle.write(line + "\n")
