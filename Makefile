@@ -351,7 +351,7 @@ COVERAGE_DIR = $(BUILD)/coverage
 COVERAGE_MARK = $(COVERAGE_DIR)/tests.started
 COVERAGE_DATA = $(UNITS:%=$(BUILD)/unit/%/coverage.dat) $(TOP_TESTS:%=$(BUILD)/top/%/coverage.dat)
 COVERAGE_SOURCES = Makefile $(RTL_LIST) dv/coverage.vlt dv/known_failing.txt $(wildcard rtl/*/*.sv rtl/*/*.f \
-	dv/tb/*.sv dv/tb/*.svh dv/tb/*.f dv/tb/*.vlt dv/unit/*/* dv/model/*.py dv/algo/*.py)
+	dv/tb/*.sv dv/tb/*.svh dv/tb/*.f dv/tb/*.vlt dv/unit/*.svh dv/unit/*/* dv/model/*.py dv/algo/*.py)
 COVERAGE_MIN ?= 90
 
 .PHONY: coverage-clean

@@ -12,11 +12,7 @@ module tb_hdd;
   localparam int SWEEP_LAST = 47;
   localparam real STREAM_RATE_MIN = 0.95;
   localparam int PAIRED_TAGS = 12;
-`ifdef BTH_REDUCED
-  localparam string BUILD_SIZE = "reduced";
-`else
-  localparam string BUILD_SIZE = "full";
-`endif
+  `include "build_size.svh"
 
   // Fields that DECODE words and RESUME records share, and the outcome they must give
   typedef struct {
@@ -263,27 +259,6 @@ module tb_hdd;
     return ($urandom % 100) < percent;
   endfunction
 
-  // Open one vector file of the folder and refuse one written for the other build size
-  function automatic int open_vectors(string name);
-    int fd;
-    string token;
-    string size;
-    int chk_max;
-    int stream_slots;
-    fd = $fopen({vec_dir, "/", name, ".vec"}, "r");
-    if (fd == 0) begin
-      $fatal(1, "FAIL: cannot open %s/%s.vec", vec_dir, name);
-    end
-    if ($fscanf(fd, "%s %s %d %d", token, size, chk_max, stream_slots) != 4 || token != "size") begin
-      $fatal(1, "FAIL: %s/%s.vec has no size line", vec_dir, name);
-    end
-    if (size != BUILD_SIZE || chk_max != int'(CHK_MAX) || stream_slots != int'(STREAM_SLOTS)) begin
-      $fatal(1, "FAIL: %s.vec is for the %s size with %0d check symbols and %0d stream slots, not %s with %0d and %0d",
-             name, size, chk_max, stream_slots, BUILD_SIZE, CHK_MAX, STREAM_SLOTS);
-    end
-    return fd;
-  endfunction
-
   // Read the job fields at the start of a record
   function automatic void read_job(int fd, string what, output job_s job);
     longint unsigned held;
@@ -355,7 +330,7 @@ module tb_hdd;
     word_s word;
     words.delete();
     set_name = name;
-    fd = open_vectors(name);
+    fd = open_vectors(vec_dir, name);
     while ($fscanf(
         fd, "%s", token
     ) == 1) begin
@@ -429,7 +404,7 @@ module tb_hdd;
     string what;
     resume_s word;
     resumes.delete();
-    fd = open_vectors(name);
+    fd = open_vectors(vec_dir, name);
     while ($fscanf(
         fd, "%s", token
     ) == 1) begin

@@ -7,11 +7,7 @@ module tb_newt;
   localparam int WATCHDOG_CYCLES = 2000;
   localparam int MAX_MISMATCHES = 10;
   localparam int COEFS = int'(CHK_MAX) + 1;
-`ifdef BTH_REDUCED
-  localparam string BUILD_SIZE = "reduced";
-`else
-  localparam string BUILD_SIZE = "full";
-`endif
+  `include "build_size.svh"
 
   typedef struct {
     string name;
@@ -173,9 +169,6 @@ module tb_newt;
   task automatic load_set(string name);
     int fd;
     int value;
-    string size;
-    int chk_max;
-    int stream_slots;
     longint unsigned punct;
     longint unsigned mask;
     longint unsigned arrived;
@@ -184,19 +177,7 @@ module tb_newt;
     sym_t values[];
     jobs.delete();
     set_name = name;
-    fd = $fopen({vec_dir, "/", name, ".vec"}, "r");
-    if (fd == 0) begin
-      $fatal(1, "FAIL: cannot open %s/%s.vec", vec_dir, name);
-    end
-
-    // Refuse vectors written for the other build size
-    if ($fscanf(fd, "%s %s %d %d", token, size, chk_max, stream_slots) != 4 || token != "size") begin
-      $fatal(1, "FAIL: %s/%s.vec has no size line", vec_dir, name);
-    end
-    if (size != BUILD_SIZE || chk_max != int'(CHK_MAX) || stream_slots != int'(STREAM_SLOTS)) begin
-      $fatal(1, "FAIL: %s.vec is for the %s size with %0d check symbols and %0d stream slots, not %s with %0d and %0d",
-             name, size, chk_max, stream_slots, BUILD_SIZE, CHK_MAX, STREAM_SLOTS);
-    end
+    fd = open_vectors(vec_dir, name);
 
     while ($fscanf(
         fd, "%s", token
