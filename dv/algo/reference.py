@@ -54,3 +54,10 @@ def extended_decode(code, word, erased):
     if len(within) > 1:
         raise AssertionError("two codewords within reach of one attempt")
     return within[0] if within else None
+
+
+def reference_decode(code, word, erased):
+    """Bounded-distance result for a cyclic or extended code, None when none exists."""
+    if code.ext:
+        return extended_decode(code, word, erased)
+    return reedsolo_decode(word, code.check, code.first_root, erased)

@@ -13,7 +13,7 @@ import reedsolo
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import gmd_algo as algo  # noqa: E402
-from reference import extended_decode, reedsolo_decode  # noqa: E402
+from reference import reedsolo_decode, reference_decode  # noqa: E402
 
 GF = galois.GF(2**8, irreducible_poly=algo.PRIM, primitive_element=2)
 reedsolo.init_tables(prim=algo.PRIM, generator=2, c_exp=8)
@@ -161,12 +161,8 @@ def sweep_batch(seed, count, extended):
             mismatches.append(f"{code.describe()}: {steps} steps exceed 2(d-1)")
 
         # Compare every attempt
-        if extended:
-            def reference(erased):
-                return extended_decode(code, word, erased)
-        else:
-            def reference(erased):
-                return reedsolo_decode(word, code.check, code.first_root, erased)
+        def reference(erased):
+            return reference_decode(code, word, erased)
         compared, valid, problems = check_candidates(code, word, rel, result, reference)
         totals["attempts"] += compared
         totals["valid"] += valid
@@ -526,12 +522,8 @@ class SpecialCaseTest(unittest.TestCase):
 
     def run_word(self, code, word, rel):
         result = algo.soft_pass(code, word, rel)
-        if code.ext:
-            def reference(erased):
-                return extended_decode(code, word, erased)
-        else:
-            def reference(erased):
-                return reedsolo_decode(word, code.check, code.first_root, erased)
+        def reference(erased):
+            return reference_decode(code, word, erased)
         _, _, mismatches = check_candidates(code, word, rel, result, reference)
         self.assertEqual(mismatches, [], "\n".join(mismatches))
         self.assertLessEqual(len(result.tail.script), 2 * code.check)

@@ -11,7 +11,7 @@ import numpy as np
 REPO = pathlib.Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(REPO / "dv" / "algo"))
 import gmd_algo as algo  # noqa: E402
-from reference import extended_decode, reedsolo_decode  # noqa: E402
+from reference import reference_decode  # noqa: E402
 from words import codeword, corrupt, least_reliable  # noqa: E402
 
 
@@ -185,10 +185,7 @@ class Pass:
         entries = []
         for candidate in self.result.candidates:
             erased = set(order[code.n - candidate.erasures:]) if candidate.erasures else set()
-            if code.ext:
-                expected = extended_decode(code, word, erased)
-            else:
-                expected = reedsolo_decode(word, code.check, code.first_root, erased)
+            expected = reference_decode(code, word, erased)
             STATS.attempts += 1
             where = f"{self.name} {code.describe()} m={candidate.m}"
             if expected is None:
