@@ -71,11 +71,8 @@ class ContextTable:
             context.lapsed_queue = owner
 
     def expire(self, index):
-        context = self.contexts[index]
-        if context.state == PARKED:
-            owner = context.owner
-            self._free(context)
-            context.lapsed_queue = owner
+        if self.contexts[index].state == PARKED:
+            self.release(index)
             self.expired_irq = True
 
     def expire_all(self):
