@@ -1437,8 +1437,12 @@ hold ``i_qreqn`` high while ``i_rst_n`` is low.
 The block answers a request, and completes an exit or a continue, within 8
 cycles of the change of ``i_qreqn``. It is quiescent when no queue in RUNNING
 or ABORTING has ``PROD`` different from ``CONS``, no descriptor is fetched, no
-job is in flight, no AXI transaction is outstanding and no register request
-for the core is pending. Parked contexts do not prevent quiescence. In STOPPED
+job is in flight, the soft engine holds no word and runs no pass, no AXI
+transaction is outstanding and no register request for the core is pending.
+Note that a RESUME that the hard path has corrected keeps its soft pass,
+queued or running, until the soft engine drops it, so the block denies a
+request during that pass although the RESUME's status record is written.
+Parked contexts do not prevent quiescence. In STOPPED
 the core clock is gated before ``o_qacceptn`` falls and runs again before it
 rises.
 
