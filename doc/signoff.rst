@@ -661,11 +661,15 @@ platform. None of them relaxes the clock, a port budget or a check.
    * - Fixed cores, fixed block positions and a 60 um halo for
        ``bth_gmd_body`` and ``bth_gmd`` (``DIE_AREA``, ``CORE_AREA``,
        ``BTH_BLOCK_PLACEMENT``, ``MACRO_PLACE_HALO``), with the body's
-       signals routed up to Metal5 beside the bank's RAMs
+       signals routed up to Metal5 beside the bank's RAMs, and the body's
+       six RAMs at fixed positions (``BTH_SRAM_PLACEMENT`` with
+       ``syn/sram_place.tcl``)
      - Their blocks must sit on the stripe pitch, as in ``bth_dma``. The body
        is a block of ``bth_gmd``, and the abstract of a block keeps
-       TopMetal1 and TopMetal2 for its supply pins. No run has used them
-       yet.
+       TopMetal1 and TopMetal2 for its supply pins. The first run of the
+       body stopped in macro placement, where the macro placer found no
+       place for the RAMs around the fixed blocks (MPL-0040), so the RAMs
+       are now fixed as in ``bth_sel``.
 
 No reason was recorded for these settings, which date from the first flow
 setup:
@@ -715,14 +719,13 @@ table, with its commit and its command.
 Every run used four threads (three for ``bth_regs``, ``bth_ctx`` and
 ``bth_newt``) and at most two runs at a time. The work folders of the runs
 before commit f5dfafc were lost when the machine that held them was shut
-down, and those of the runs on f5dfafc in a later shutdown. The RTL of
+down, and those of the runs on f5dfafc in a later shutdown. The runs on
+commit 0781ce8 keep their work folders on the build machine. The RTL of
 ``bth_regs``, ``bth_ctx`` and ``bth_newt`` in commit cc2ed7c is that of this
 release. Two settings of that commit differ from those above: the hold
 repairs had the resizer's buffer limit of 20%, and synthesis still had
-``SYNTH_MEMORY_MAX_BITS`` at 8192, which commit 927f545 removed. The
-``bth_sort_queue`` run came before the unit's 0.5 ns setup margin and before
-the setting that counts half the TopMetal1 tracks. The other runs used the
-settings above. ``bth_dma_rd``, ``bth_dma_bytebuf``, ``bth_dma_pack``,
+``SYNTH_MEMORY_MAX_BITS`` at 8192, which commit 927f545 removed. The other
+runs used the settings above. ``bth_dma_rd``, ``bth_dma_bytebuf``, ``bth_dma_pack``,
 ``bth_enc``, ``bth_syn`` and ``bth_sort`` had also been run in the lost work
 folders, on the same RTL and settings, and each gave the same cell count,
 utilization, slacks and net counts both times. Their run times differ,
@@ -955,22 +958,6 @@ because the machine was shared.
      - 17a41ca, row added
      - lost
      - ``make pnr PNR_TOP=bth_sel_choose``
-   * - ``bth_sort_queue``
-     - full
-     - miss: DRC, setup
-     - 11,933
-     - 22.5%
-     - -0.367
-     - +6.071
-     - +0.527
-     - +0.152
-     - 0 of 12,715
-     - 3
-     - 0
-     - 59 min
-     - 83feb8e, row added
-     - lost
-     - ``make pnr PNR_TOP=bth_sort_queue``
    * - ``bth_enc``
      - full
      - pass
@@ -1035,6 +1022,54 @@ because the machine was shared.
      - f5dfafc
      - lost
      - ``make pnr PNR_TOP=bth_dma``
+   * - ``bth_sort_queue``
+     - full
+     - pass
+     - 11,916
+     - 22.5%
+     - +0.408
+     - +6.466
+     - +0.527
+     - +0.150
+     - 0 of 12,709
+     - 0
+     - 0
+     - 48 min
+     - 0781ce8
+     - kept
+     - ``make pnr PNR_TOP=bth_sort_queue``
+   * - ``bth_ctx_resume``
+     - full
+     - pass
+     - 38,618
+     - 24.6%
+     - +3.446
+     - +6.168
+     - +0.538
+     - +0.167
+     - 0 of 39,245
+     - 0
+     - 0
+     - 128 min
+     - 0781ce8
+     - kept
+     - ``make pnr PNR_TOP=bth_ctx_resume``
+   * - ``bth_gmd_script``
+     - full
+     - pass
+     - 14,419
+     - 44.5%
+     - +1.472
+     - +5.023
+     - +0.381
+     - +0.330
+     - 0 of 14,342
+     - 0
+     - 0
+     - 37 min
+     - 0781ce8
+     - kept
+     - ``make pnr PNR_TOP=bth_gmd_script``
 
 Seventeen layouts of this table pass. ``bth_cmdq`` passes on its second run.
 The first, with the 17.5 um core margin, stayed at 87 Metal3 spacing
@@ -1056,34 +1091,32 @@ floorplanning because its macros were wider than the core, and the second,
 at 12% utilization, overflowed global route in 80 places over the macros.
 The third routes up to TopMetal1 with half the TopMetal1 tracks counted.
 
-``bth_sort_queue`` misses on its first run. With signals routed up to
-TopMetal1, global route finished, which two earlier runs on this RTL did not
-(GRT-0183). Detailed route reached no violation twice, and each time the
-antenna repair added diodes and routing ran again. The third pass ended
-after 64 iterations with three Metal5 shorts between one signal net and the
-VDD and VSS stripes. Setup is -0.367 ns at the slow corner. The worst path
-runs from ``i_sort_ready`` into a payload macro and carries seven hold delay
-cells (about 4.8 ns) that the hold repair added for the guard band at the
-macro inputs. This run counted every TopMetal1 track in global route. The
-unit's repairs now aim 0.5 ns above zero, which also bounds the setup slack
-that the hold repair may use up, and no run has used that yet.
+``bth_sort_queue`` passes on its second run, with its repairs aiming 0.5 ns
+above zero and half the TopMetal1 tracks counted in global route. Detailed
+route went from 6,221 violations to none in six iterations, and again to none
+after the antenna repair. Its worst setup path at the slow corner runs from
+``i_word_slot[1]`` into a payload macro through hold delay cells and keeps
++0.408 ns. The first run, made before these two settings, counted every
+TopMetal1 track and had no setup margin. It ended detailed route after 64
+iterations with three Metal5 shorts between one signal net and the VDD and
+VSS stripes, and missed setup by 0.367 ns at the slow corner, on a path from
+``i_sort_ready`` into a payload macro that carried seven hold delay cells
+(about 4.8 ns) added for the guard band at the macro inputs.
 
 ``bth_dma_pack`` passes with the 18.5 um margin, where its earlier run
 stayed at 36 to 39 violations at its right edge from the fourth to the
-twentieth detailed-route iteration. The ``bth_ctx_resume`` run of the
-earlier runs on the RTL of this release failed global route with an
-overflow of 6,521, nearly all of it at its bottom edge (+2.819 ns setup and
-+0.200 ns hold after the clock tree). A later run with the fixed RAM and the
-pin exclusions passed (+3.446 ns and +6.168 ns setup, +0.538 ns and
-+0.167 ns hold), but its work folder was lost before the run entered this
-table, so it is not counted. The run on commit f5dfafc reached detailed
-route without overflow in global route (+2.542 ns setup and +0.196 ns hold
-at global route) and was stopped by hand after three detailed-route
-iterations of about 15 minutes each, at 24,428, 11,874 and 11,140
-violations, to free the machine for CI. ``bth_sel_fix`` was stopped by hand
-in detailed route at 21,875 violations and has not been run with its
-padding. The second run of ``bth_sort_queue``, with its 0.5 ns setup margin,
-has not been made.
+twentieth detailed-route iteration.
+
+``bth_ctx_resume`` passes with the fixed RAM and the pin exclusions. Its
+detailed route took 24,428, 11,874 and 11,140 violations in the first three
+iterations and then 794, 48, 3 and none, and two more passes after the
+antenna repairs also ended with none. An earlier run on the RTL of this
+release failed global route with an overflow of 6,521, nearly all of it at
+its bottom edge. A run with the present settings gave the same slacks as the
+row above, but its work folder was lost before it entered this table, and
+the run on commit f5dfafc was stopped by hand after its third iteration to
+free the machine. ``bth_sel_fix`` was stopped by hand in detailed route at
+21,875 violations and has not been run with its padding.
 
 ``bth_dma`` passes on its second run (see Hierarchical layouts).
 
@@ -1514,9 +1547,10 @@ with its two step instances as blocks, and its layout then becomes a block of
 
 The bank stays flat, because its own layout routes signals up to TopMetal1
 over its RAMs and ``make pnr-abstract`` refuses such a layout as a block. In
-``bth_gmd_body`` its six RAMs of 784 by 191 um are placed by the macro placer
-around the fixed step blocks, and signals are routed up to Metal5 only, so
-that the body can become a block. The 60 um halo leaves channels of at least
+``bth_gmd_body`` its six RAMs of 784 by 191 um stand in two columns of three
+above the two step blocks, at x = 151.2 and 1,134 um and y = 1,040, 1,380
+and 1,720 um, with their pins facing down, and signals are routed up to
+Metal5 only, so that the body can become a block. The 60 um halo leaves channels of at least
 120 um beside every RAM. ``bth_gmd_script`` stays flat, because its full
 layout does not match the reduced instance, whose ports are narrower, and
 its cells fit in the glue of ``bth_gmd``. ``bth_gmd_ctrl`` is

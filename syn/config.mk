@@ -209,9 +209,10 @@ endif
 
 # bth_gmd_body at the reduced size takes its two step instances as blocks of about 750 um
 # square, side by side along the bottom edge. The channel of about 230 um between them
-# carries the 768 bits from the first step to the second, and the core leaves room above them
-# for the six bank RAMs of 784 by 191 um, which the macro placer places around the fixed
-# blocks. A step layout up to 860 um square still fits.
+# carries the 768 bits from the first step to the second. syn/sram_place.tcl fixes the six bank
+# RAMs of 784 by 191 um above them in two columns of three, over the two steps, with their pins
+# facing down, because the macro placer found no solution around the fixed blocks (MPL-0040).
+# A step layout up to 860 um square still fits.
 #
 # The bank stays flat with its RAMs. Its own layout routes up to TopMetal1, but here signals
 # stop at Metal5, because the body is a block of bth_gmd and its abstract keeps TopMetal1 and
@@ -223,6 +224,14 @@ export DIE_AREA = 0 0 2108.5 2108.5
 export CORE_AREA = 18.5 18.5 2090 2090
 export MACRO_PLACE_HALO = 60 60
 export BTH_BLOCK_PLACEMENT = u_step_one 151.2 151.2 u_step_two 1134 151.2
+export MACRO_PLACEMENT_TCL = $(BETHEL_ROOT)/syn/sram_place.tcl
+export BTH_SRAM_PLACEMENT = \
+  u_bank.u_ram.g_macro.u_macro.g_bank[0].g_column[0].g_512x64.u_macro 151.2 1040 R0 \
+  u_bank.u_ram.g_macro.u_macro.g_bank[0].g_column[1].g_512x64.u_macro 151.2 1380 R0 \
+  u_bank.u_ram.g_macro.u_macro.g_bank[0].g_column[2].g_512x64.u_macro 151.2 1720 R0 \
+  u_bank.u_ram.g_macro.u_macro.g_bank[0].g_column[3].g_512x64.u_macro 1134 1040 R0 \
+  u_bank.u_ram.g_macro.u_macro.g_bank[0].g_column[4].g_512x64.u_macro 1134 1380 R0 \
+  u_bank.u_ram.g_macro.u_macro.g_bank[0].g_column[5].g_512x64.u_macro 1134 1720 R0
 endif
 
 # bth_gmd at the reduced size takes its tail, of about 1,090 um square, and the body laid out
