@@ -30,7 +30,9 @@ ends at the read enable (``B_MEN``) of the soft queue's payload RAM. The
 worst path of ``bth_hdd`` alone runs from its record valid input to its
 payload write output, which at unit level gets both port budgets, and in
 ``bth_top`` runs from a register. The worst path of ``bth_cmdq`` ends at
-``o_stat_sent_tag``.
+``o_stat_sent_tag``. ``make synth`` of ``bth_top`` on commit 0781ce8 gave
+the same cells, flops, macros, area and slack as the row below, in 1,198 s on
+a machine shared with two layouts.
 
 .. list-table::
    :header-rows: 1
@@ -1070,8 +1072,24 @@ because the machine was shared.
      - 0781ce8
      - kept
      - ``make pnr PNR_TOP=bth_gmd_script``
+   * - ``bth_gmd_body_step``
+     - reduced
+     - pass
+     - 19,038
+     - 36.9%
+     - +0.794
+     - +4.734
+     - +1.065
+     - +0.849
+     - 0 of 19,902
+     - 0
+     - 0
+     - 43 min
+     - 0781ce8
+     - kept
+     - ``make pnr PNR_TOP=bth_gmd_body_step SIZE=reduced``
 
-Seventeen layouts of this table pass. ``bth_cmdq`` passes on its second run.
+Twenty-one layouts of this table pass. ``bth_cmdq`` passes on its second run.
 The first, with the 17.5 um core margin, stayed at 87 Metal3 spacing
 violations and shorts from the fifth to the eighteenth detailed-route
 iteration, every one of them between an input or output pin and the VDD via
@@ -1118,6 +1136,13 @@ the run on commit f5dfafc was stopped by hand after its third iteration to
 free the machine. ``bth_sel_fix`` was stopped by hand in detailed route at
 21,875 violations and has not been run with its padding.
 
+The first run of ``bth_gmd_bank``, on commit 0781ce8 with signals routed up
+to TopMetal1, reached global route after the clock tree (+2.841 ns setup and
++0.200 ns hold at both corners). Global route then ran its 30 extra
+iterations to remove overflow over the RAMs and started a second round, and
+the run was stopped by hand after about 50 minutes in global route, to free
+the machine for CI.
+
 ``bth_dma`` passes on its second run (see Hierarchical layouts).
 
 Modules and their layouts
@@ -1130,14 +1155,14 @@ layouts of the table above.
 - ``bth_clock_gate``: ``bth_clock_gate``
 - ``bth_fifo``: ``bth_cmdq``, ``bth_hdd:reduced``, ``bth_dma_rd``, ``bth_dma_pack``, ``bth_enc``, ``bth_syn``, ``bth_dma``
 - ``bth_ws_reader``: ``bth_hdd:reduced``
-- ``bth_ram_sp_macro``: ``bth_ctx``, ``bth_newt:reduced``, ``bth_sel_summary``
-- ``bth_ram_sp``: ``bth_newt:reduced``, ``bth_sel_summary``
+- ``bth_ram_sp_macro``: ``bth_ctx``, ``bth_newt:reduced``, ``bth_sel_summary``, ``bth_ctx_resume``
+- ``bth_ram_sp``: ``bth_newt:reduced``, ``bth_sel_summary``, ``bth_ctx_resume``
 - ``bth_ram_sp_masked``: ``bth_ctx``
-- ``bth_ram_tp_macro``: none
-- ``bth_ram_tp``: none
+- ``bth_ram_tp_macro``: ``bth_sort_queue``
+- ``bth_ram_tp``: ``bth_sort_queue``
 - ``bth_gf_mul``: ``bth_enc``
 - ``bth_gf_inv``: none
-- ``bth_synd_lanes``: ``bth_syn``
+- ``bth_synd_lanes``: ``bth_syn``, ``bth_ctx_resume``
 - ``bth_regs_qch``: ``bth_regs``
 - ``bth_regs``: ``bth_regs``
 - ``bth_cmdq_fetch``: ``bth_cmdq``
@@ -1156,8 +1181,8 @@ layouts of the table above.
 - ``bth_enc``: ``bth_enc``
 - ``bth_ctx_store``: ``bth_ctx``
 - ``bth_ctx_table``: ``bth_ctx``
-- ``bth_ctx_resume_build``: none
-- ``bth_ctx_resume``: none
+- ``bth_ctx_resume_build``: ``bth_ctx_resume``
+- ``bth_ctx_resume``: ``bth_ctx_resume``
 - ``bth_ctx``: ``bth_ctx``
 - ``bth_syn``: ``bth_syn``
 - ``bth_hdd_resume``: ``bth_hdd:reduced``
@@ -1166,12 +1191,12 @@ layouts of the table above.
 - ``bth_hdd_out``: ``bth_hdd:reduced``
 - ``bth_hdd``: ``bth_hdd:reduced``
 - ``bth_sort``: ``bth_sort``
-- ``bth_sort_queue``: none
+- ``bth_sort_queue``: ``bth_sort_queue``
 - ``bth_newt``: ``bth_newt:reduced``
 - ``bth_gmd_ctrl``: ``bth_gmd_ctrl``
 - ``bth_gmd_tail``: none
-- ``bth_gmd_script``: none
-- ``bth_gmd_body_step``: none
+- ``bth_gmd_script``: ``bth_gmd_script``
+- ``bth_gmd_body_step``: ``bth_gmd_body_step:reduced``
 - ``bth_gmd_bank``: none
 - ``bth_gmd_body``: none
 - ``bth_gmd``: none
@@ -1181,15 +1206,12 @@ layouts of the table above.
 - ``bth_sel_fix``: none
 - ``bth_sel``: none
 
-The 15 modules marked none have no passing layout. ``bth_gmd`` and
+The eight modules marked none have no passing layout. ``bth_gmd`` and
 ``bth_gmd_body`` stay above 40,000 cells at the reduced size and are to be
 laid out with their children as blocks, as is ``bth_sel`` at full size.
-``bth_gmd_bank``, ``bth_gmd_tail`` and ``bth_sel_fix`` (with ``bth_gf_inv``)
-have no finished run. ``bth_gmd_script``, the reduced ``bth_gmd_body_step``
-and ``bth_ctx_resume`` (with ``bth_ctx_resume_build``) passed, and
-``bth_sel_score`` reached no violation in detailed route, in runs whose work
-folders were lost before they entered the table. ``bth_sort_queue`` misses,
-and ``bth_ram_tp`` and ``bth_ram_tp_macro`` sit only in it.
+``bth_gmd_tail`` has no run, and ``bth_sel_fix`` (with ``bth_gf_inv``) no
+finished run. ``bth_sel_score`` reached no violation in detailed route in a
+run whose work folder was lost before it entered the table. ``bth_gmd_bank`` has no finished run.
 
 Hierarchical layouts
 ~~~~~~~~~~~~~~~~~~~~
@@ -1597,8 +1619,19 @@ parent and write the body's abstract, in this order:
    make pnr-abstract PNR_TOP=bth_gmd_body SIZE=reduced
    make pnr PNR_TOP=bth_gmd SIZE=reduced
 
-None of these layouts has been run yet, and neither parent has been
-synthesized in the flow, which needs the abstracts of its children.
+The reduced ``bth_gmd_body_step`` passes on commit 0781ce8 (see Layouts of
+this release), and ``make pnr-abstract`` wrote its views. Its layout is
+765.8 um square. The first run of ``bth_gmd_body`` took these views, and its
+synthesis and floorplan passed, but macro placement stopped with MPL-0040,
+because the macro placer found no place for the six RAMs around the fixed
+blocks. With the RAMs at fixed positions (see the settings table),
+``make pnr PNR_TOP=bth_gmd_body SIZE=reduced PNR_STAGE=floorplan`` on commit
+6df440d placed the blocks and RAMs, joined each block by 36 VDD and 40 VSS
+stripes and found every supply shape connected. The macro placer moved the
+RAMs 0.36 um right, to the placement grid, and warned that it could align
+only 8 of the 346 pins of each RAM to the routing tracks. The full run of
+``bth_gmd_body`` has not been made, because it could not finish within the
+session, and ``bth_gmd_tail`` and ``bth_gmd`` have no run yet.
 
 Earlier runs
 ~~~~~~~~~~~~

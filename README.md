@@ -130,7 +130,7 @@ Unit and test-plan figures, gives the budgets of the units.
 | Codewords equal to reedsolo, punctured subsets as configured | every job | 24 ENCODE jobs of random profiles | `make test-top TESTS=top_encode` |
 | Coding gain, frame error rate | no figure given | RS(255,223) on BPSK at 4.2, 4.5, 4.8, 5.1 and 5.4 dB: hard path 0.861, 0.563, 0.219, 0.064, 0.007; policy 1 with `ACCEPT` at 0x1FFF 0.841, 0.529, 0.174, 0.039, 0.002; soft decision alone 0.912, 0.665, 0.263, 0.062, 0.005 | `make model-figures` |
 | Clock of IHP SG13G2 | 64 MHz, no negative setup slack | +2.303 ns worst setup slack at the slow corner, before placement, on the release RTL (the read enable of the soft queue's payload RAM). Every passing layout has positive setup slack at both corners (see Layout) | `make synth` |
-| Layout, every net routed, no router DRC, no negative setup or hold slack at both corners | every unit or the whole block | met by 17 layouts of this release, which hold 39 of the 54 modules below `bth_top` (those of `bth_hdd` and `bth_newt` at the reduced size only). Missed by `bth_sort_queue` (3 router violations, -0.367 ns setup at the slow corner) and by the 15 modules with no passing layout (see Layout) | `make pnr` |
+| Layout, every net routed, no router DRC, no negative setup or hold slack at both corners | every unit or the whole block | met by 21 layouts of this release, which hold 46 of the 54 modules below `bth_top` (those of `bth_hdd`, `bth_newt` and `bth_gmd_body_step` at the reduced size only). Missed by the 8 modules with no passing layout (see Layout) | `make pnr` |
 | Area | no figure given | 10,638,742 um^2 in synthesis, 474,709 cells, 53,349 flops and 48 SRAM macros on the release RTL, against 10,956,608 um^2, 538,030 cells, 63,853 flops and 36 macros before the soft queue kept its payload in RAM (commit 3fea2d0) | `make synth` |
 | Netlist passes one top-level test and leaves reset from X with every control output known | both | both, on the netlist of the release RTL (474,709 cells): `top_smoke` and three reset and Q-Channel tests pass, and every control output is known and at its reset value from the first reset edge | `make gl` |
 | Line and branch coverage, test plan cover points | >= 90% each, every point | 99.2% of lines (3,777 of 3,806), 99.3% of branches (1,501 of 1,511), 38 of 38 points | `make coverage` |
@@ -152,9 +152,12 @@ That document also gives the flow settings with their reasons, the
 hierarchical layouts, the earlier runs, the synthesis of every unit and the
 gate-level runs.
 
-Seventeen layouts of that table pass, and 39 of the 54 modules of `rtl/bth.f`
-below `bth_top` sit inside one of them (those of `bth_hdd` and `bth_newt` at
-the reduced size only), while the known issues list the other 15.
+Twenty-one layouts of that table pass, and 46 of the 54 modules of
+`rtl/bth.f` below `bth_top` sit inside one of them (those of `bth_hdd`,
+`bth_newt` and `bth_gmd_body_step` at the reduced size only). The other 8
+have no passing layout: `bth_gf_inv`, `bth_gmd_tail`, `bth_gmd_bank`,
+`bth_gmd_body`, `bth_gmd`, `bth_sel_score`, `bth_sel_fix` and `bth_sel` (see
+Known issues).
 
 ## Known issues
 
@@ -200,35 +203,26 @@ the reduced size only), while the known issues list the other 15.
   `bth_sel` drops on the verdict. Its tag is freed at the status write and
   can be reissued during that pass, so verdicts reach `bth_sel` through a
   queue in pass order rather than a table by tag.
-- The layout is not complete (see Layout). 15 modules of `rtl/bth.f` have
+- The layout is not complete (see Layout). 8 modules of `rtl/bth.f` have
   no passing layout:
-  - `bth_sort_queue`, with `bth_ram_tp` and `bth_ram_tp_macro`: its one run
-    routed up to TopMetal1 but ended detailed route with three Metal5 shorts
-    between one signal net and the power stripes, and setup was -0.367 ns at
-    the slow corner, on a path from `i_sort_ready` into a payload macro that
-    carries about 4.8 ns of hold delay cells added for the guard band at the
-    macro inputs. Its repairs now aim 0.5 ns above zero, and no run has used
-    that yet.
-  - `bth_ctx_resume` and `bth_ctx_resume_build`: a run with the fixed RAM
-    and pin exclusions passed on the RTL of this release (+3.446 ns setup
-    and +0.167 ns hold at worst), but its work folder was lost before the
-    run entered the table, so it is not counted. The run on commit f5dfafc
-    got through global route without overflow (+2.542 ns setup, +0.196 ns
-    hold) and was stopped by hand at 11,140 violations after three
-    detailed-route iterations of 15 minutes each, to free the machine.
   - `bth_sel_score`, `bth_sel_fix` with `bth_gf_inv`, and `bth_sel`, which
     takes them as blocks: `bth_sel_score` reached no violation in detailed
     route in a run whose work folder was lost, `bth_sel_fix` has padding
     that no run has used, and `bth_sel` waits for both.
-  - `bth_gmd_script`, `bth_gmd_bank`, `bth_gmd_tail`, `bth_gmd_body_step`,
-    `bth_gmd_body` and `bth_gmd`: `bth_gmd_script` passed (+1.472 ns setup)
-    and the reduced `bth_gmd_body_step` passed in runs whose work folders
-    were lost. The others have no run, and `bth_gmd_body` and `bth_gmd` at
-    the reduced size wait for the layouts of their children.
+  - `bth_gmd_bank`: its first run, on commit 0781ce8, was stopped by hand
+    in global route after about 50 minutes of extra iterations to remove
+    overflow over its RAMs (+2.841 ns setup and +0.200 ns hold after the
+    clock tree), to free the machine for CI.
+  - `bth_gmd_tail`, `bth_gmd_body` and `bth_gmd`: the tail has no run. The
+    first run of `bth_gmd_body` stopped in macro placement (MPL-0040), and
+    its RAMs now have fixed positions, with which only its floorplan has
+    run. `bth_gmd` waits for both.
 - The work folders of every layout of the layout table up to commit f5dfafc
   were lost, as its Work folder column shows, so `make pnr-report` cannot
   print their rows and `make gl-layout` cannot run on their netlists until
-  they are run again.
+  they are run again. A parent with blocks needs the work folders of its
+  children, so the layouts of a parent and its children must run on one
+  machine without a loss between them.
 - No foundry DRC deck and no LVS have been run on the merged GDS of any
   layout. The DRC figure of a layout is the detailed router's own count, and
   KLayout only merges the GDS. Timing is checked at the slow and fast corners
