@@ -608,14 +608,16 @@ platform. None of them relaxes the clock, a port budget or a check.
        at global route from -0.638 ns to +0.008 ns, and the extracted
        parasitics after detailed route took the path to -0.367 ns at the
        slow corner. The margin also bounds the setup slack that the hold
-       repair may use up. No run has used it yet.
+       repair may use up. The second run, with the margin, passes at
+       +0.408 ns.
    * - Signals of ``bth_gmd_bank`` routed up to TopMetal1, with TopMetal1
        parasitics taken from the technology LEF (``syn/layer_rc.tcl``)
      - It holds its body sets in twelve SRAM macros, over which global
        route blocks Metal2 to Metal4. The global routes of
        ``bth_sort_queue`` and ``bth_sel_summary`` stopped or overflowed over
-       their macros until they routed up to TopMetal1. No run has used it
-       yet.
+       their macros until they routed up to TopMetal1. Its first run was
+       stopped in global route while it removed overflow (see Layouts of
+       this release).
    * - 20% core utilization for ``bth_ctx_resume``, with its pins two tracks
        apart and kept off the bottom edge from 0 to 700 um and the left edge
        from 0 to 220 um (``PLACE_PINS_ARGS``), and its record RAM fixed in
@@ -626,9 +628,8 @@ platform. None of them relaxes the clock, a port budget or a check.
        tracks apart, 711 ports still sat on the bottom edge under the RAM,
        and 6,517 of the overflow of 6,521 lay below 710 um in x and 205 um
        in y. A replay from floorplan to global route with the fixed RAM and
-       the pin exclusions gave no overflow. A full run with them passed, but
-       its work folder was lost, and the run on commit f5dfafc was stopped by
-       hand in detailed route (see Layouts of this release).
+       the pin exclusions gave no overflow, and the run on commit 0781ce8
+       passes with them (see Layouts of this release).
    * - One site of cell padding on each side in global and detailed
        placement for ``bth_sel_fix``
      - It has the most cell pins of the units laid out (109,886), and about
