@@ -1793,8 +1793,13 @@ Every run is zero-delay, with no SDF annotated, so the gate-level runs check
 function and reset, not timing. The test plan, section Gate-level runs, gives
 the benches and their checks.
 
-``make gl PYTHON=<python>`` passed on the netlist that ``make synth`` wrote
-from the release RTL (474,709 cells). ``make gl-sram`` passed.
+On the netlist that ``make synth`` wrote from commit 0781ce8, whose RTL is
+that of the release, ``make gl-sram`` and ``make gl-reset`` passed again
+(every control output at its reset value, and 459 errors without reset, as
+expected). The Verilator build of ``make gl-smoke`` was stopped by hand,
+because it could not finish within the session, so the smoke tests did not
+run on that netlist. ``make gl PYTHON=<python>`` passed on the netlist that
+``make synth`` wrote from the release RTL (474,709 cells) before. ``make gl-sram`` passed.
 ``make gl-reset`` found every control output at its reset value from the
 first reset edge on, and without reset the same bench saw 459 unknown or
 wrong control outputs, as it must. ``make gl-smoke`` passed ``top_smoke``,
