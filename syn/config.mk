@@ -42,10 +42,10 @@ export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 30 30
 export PDN_TCL = $(BETHEL_ROOT)/syn/pdn.tcl
 # The outer power ring ends 1 um inside the die edge with the platform margin of 17.5 um, and
-# the Metal3 pads of its via stacks can then come as close as 0.4 um to a Metal3 pin on the
-# right edge, depending on how the core width rounds to the site grid. A pin beside a VDD rail
-# then has no legal via off its track, and detailed route of bth_dma_pack stalled at 36 to 39
-# Metal3 spacing violations (0.18 um against the 0.21 um rule) at those pads. A margin of 18.5 um
+# the Metal3 pads of its via stacks can then come within 0.395 um of a Metal3 pin on the right
+# edge, depending on how the core width rounds to the site grid. A pin beside a VDD rail then
+# has no legal via off its track, and detailed route of bth_dma_pack stalled at 36 to 39 Metal3
+# spacing violations (0.18 um against the 0.21 um rule) at those pads. A margin of 18.5 um
 # leaves at least 1.4 um between pins and pads on every edge. The first bth_cmdq run stalled
 # the same way at 87 violations on its right edge.
 export CORE_MARGIN = 18.5
@@ -67,10 +67,7 @@ export FASTROUTE_TCL = $(BETHEL_ROOT)/syn/fastroute.tcl
 # search window of the 3D maze router, which stopped with GRT-0183. This happened with the
 # reserved capacity and with the platform's 5% alike, so the unit keeps syn/fastroute.tcl and
 # routes signals up to TopMetal1 instead, with TopMetal1 parasitics added for estimation.
-# Global route and both repairs of the failed run's clock-tree database finished with it. The
-# full run that followed reached no router violation twice, but its third pass after the
-# antenna repairs ended with three Metal5 shorts between one signal net and the power stripes.
-# That run also missed setup on hold delay cells of its input paths.
+# The routed run that followed left three Metal5 shorts and missed setup on its input paths.
 ifeq ($(DESIGN_NAME),bth_sort_queue)
 export CORE_UTILIZATION = 20
 export MAX_ROUTING_LAYER = TopMetal1
@@ -82,7 +79,7 @@ endif
 # +0.008 ns, and hold repair had put 4.8 ns of delay cells for the macro inputs' hold on the
 # shared part of that cone. The extracted parasitics after detailed route took the path to
 # -0.367 ns at the slow corner. Its repairs, and the hold repair's limit on setup, aim 0.5 ns
-# above zero.
+# above zero. The second run, with the margin, passes.
 ifeq ($(DESIGN_NAME),bth_sort_queue)
 export SETUP_SLACK_MARGIN = 0.5
 endif
@@ -101,7 +98,7 @@ endif
 # the RAM, whose nets had only the 49 um channel under it, and global route overflowed over the
 # RAM. The RAM is fixed in that corner and the pins are kept off the edges beside it and its
 # halo. The larger core and the pins two tracks apart give the pins room on the other edges.
-# No full run has used the fixed RAM or the pin exclusions yet.
+# The layout on commit 0781ce8 passes with the fixed RAM and the pin exclusions.
 ifeq ($(DESIGN_NAME),bth_ctx_resume)
 export CORE_UTILIZATION = 20
 export MACRO_PLACEMENT_TCL = $(BETHEL_ROOT)/syn/ctx_resume_macro.tcl
@@ -128,7 +125,7 @@ export MAX_ROUTING_LAYER = TopMetal1
 export LAYER_PARASITICS_FILE = $(BETHEL_ROOT)/syn/layer_rc.tcl
 endif
 
-# bth_sel_fix has the most cell pins of the units laid out (109,886), and nearly half of its
+# bth_sel_fix has the most cell pins of the units laid out (109,886), and about half of its
 # cells abutted a neighbour, so its first detailed-route iteration left 21,875 violations, 80%
 # of them Metal2 spacing and shorts. One site of padding on each side keeps neighbouring cells
 # two sites apart for the pin vias, for 6% more global-route wire.
@@ -207,11 +204,11 @@ export BTH_BLOCK_PLACEMENT = g_pack[0].u_pack 151.2 151.2 g_pack[1].u_pack 1058.
   g_pack[2].u_pack 1965.6 151.2 u_rd 151.2 1058.4 u_src_buf 982.8 1058.4
 endif
 
-# bth_gmd_body at the reduced size takes its two step instances as blocks of about 750 um
-# square, side by side along the bottom edge. The channel of about 230 um between them
-# carries the 768 bits from the first step to the second. syn/sram_place.tcl fixes the six bank
-# RAMs of 784 by 191 um above them in two columns of three, over the two steps, with their pins
-# facing down, because the macro placer found no solution around the fixed blocks (MPL-0040).
+# bth_gmd_body at the reduced size takes its two step instances as blocks of 765.8 um square,
+# side by side along the bottom edge. The channel of 217 um between them carries the 768 bits
+# from the first step to the second. syn/sram_place.tcl fixes the six bank RAMs of 784 by
+# 191 um above them in two columns of three, over the two steps, with their pins facing down,
+# because the macro placer found no solution around the fixed blocks (MPL-0040).
 # A step layout up to 860 um square still fits.
 #
 # The bank stays flat with its RAMs. Its own layout routes up to TopMetal1, but here signals
