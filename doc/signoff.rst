@@ -5,7 +5,7 @@ The block is synthesized, laid out and simulated as a netlist for IHP SG13G2
 at 64 MHz. These steps run outside CI and are started by hand, because they
 need the PDK under ``PDK_ROOT`` and take from minutes to hours. Every figure
 below names the RTL or commit it was taken from and the command that measured
-it.
+it or, where no make target measured it, how it was taken.
 
 
 Synthesis
@@ -18,22 +18,6 @@ results in ``build/synth/<unit>/report.txt``. ``make synth-units`` runs every
 unit, three at a time. Only data pins are timed at this step, because the
 reset is buffered only during layout.
 
-``bth_top``, ``bth_cmdq``, ``bth_ctx_resume``, ``bth_hdd`` and
-``bth_sort_queue`` were synthesized from the RTL of this release, and
-``bth_sel`` from RTL that is unchanged for it since. The other units were
-synthesized from the RTL of commit bdc31cc, which differs from the release
-for them only in the package's derived widths, whose values are the same at
-full size, and in an elaboration check of ``bth_gmd``. Before the soft queue
-kept its payload in RAM, ``bth_top`` was 538,030 cells, 63,853 flops, 36
-macros and 10,956,608 um^2 at +4.146 ns (commit 3fea2d0). Its worst path now
-ends at the read enable (``B_MEN``) of the soft queue's payload RAM. The
-worst path of ``bth_hdd`` alone runs from its record valid input to its
-payload write output, which at unit level gets both port budgets, and in
-``bth_top`` runs from a register. The worst path of ``bth_cmdq`` ends at
-``o_stat_sent_tag``. ``make synth`` of ``bth_top`` on commit 0781ce8 gave
-the same cells, flops, macros, area and slack as the row below, in 1,198 s on
-a machine shared with two layouts.
-
 .. list-table::
    :header-rows: 1
 
@@ -43,6 +27,7 @@ a machine shared with two layouts.
      - SRAM macros
      - Area (um^2)
      - Worst setup slack, slow (ns)
+     - RTL
      - Command
    * - ``bth_top``
      - 474,709
@@ -50,6 +35,7 @@ a machine shared with two layouts.
      - 48
      - 10,638,742
      - +2.303
+     - this release
      - ``make synth TOP=bth_top``
    * - ``bth_regs``
      - 6,070
@@ -57,6 +43,7 @@ a machine shared with two layouts.
      - 0
      - 96,983
      - +5.670
+     - bdc31cc
      - ``make synth TOP=bth_regs``
    * - ``bth_cmdq``
      - 21,081
@@ -64,6 +51,7 @@ a machine shared with two layouts.
      - 0
      - 427,174
      - +0.982
+     - this release
      - ``make synth TOP=bth_cmdq``
    * - ``bth_dma``
      - 52,655
@@ -71,6 +59,7 @@ a machine shared with two layouts.
      - 0
      - 1,053,336
      - +2.195
+     - bdc31cc
      - ``make synth TOP=bth_dma``
    * - ``bth_enc``
      - 8,287
@@ -78,6 +67,7 @@ a machine shared with two layouts.
      - 0
      - 111,835
      - +6.420
+     - bdc31cc
      - ``make synth TOP=bth_enc``
    * - ``bth_syn``
      - 9,435
@@ -85,6 +75,7 @@ a machine shared with two layouts.
      - 0
      - 162,173
      - +6.445
+     - bdc31cc
      - ``make synth TOP=bth_syn``
    * - ``bth_hdd``
      - 62,149
@@ -92,6 +83,7 @@ a machine shared with two layouts.
      - 0
      - 886,885
      - +1.753
+     - this release
      - ``make synth TOP=bth_hdd``
    * - ``bth_sort``
      - 10,494
@@ -99,6 +91,7 @@ a machine shared with two layouts.
      - 0
      - 144,839
      - +8.351
+     - bdc31cc
      - ``make synth TOP=bth_sort``
    * - ``bth_sort_queue``
      - 5,062
@@ -106,6 +99,7 @@ a machine shared with two layouts.
      - 12
      - 713,072
      - +3.256
+     - this release
      - ``make synth TOP=bth_sort_queue``
    * - ``bth_newt``
      - 42,855
@@ -113,6 +107,7 @@ a machine shared with two layouts.
      - 4
      - 806,846
      - +6.318
+     - bdc31cc
      - ``make synth TOP=bth_newt``
    * - ``bth_gmd``
      - 172,663
@@ -120,6 +115,7 @@ a machine shared with two layouts.
      - 12
      - 3,379,051
      - +6.183
+     - bdc31cc
      - ``make synth TOP=bth_gmd``
    * - ``bth_sel``
      - 53,938
@@ -127,6 +123,7 @@ a machine shared with two layouts.
      - 16
      - 1,928,453
      - +4.277
+     - unchanged since
      - ``make synth TOP=bth_sel``
    * - ``bth_ctx``
      - 15,289
@@ -134,6 +131,7 @@ a machine shared with two layouts.
      - 3
      - 676,116
      - +6.144
+     - bdc31cc
      - ``make synth TOP=bth_ctx``
    * - ``bth_ctx_resume``
      - 23,641
@@ -141,7 +139,24 @@ a machine shared with two layouts.
      - 1
      - 457,048
      - +5.706
+     - this release
      - ``make synth TOP=bth_ctx_resume``
+
+The RTL column gives the RTL that each unit was synthesized from. Commit
+bdc31cc differs from the release for its units only in the package's derived
+widths, whose values are the same at full size, and in an elaboration check of
+``bth_gmd``. ``bth_sel`` was synthesized from earlier RTL that is unchanged for
+it since. ``make synth`` of ``bth_top`` on commit 0781ce8 gave the same cells,
+flops, macros, area and slack as its row, in 1,198 s on a machine shared with
+two layouts. Before the soft queue kept its payload in RAM (commit 3fea2d0),
+``bth_top`` was 538,030 cells, 63,853 flops, 36 macros and 10,956,608 um^2 at
++4.146 ns.
+
+The worst path of ``bth_top`` ends at the read enable (``B_MEN``) of the soft
+queue's payload RAM. The worst path of ``bth_hdd`` alone runs from its record
+valid input to its payload write output, which at unit level gets both port
+budgets, and in ``bth_top`` runs from a register. The worst path of
+``bth_cmdq`` ends at ``o_stat_sent_tag``.
 
 ``bth_top`` is flattened and optimized across the unit boundaries, so its
 cell count is below the sum of the units. Note that ``bth_ctx_resume`` and
@@ -471,16 +486,15 @@ the rows of ``bth_hdd`` and ``bth_sel`` differ on the release RTL, and
      - ``make synth TOP=bth_sel_fix SIZE=reduced``
 
 The rows after ``bth_sel`` are submodules. ``bth_dma``, ``bth_gmd`` and
-``bth_sel`` stay well above 30,000 cells at the reduced size, so their
-submodules are to be laid out one by one. Most of ``bth_dma`` is in
-``bth_dma_wr`` and the four ``bth_dma_pack`` instances (one of them
-outcome-only and smaller than its row). ``bth_gmd`` is mostly
-``bth_gmd_tail`` and ``bth_gmd_body``, and two ``bth_gmd_body_step`` arrays,
-which hold no flops, make up most of the body. ``bth_sel`` shrinks little,
-because its candidate table and summary RAMs fall to 4,096 bits or fewer,
-below which the RAM wrappers build flops instead of an SRAM macro.
-``bth_sel_summary``, for example, holds 2,260 flops in place of its two
-macros. The largest submodule of ``bth_sel`` is ``bth_sel_fix``.
+``bth_sel`` stay above 40,000 cells at the reduced size, so each is laid out
+with its large submodules as blocks. Most of ``bth_dma`` is in ``bth_dma_wr``
+and the four ``bth_dma_pack`` instances (one of them outcome-only and smaller
+than its row). ``bth_gmd`` is mostly ``bth_gmd_tail`` and ``bth_gmd_body``, and
+two ``bth_gmd_body_step`` arrays, which hold no flops, make up most of the
+body. ``bth_sel`` shrinks little, because its candidate table and summary RAMs
+fall to 4,096 bits or fewer, below which the RAM wrappers build flops instead
+of an SRAM macro. ``bth_sel_summary``, for example, holds 2,260 flops in place
+of its two macros. The largest submodule of ``bth_sel`` is ``bth_sel_fix``.
 ``bth_gmd_ctrl`` has no row, because its lane and check counts default to 32
 and not to the package sizes, so it builds at full size when synthesized
 alone with either setting.
@@ -573,22 +587,24 @@ platform. None of them relaxes the clock, a port budget or a check.
    * - 20% core utilization for ``bth_sort_queue``, with signals routed up
        to TopMetal1 (``MAX_ROUTING_LAYER``) and TopMetal1 parasitics taken
        from the technology LEF (``syn/layer_rc.tcl``)
-     - Its 12 payload macros of 703 by 75 um and their halos do not fit a
-       core of 35%. Global route blocks Metal2 to Metal4 over each macro,
-       so after ``repair_design`` buffered a net from a cell above a macro
-       to a pin on its lower edge, the 3D maze router found no path in its
-       search window and stopped with GRT-0183, with the reserved capacity
-       and with the platform's alike. The platform gives no parasitics for
-       TopMetal1, which would then count as an ideal wire. A replay of global
-       route and its repairs on the clock-tree database of the failed run
-       finished with TopMetal1, at an estimated +0.097 ns setup and
-       +0.203 ns hold slack. The full run then routed, but left three
-       Metal5 shorts (see below).
+     - Its 12 payload macros of 703 by 75 um and their halos do not fit a core
+       of 35%. Global route blocks Metal2 to Metal4 over each macro, so after
+       ``repair_design`` buffered a net from a cell above a macro to a pin on
+       its lower edge, the 3D maze router found no path in its search window
+       and stopped with GRT-0183, with the reserved capacity and with the
+       platform's alike. The platform gives no parasitics for TopMetal1, which
+       would then count as an ideal wire. Global route and its repairs were
+       replayed with TopMetal1 on the clock-tree database of the failed run and
+       finished, at an estimated +0.097 ns setup and +0.203 ns hold slack. The
+       command of that replay was not recorded. The full run that followed
+       routed, but left three Metal5 shorts (see Earlier runs).
    * - Half the TopMetal1 tracks counted in global route where signals are
        routed up to TopMetal1 (``syn/fastroute.tcl``)
-     - The TopMetal1 tracks lie 2.28 um apart, while two wires of minimum
-       width need 3.28 um, so only every other track can carry a wire.
-       ``bth_sel_summary`` passed with it.
+     - The TopMetal1 tracks lie 2.28 um apart, while two wires of minimum width
+       need 3.28 um, so only every other track can carry a wire.
+       ``bth_sel_summary`` and ``bth_sort_queue`` passed with it. Detailed
+       route of ``bth_sort_queue`` went from 6,221 violations to none in six
+       iterations, and again to none after the antenna repair.
    * - 12% core utilization for ``bth_sel_summary``, with signals routed up
        to TopMetal1 and TopMetal1 parasitics as for ``bth_sort_queue``
      - Its two summary macros of 784 by 64 um are wider than a core of 35%
@@ -604,20 +620,20 @@ platform. None of them relaxes the clock, a port budget or a check.
    * - Setup repairs of ``bth_sort_queue`` aim 0.5 ns above zero
        (``SETUP_SLACK_MARGIN``)
      - In its first run the read enable of the twelve payload macros, which
-       ``i_sort_ready`` reaches after its 4.0 ns input budget, was repaired
-       at global route from -0.638 ns to +0.008 ns, and the extracted
-       parasitics after detailed route took the path to -0.367 ns at the
-       slow corner. The margin also bounds the setup slack that the hold
-       repair may use up. The second run, with the margin, passes at
-       +0.408 ns.
+       ``i_sort_ready`` reaches after its 4.0 ns input budget, was repaired at
+       global route from -0.638 ns to +0.008 ns, and the extracted parasitics
+       after detailed route took the path to -0.367 ns at the slow corner. The
+       margin also bounds the setup slack that the hold repair may use up. The
+       second run, with the margin, passes, and its worst setup path at the
+       slow corner runs from ``i_word_slot[1]`` into a payload macro through
+       hold delay cells.
    * - Signals of ``bth_gmd_bank`` routed up to TopMetal1, with TopMetal1
        parasitics taken from the technology LEF (``syn/layer_rc.tcl``)
-     - It holds its body sets in twelve SRAM macros, over which global
-       route blocks Metal2 to Metal4. The global routes of
-       ``bth_sort_queue`` and ``bth_sel_summary`` stopped or overflowed over
-       their macros until they routed up to TopMetal1. Its first run was
-       stopped in global route while it removed overflow (see Layouts of
-       this release).
+     - It holds its body sets in twelve SRAM macros, over which global route
+       blocks Metal2 to Metal4. The global routes of ``bth_sort_queue`` and
+       ``bth_sel_summary`` stopped or overflowed over their macros until they
+       routed up to TopMetal1. Its first run, at full size, was stopped by hand
+       in global route while it removed overflow (see Earlier runs).
    * - 20% core utilization for ``bth_ctx_resume``, with its pins two tracks
        apart and kept off the bottom edge from 0 to 700 um and the left edge
        from 0 to 220 um (``PLACE_PINS_ARGS``), and its record RAM fixed in
@@ -625,11 +641,14 @@ platform. None of them relaxes the clock, a port budget or a check.
        over the halo (``syn/ctx_resume_macro.tcl``)
      - Placed one track apart in a core of 35%, its 3,043 ports crowded the
        bottom edge, where global route overflowed. At 20% with the pins two
-       tracks apart, 711 ports still sat on the bottom edge under the RAM,
-       and 6,517 of the overflow of 6,521 lay below 710 um in x and 205 um
-       in y. A replay from floorplan to global route with the fixed RAM and
-       the pin exclusions gave no overflow, and the run on commit 0781ce8
-       passes with them (see Layouts of this release).
+       tracks apart, 711 ports still sat on the bottom edge under the RAM, and
+       6,517 of the overflow of 6,521 lay below 710 um in x and 205 um in y. A
+       run from floorplan to global route with the fixed RAM and the pin
+       exclusions, whose command was not recorded, gave no overflow. The run on
+       commit 0781ce8 passes with them. Its detailed route left 24,428, 11,874
+       and 11,140 violations in the first three iterations, then 794, 48, 3 and
+       none, and two more passes after the antenna repairs also ended with
+       none.
    * - One site of cell padding on each side in global and detailed
        placement for ``bth_sel_fix``
      - It has the most cell pins of the units laid out (109,886), and about
@@ -702,37 +721,28 @@ worst slack over both corners of the last stage that times the design and
 the router's last violation count. It fails on a missing work folder, a
 missing report or a line it cannot parse.
 
-The work folders are not kept in git. Each layout's figures are given once,
-in the table under Layouts of this release, with the commit of the run and
-its ``make pnr`` command.
+The work folders are not kept in git. The table under Layouts of this release
+gives the figures of each layout with the commit of its run and its
+``make pnr`` command.
 
 Layouts of this release
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 Every run below used the RTL of this release for its unit, and each row holds
 the figures that ``make pnr-report`` printed from the run's work folder. The
-Commit column gives the commit that the run was made on or, where that was
-not recorded and the cell says row added, the commit that added the row to
-this document. The Work folder column says whether the run's work folder was
-lost. ``make pnr-report`` can no longer print the row of a lost folder, and
-``make gl-layout`` cannot run on its netlist, but a passing row stays, because
-the RTL of its unit has not changed since. A new run is added as a row of this
-table, with its commit and its command.
+Commit column gives the commit that the run was made on or, where that was not
+recorded and the cell says row added, the commit that added the row to this
+document. The work folders of the runs on commit 0781ce8 and later are kept on
+the build machine, and those of the earlier runs were lost. ``make pnr-report``
+cannot print the row of a lost folder, and ``make gl-layout`` cannot run on its
+netlist, but a passing row stays, because the RTL of its unit has not changed
+since.
 
 Every run used four threads (three for ``bth_regs``, ``bth_ctx`` and
-``bth_newt``) and at most two runs at a time. The work folders of the runs
-before commit f5dfafc were lost when the machine that held them was shut
-down, and those of the runs on f5dfafc in a later shutdown. The runs on
-commit 0781ce8 keep their work folders on the build machine. The RTL of
-``bth_regs``, ``bth_ctx`` and ``bth_newt`` in commit cc2ed7c is that of this
-release. Two settings of that commit differ from those above: the hold
-repairs had the resizer's buffer limit of 20%, and synthesis still had
-``SYNTH_MEMORY_MAX_BITS`` at 8192, which commit 927f545 removed. The other
-runs used the settings above. ``bth_dma_rd``, ``bth_dma_bytebuf``, ``bth_dma_pack``,
-``bth_enc``, ``bth_syn`` and ``bth_sort`` had also been run in the lost work
-folders, on the same RTL and settings, and each gave the same cell count,
-utilization, slacks and net counts both times. Their run times differ,
-because the machine was shared.
+``bth_newt``), with at most two runs at a time. The runs on commit cc2ed7c had
+the resizer's buffer limit of 20% for the hold repairs, and synthesis still had
+``SYNTH_MEMORY_MAX_BITS`` at 8192, which commit 927f545 removed. Every other
+run used the settings above.
 
 .. list-table::
    :header-rows: 1
@@ -1090,61 +1100,8 @@ because the machine was shared.
      - kept
      - ``make pnr PNR_TOP=bth_gmd_body_step SIZE=reduced``
 
-Twenty-one layouts of this table pass. ``bth_cmdq`` passes on its second run.
-The first, with the 17.5 um core margin, stayed at 87 Metal3 spacing
-violations and shorts from the fifth to the eighteenth detailed-route
-iteration, every one of them between an input or output pin and the VDD via
-pads of the ring at its right edge, and was stopped in the nineteenth. That
-run gave the 18.5 um margin its second case.
-
-``bth_hdd`` at the reduced size passes on its second run. The first routed
-with no violation and missed setup by 0.073 ns at the slow corner, on the
-path from ``i_rst_n`` through the reset gating of the record select to
-``o_payload[14]``. Both port budgets sit on that path, and the repair at
-global route had left it at +0.005 ns. The second run differs in two
-settings: its repairs aim 0.3 ns above zero, and its core margin is 18.5 um
-where the first had 17.5 um. Its worst setup slack is +0.491 ns.
-
-``bth_sel_summary`` passes on its third run. The first stopped in
-floorplanning because its macros were wider than the core, and the second,
-at 12% utilization, overflowed global route in 80 places over the macros.
-The third routes up to TopMetal1 with half the TopMetal1 tracks counted.
-
-``bth_sort_queue`` passes on its second run, with its repairs aiming 0.5 ns
-above zero and half the TopMetal1 tracks counted in global route. Detailed
-route went from 6,221 violations to none in six iterations, and again to none
-after the antenna repair. Its worst setup path at the slow corner runs from
-``i_word_slot[1]`` into a payload macro through hold delay cells and keeps
-+0.408 ns. The first run, made before these two settings, counted every
-TopMetal1 track and had no setup margin. It ended detailed route after 64
-iterations with three Metal5 shorts between one signal net and the VDD and
-VSS stripes, and missed setup by 0.367 ns at the slow corner, on a path from
-``i_sort_ready`` into a payload macro that carried seven hold delay cells
-(about 4.8 ns) added for the guard band at the macro inputs.
-
-``bth_dma_pack`` passes with the 18.5 um margin, where its earlier run
-stayed at 36 to 39 violations at its right edge from the fourth to the
-twentieth detailed-route iteration.
-
-``bth_ctx_resume`` passes with the fixed RAM and the pin exclusions. Its
-detailed route took 24,428, 11,874 and 11,140 violations in the first three
-iterations and then 794, 48, 3 and none, and two more passes after the
-antenna repairs also ended with none. An earlier run on the RTL of this
-release failed global route with an overflow of 6,521, nearly all of it at
-its bottom edge. A run with the present settings gave the same slacks as the
-row above, but its work folder was lost before it entered this table, and
-the run on commit f5dfafc was stopped by hand after its third iteration to
-free the machine. ``bth_sel_fix`` was stopped by hand in detailed route at
-21,875 violations and has not been run with its padding.
-
-The first run of ``bth_gmd_bank``, on commit 0781ce8 with signals routed up
-to TopMetal1, reached global route after the clock tree (+2.841 ns setup and
-+0.200 ns hold at both corners). Global route then ran its 30 extra
-iterations to remove overflow over the RAMs and started a second round, and
-the run was stopped by hand after about 50 minutes in global route, to free
-the machine for CI.
-
-``bth_dma`` passes on its second run (see Hierarchical layouts).
+Twenty-one layouts of this table pass. The runs that came before them, and
+those that have not passed, are listed under Earlier runs.
 
 Modules and their layouts
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1208,28 +1165,30 @@ layouts of the table above.
 - ``bth_sel``: none
 
 The eight modules marked none have no passing layout. ``bth_gmd`` and
-``bth_gmd_body`` stay above 40,000 cells at the reduced size and are to be
-laid out with their children as blocks, as is ``bth_sel`` at full size.
-``bth_gmd_tail`` has no run, and ``bth_sel_fix`` (with ``bth_gf_inv``) no
-finished run. ``bth_sel_score`` reached no violation in detailed route in a
-run whose work folder was lost before it entered the table. ``bth_gmd_bank`` has no finished run.
+``bth_gmd_body`` stay above 40,000 cells at the reduced size and are to be laid
+out with their children as blocks, as is ``bth_sel`` at full size.
+``bth_gmd_tail``, ``bth_gmd_bank`` and ``bth_sel_fix`` (with ``bth_gf_inv``)
+have no finished run, and ``bth_sel_score`` reached no violation in detailed
+route in a run whose work folder was lost (see Earlier runs).
 
 Hierarchical layouts
 ~~~~~~~~~~~~~~~~~~~~
 
 A unit that stays above 40,000 cells is laid out with its large children as
 hard blocks. Each child is laid out on its own, and the parent's layout holds
-the glue and an abstract view of each child. The Makefile lists the children
-of a parent in ``PNR_BLOCKS_<parent>``, and ``make pnr PNR_TOP=<parent>``
-takes them as blocks. Before that you lay out each child with
+the glue and an abstract view of each child. The Makefile lists the children of
+a parent in ``PNR_BLOCKS_<parent>``, and ``make pnr PNR_TOP=<parent>`` takes
+them as blocks. Before that you lay out each child with
 ``make pnr PNR_TOP=<child>`` and then write its abstract with
-``make pnr-abstract PNR_TOP=<child>``. The abstract is the child's LEF view
-and a Liberty timing model of each corner, written into the child's results
-folder by ``syn/block_abstract.tcl``, which times the layout at one corner at
-a time. The flow's own ``generate_abstract`` step times both corners at once,
-and its fast-corner models came out with the slow corner's clock-to-output
-delays. For ``o_hdr_valid`` of ``bth_dma_rd`` at the smallest load it gave
-1.58 ns, where ``make pnr-abstract PNR_TOP=bth_dma_rd`` gives 0.68 ns.
+``make pnr-abstract PNR_TOP=<child>``. The abstract is the child's LEF view and
+a Liberty timing model of each corner, written into the child's results folder
+by ``syn/block_abstract.tcl``, which times the layout at one corner at a time.
+The flow's own ``generate_abstract`` step times both corners at once, and its
+fast-corner models came out with the slow corner's clock-to-output delays. In
+the fast-corner model that it wrote from a copy of the passing ``bth_dma_rd``
+layout for the dry run of ``bth_dma`` below, ``o_hdr_valid`` at the smallest
+load has a clock-to-output delay of 1.58 ns, where
+``make pnr-abstract PNR_TOP=bth_dma_rd`` gives 0.68 ns.
 ``make pnr-abstract`` refuses a layout that has not finished, misses setup or
 hold, or has unrouted nets, router violations or antenna violations.
 
@@ -1568,16 +1527,16 @@ with its two step instances as blocks, and its layout then becomes a block of
      - 4,678
      - Flat
 
-The bank stays flat, because its own layout routes signals up to TopMetal1
-over its RAMs and ``make pnr-abstract`` refuses such a layout as a block. In
+The bank stays flat, because its own layout routes signals up to TopMetal1 over
+its RAMs and ``make pnr-abstract`` refuses such a layout as a block. In
 ``bth_gmd_body`` its six RAMs of 784 by 191 um stand in two columns of three
-above the two step blocks, at x = 151.2 and 1,134 um and y = 1,040, 1,380
-and 1,720 um, with their pins facing down, and signals are routed up to
-Metal5 only, so that the body can become a block. The 60 um halo leaves channels of at least
-120 um beside every RAM. ``bth_gmd_script`` stays flat, because its full
-layout does not match the reduced instance, whose ports are narrower, and
-its cells fit in the glue of ``bth_gmd``. ``bth_gmd_ctrl`` is
-part of the tail's layout.
+above the two step blocks, at x = 151.2 and 1,134 um and y = 1,040, 1,380 and
+1,720 um, with their pins facing down, and signals are routed up to Metal5
+only, so that the body can become a block. The 60 um halo leaves channels of at
+least 120 um beside every RAM. ``bth_gmd_script`` stays flat, because its full
+layout does not match the reduced instance, whose ports are narrower, and its
+cells fit in the glue of ``bth_gmd``. ``bth_gmd_ctrl`` is part of the tail's
+layout.
 
 The blocks are placed as follows. A block's size is known only once its
 child is laid out. The body's core holds step layouts up to 860 um square,
@@ -1631,16 +1590,19 @@ blocks. With the RAMs at fixed positions (see the settings table),
 stripes and found every supply shape connected. The macro placer moved the
 RAMs 0.36 um right, to the placement grid, and warned that it could align
 only 8 of the 346 pins of each RAM to the routing tracks. The full run of
-``bth_gmd_body`` has not been made, because it could not finish within the
-session, and ``bth_gmd_tail`` and ``bth_gmd`` have no run yet.
+``bth_gmd_body`` and the run of ``bth_gmd_tail`` have not finished, and
+``bth_gmd`` has no run yet.
 
 Earlier runs
 ~~~~~~~~~~~~
 
-These runs were made before some of the settings above, three of them on
-earlier RTL. They are not counted in the list above, and ``make pnr-report``
-does not print them, because it reads only the layouts of ``PNR_LAYOUTS``.
-None of their work folders is kept.
+The runs below came before the layouts of this release or have not passed, and
+they are not counted in the list of modules above. Most were made before some
+of the settings above, and three of them on earlier RTL. In the RTL column,
+unchanged since means that the unit's RTL has not changed since the run.
+``make pnr-report`` does not print these runs, because it reads only the
+layouts of ``PNR_LAYOUTS``. Only the work folder of the stopped
+``bth_gmd_bank`` run is kept.
 
 .. list-table::
    :header-rows: 1
@@ -1652,6 +1614,7 @@ None of their work folders is kept.
      - Setup slow / fast (ns)
      - Hold slow / fast (ns)
      - Run time
+     - Command
    * - ``bth_sort``
      - full
      - unchanged since
@@ -1659,6 +1622,7 @@ None of their work folders is kept.
      - +5.591 / +6.622
      - +0.391 / +0.178
      - 183 min
+     - ``make pnr PNR_TOP=bth_sort``
    * - ``bth_syn``
      - full
      - unchanged since
@@ -1666,6 +1630,7 @@ None of their work folders is kept.
      - +4.644 / +6.255
      - +0.532 / +0.164
      - 115 min
+     - ``make pnr PNR_TOP=bth_syn``
    * - ``bth_enc``
      - full
      - unchanged since
@@ -1673,6 +1638,7 @@ None of their work folders is kept.
      - +4.440 / +7.072
      - +0.290 / +0.178
      - 53 min
+     - ``make pnr PNR_TOP=bth_enc``
    * - ``bth_dma_wr``
      - reduced
      - unchanged since
@@ -1680,6 +1646,7 @@ None of their work folders is kept.
      - +4.383 / +6.113
      - +0.354 / +0.178
      - 88 min
+     - ``make pnr PNR_TOP=bth_dma_wr SIZE=reduced``
    * - ``bth_cmdq``
      - full
      - before the held claim of one queue
@@ -1687,6 +1654,7 @@ None of their work folders is kept.
      - +1.104 / +5.528
      - +0.607 / +0.187
      - 184 min
+     - ``make pnr PNR_TOP=bth_cmdq``
    * - ``bth_regs``
      - full
      - unchanged since
@@ -1694,6 +1662,7 @@ None of their work folders is kept.
      - +1.201 / +6.395
      - +0.539 / +0.192
      - 147 min
+     - ``make pnr PNR_TOP=bth_regs``
    * - ``bth_ctx``
      - full
      - unchanged since
@@ -1701,6 +1670,7 @@ None of their work folders is kept.
      - +1.805 / +5.639
      - -0.390 / -0.156
      - 179 min
+     - ``make pnr PNR_TOP=bth_ctx``
    * - ``bth_ctx_resume``
      - full
      - before the registered abort and the pick tree
@@ -1708,6 +1678,7 @@ None of their work folders is kept.
      - +0.793 (clock tree, both corners)
      - +0.200 (clock tree, both corners)
      - 34 min to the clock tree
+     - ``make pnr PNR_TOP=bth_ctx_resume``
    * - ``bth_sort_queue``
      - reduced
      - before the payload RAM
@@ -1715,6 +1686,7 @@ None of their work folders is kept.
      - +2.826 (clock tree, both corners)
      - +0.200 (clock tree, both corners)
      - 29 min to the clock tree
+     - ``make pnr PNR_TOP=bth_sort_queue SIZE=reduced``
    * - ``bth_newt``
      - reduced
      - unchanged since
@@ -1722,6 +1694,7 @@ None of their work folders is kept.
      - +3.912 (global route, both corners)
      - +0.193 (global route, both corners)
      - 44 min to global route
+     - ``make pnr PNR_TOP=bth_newt SIZE=reduced``
    * - ``bth_dma_pack``
      - full
      - unchanged since
@@ -1730,6 +1703,7 @@ None of their work folders is kept.
      - +2.716 (global route, both corners)
      - +0.199 (global route, both corners)
      - 4 min to global route
+     - ``make pnr PNR_TOP=bth_dma_pack``
    * - ``bth_sel_fix``
      - full
      - unchanged since
@@ -1738,6 +1712,7 @@ None of their work folders is kept.
      - +3.855 (global route, both corners)
      - +0.202 (global route, both corners)
      - 14 min to global route
+     - ``make pnr PNR_TOP=bth_sel_fix``
    * - ``bth_ctx_resume``
      - full
      - unchanged since
@@ -1746,6 +1721,7 @@ None of their work folders is kept.
      - +2.819 (clock tree, both corners)
      - +0.200 (clock tree, both corners)
      - 10 min to the clock tree
+     - ``make pnr PNR_TOP=bth_ctx_resume``
    * - ``bth_sort_queue``
      - full
      - unchanged since
@@ -1754,21 +1730,135 @@ None of their work folders is kept.
      - +0.104 (clock tree, both corners)
      - +0.201 (clock tree, both corners)
      - 4 min to the clock tree
+     - ``make pnr PNR_TOP=bth_sort_queue``
+   * - ``bth_cmdq``
+     - full
+     - unchanged since
+     - stopped in the 19th detailed-route iteration, at 87 Metal3 spacing
+       violations and shorts since the fifth, every one between an input or
+       output pin and the VDD via pads of the ring at its right edge, with the
+       17.5 um core margin
+     - not recorded
+     - not recorded
+     - not recorded
+     - ``make pnr PNR_TOP=bth_cmdq``
+   * - ``bth_hdd``
+     - reduced
+     - unchanged since
+     - routed with no violation and missed setup on the path from ``i_rst_n``
+       through the reset gating of the record select to ``o_payload[14]``, with
+       no setup margin and the 17.5 um core margin
+     - -0.073 (slow)
+     - not recorded
+     - not recorded
+     - ``make pnr PNR_TOP=bth_hdd SIZE=reduced``
+   * - ``bth_sel_summary``
+     - full
+     - unchanged since
+     - floorplanning stopped, because its macros were wider than the core at
+       35% utilization
+     - not recorded
+     - not recorded
+     - not recorded
+     - ``make pnr PNR_TOP=bth_sel_summary``
+   * - ``bth_sel_summary``
+     - full
+     - unchanged since
+     - global route overflowed in 80 places over the macros, at 12% utilization
+       with signals routed up to Metal5
+     - not recorded
+     - not recorded
+     - not recorded
+     - ``make pnr PNR_TOP=bth_sel_summary``
+   * - ``bth_sort_queue``
+     - full
+     - unchanged since
+     - detailed route ended after 64 iterations with three Metal5 shorts
+       between one signal net and the VDD and VSS stripes, with every TopMetal1
+       track counted and no setup margin. The worst setup path, from
+       ``i_sort_ready`` into a payload macro, carried seven hold delay cells
+       (about 4.8 ns) added for the guard band at the macro inputs
+     - -0.367 / +6.071
+     - +0.527 / +0.152
+     - 59 min
+     - ``make pnr PNR_TOP=bth_sort_queue``
+   * - ``bth_ctx_resume``
+     - full
+     - unchanged since
+     - pass with the settings above, but its work folder was lost before the
+       run entered the table of this release
+     - as its row in Layouts of this release
+     - as its row in Layouts of this release
+     - not recorded
+     - ``make pnr PNR_TOP=bth_ctx_resume``
+   * - ``bth_ctx_resume``
+     - full
+     - unchanged since
+     - stopped by hand after three detailed-route iterations, on commit f5dfafc
+     - +2.542 (global route)
+     - +0.196 (global route)
+     - not recorded
+     - ``make pnr PNR_TOP=bth_ctx_resume``
+   * - ``bth_sel_score``
+     - full
+     - unchanged since
+     - reached no violation in detailed route, but its work folder was lost
+       before the run entered the table of this release
+     - not recorded
+     - not recorded
+     - not recorded
+     - ``make pnr PNR_TOP=bth_sel_score``
+   * - ``bth_gmd_bank``
+     - full
+     - unchanged since
+     - stopped by hand in global route, on commit 0781ce8 with signals routed
+       up to TopMetal1. Global route ran its 30 extra iterations to remove
+       overflow over the RAMs and started a second round
+     - +2.841 (clock tree, both corners)
+     - +0.200 (clock tree, both corners)
+     - about 50 min in global route
+     - ``make pnr PNR_TOP=bth_gmd_bank``
+   * - ``bth_dma``
+     - full
+     - unchanged since
+     - stopped in global route, which overflowed in 294 places in the channel
+       right of the third packer, with the core edge 65 um from that packer
+     - not recorded
+     - not recorded
+     - not recorded
+     - ``make pnr PNR_TOP=bth_dma``
+   * - ``bth_gmd_body``
+     - reduced
+     - unchanged since
+     - synthesis and floorplan passed, and macro placement stopped with
+       MPL-0040, because the macro placer found no place for the six RAMs
+       around the fixed blocks
+     - not recorded
+     - not recorded
+     - not recorded
+     - ``make pnr PNR_TOP=bth_gmd_body SIZE=reduced``
 
 The first ten runs used two threads each on a machine shared by up to six
 layout runs, a ``.ci/run`` and gate-level builds. Most of their time was in
-detailed route, which needed five or six iterations (``bth_cmdq`` went from
-16,640 violations to 8,193, 7,393, 743, 14 and 0) and ran again after the
-antenna repair added diodes.
+detailed route, which needed five or six iterations and ran again after the
+antenna repair added diodes. The ``bth_cmdq`` run of that group went from
+16,640 violations to 8,193, 7,393, 743, 14 and 0.
+
+``bth_dma_rd``, ``bth_dma_bytebuf``, ``bth_dma_pack``, ``bth_enc``, ``bth_syn``
+and ``bth_sort`` were also laid out once before their runs in Layouts of this
+release, on the same RTL and settings, in work folders that were lost. Each
+gave the same cell count, utilization, slacks and net counts both times, and
+only the run times differ, because the machine was shared.
 
 
 Gate-level runs
 ---------------
 
-``make gl`` runs the netlist of ``make synth`` (``build/synth/bth_top/netlist.v``),
-so run ``make synth`` first. It fails when the netlist is missing or older
-than the RTL, or when the IHP SG13G2 cell models are not under ``PDK_ROOT``.
-It runs three parts, which you can also run alone.
+``make gl`` runs the netlist of ``make synth``
+(``build/synth/bth_top/netlist.v``), so run ``make synth`` first. It fails when
+the netlist is missing or older than the RTL, or when the IHP SG13G2 cell
+models are not under ``PDK_ROOT``. It runs three parts, which you can also run
+alone.
 
 .. list-table::
    :header-rows: 1
@@ -1793,31 +1883,51 @@ Every run is zero-delay, with no SDF annotated, so the gate-level runs check
 function and reset, not timing. The test plan, section Gate-level runs, gives
 the benches and their checks.
 
-On the netlist that ``make synth`` wrote from commit 0781ce8, whose RTL is
-that of the release, ``make gl-sram`` and ``make gl-reset`` passed again
-(every control output at its reset value, and 459 errors without reset, as
-expected). The Verilator build of ``make gl-smoke`` was stopped by hand,
-because it could not finish within the session, so the smoke tests did not
-run on that netlist. ``make gl PYTHON=<python>`` passed on the netlist that
-``make synth`` wrote from the release RTL (474,709 cells) before. ``make gl-sram`` passed.
-``make gl-reset`` found every control output at its reset value from the
-first reset edge on, and without reset the same bench saw 459 unknown or
-wrong control outputs, as it must. ``make gl-smoke`` passed ``top_smoke``,
-which ends at cycle 952, and the three reset and Q-Channel tests. The
-netlists of commits 3fea2d0 (538,030 cells), be25f07 (538,013 cells) and
-14950e0 (540,803 cells) passed the same runs. The test plan, section
-Gate-level runs, gives the figures of an older netlist, on which every
-top-level test was run once.
+The table gives the results of the three parts of ``make gl PYTHON=<python>``
+on the netlists that ``make synth`` wrote from the RTL or commit of each row.
+Without reset the bench of ``make gl-reset`` must see unknown or wrong control
+outputs, and it counts each one as an error.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - ``make gl-sram``
+     - ``make gl-reset``
+     - ``make gl-smoke``
+     - Flatten
+     - Verilator build
+   * - Release RTL, an earlier ``make synth``, 474,709 cells
+     - pass
+     - pass, every control output at its reset value from the first reset edge
+       on, and 459 errors without reset
+     - pass, ``top_smoke`` ends at cycle 952
+     - 138 s
+     - 777 s on a machine with nothing else running
+   * - Commit 0781ce8, release RTL, 474,709 cells
+     - pass
+     - pass, every control output at its reset value, and 459 errors without
+       reset
+     - not run
+     - finished
+     - stopped by hand before it finished
+   * - Commits 3fea2d0, be25f07 and 14950e0, with 538,030, 538,013 and 540,803
+       cells
+     - pass
+     - pass
+     - pass
+     - 629 s for be25f07 and 272 s for 14950e0
+     - 1,316 to 2,418 s, and 11.5 GB for be25f07
+
+The test plan, section Gate-level runs, gives the figures of an older netlist,
+on which every top-level test was run once.
 
 ``make gl-layout PNR_TOP=<unit>`` runs a unit's own testbench, also
 zero-delay, on the final netlist of its layout (``6_final.v``). The test
 plan, section Unit tests on layout netlists, lists the layout netlists run
 so far, the RTL they were taken on, and their results and times.
 
-The first ``make gl`` takes 15 to 60 minutes. Most of it is the Verilator
-build (777 s for this release on a machine with nothing else running, and
-1,316 to 2,418 s for the netlists of commits 3fea2d0, be25f07 and 14950e0,
-with 11.5 GB for that of be25f07) and the flattening (138 s for this
-release, and 629 and 272 s for the netlists of be25f07 and 14950e0). The
-top-level tests need the Python of ``.ci/run`` (``build/venv``) or one
-passed as ``PYTHON``. Once they are built, ``make gl`` takes about 4 minutes.
+The first ``make gl`` takes 15 to 60 minutes, most of it in the Verilator build
+and the flattening (see the table). The top-level tests need the Python of
+``.ci/run`` (``build/venv``) or one passed as ``PYTHON``. Once they are built,
+``make gl`` takes about 4 minutes.
