@@ -32,13 +32,15 @@ The repository holds these folders.
    * - ``dv/tb/``, ``dv/model/``, ``dv/tests/cases/``
      - top-level testbench, Python reference model, test cases
    * - ``dv/gl/``
-     - gate-level benches, SRAM macro models and the netlist wrapper script of
-       ``make gl``
+     - gate-level benches, SRAM macro models and the netlist scripts of
+       ``make gl`` and ``make gl-layout``
    * - ``dv/algo/``
      - bit-exact algorithm model of the soft engine, used by its unit
        testbenches
    * - ``dv/mutants/``
      - mutant table and waivers
+   * - ``dv/known_failing.txt``
+     - top-level tests that are expected to fail, one a line with its reason
    * - ``dv/coverage_waivers.tsv``, ``dv/coverage.vlt``
      - coverage exclusions, each with its reason, and the testbench files left
        out of the figures
@@ -58,3 +60,5 @@ The repository holds these folders.
        abstract views of hierarchical layouts
    * - ``lint/``
      - Verilator waivers, each with its reason
+   * - ``.ci/``
+     - the CI script ``.ci/run``

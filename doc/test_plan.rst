@@ -1081,17 +1081,20 @@ bth_sort_queue, which stays RTL in a run on the bth_sort layout. Set
 
 The RTL of bth_regs, bth_cmdq and bth_ctx is unchanged from the synthesis of
 their passing layouts up to commit 47ef637, on which their runs below were
-taken, and that of bth_enc, bth_syn, bth_sort and bth_ctx_resume up to
-commit afb7f9e, on which theirs were taken. Each passed at seed 1 and again at seeds 2 to 5
-with ``make gl-layout-run SEED=<seed>``. The times were taken with two build
-threads on a machine shared with two layout runs, and the run time is the
+taken, and that of bth_enc, bth_syn, bth_sort and bth_ctx_resume up to commit
+afb7f9e, on which theirs were taken. Each passed at seed 1 and again at seeds 2
+to 5 with ``make gl-layout-run SEED=<seed>``. The times were taken with two
+build threads on a machine shared with two layout runs, and the run time is the
 wall time that Verilator reports. The work folders of these layouts were lost
-when the machine that held them was shut down. The layouts of bth_enc,
-bth_syn and bth_sort were run again on commit f5dfafc, whose RTL of these
-units is the same, with the same figures, and ``make gl-layout`` on their new
-netlists passed at seed 1 with the same counts as in the table. The final netlist holds no antenna diodes,
-so its cell count is lower than the one that ``make pnr-report`` gives for
-the same layout.
+when the machine that held them was shut down. The bth_ctx_resume row is that
+of an earlier layout (Sign-off document, section Earlier runs), and the layout
+of commit 0781ce8 in the Sign-off layout table has not been run with
+``make gl-layout`` yet. The layouts of bth_enc, bth_syn and bth_sort were run
+again on commit f5dfafc, whose RTL of these units is the same, with the same
+figures, and ``make gl-layout`` on their new netlists passed at seed 1 with the
+same counts as in the table. Their work folders were later lost as well. The
+final netlist holds no antenna diodes, so its cell count is lower than the one
+that ``make pnr-report`` gives for the same layout.
 
 The unit tests of bth_hdd and bth_newt run at both sizes. At ``SIZE=reduced``
 the vector generator is called with ``--size reduced`` and reads the check

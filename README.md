@@ -93,13 +93,13 @@ the same packages.
 | `make test-<unit>`, `make test-top TESTS=<test>` | one unit test, or the named top-level tests | in `make test` |
 | `make perf-hard`, `perf-soft`, `perf-resume`, `perf-toggle` | one performance test | in `make test` |
 | `make lint`, `make elab` | lint and elaboration checks | yes |
-| `make formal` | SymbiYosys proofs, side by side, 637 s in the clean run, nearly all of it `cmdq_order` | yes |
+| `make formal` | SymbiYosys proofs, side by side, 637 s in the clean run of commit 43344fa, nearly all of it `cmdq_order` | yes |
 | `make mutants`, `make mutant-eqy` | mutant table with its eqy proofs, the proofs alone | `make mutants` only |
 | `make coverage` | line, branch and cover point report | yes |
 | `make model-figures` | figures of the reference and algorithm models that the documents quote (the attempt search, hard decisions with check symbols held back, and the soft decision on BPSK channel words of RS(255,223) at five Es/N0 points), about two minutes on two cores | no |
 | `make synth`, `make pnr`, `make gl` | synthesis, layout and gate-level runs | no |
 | `make gl-layout PNR_TOP=<unit>` | the unit's own test on the final netlist of its layout | no |
-| `make synth-report`, `make pnr-report` | tables of the synthesis and layout figures from the work folders in `build/` | no |
+| `make synth-report`, `make pnr-report` | tables of the synthesis figures and of the layouts of `PNR_LAYOUTS`, from the work folders in `build/` | no |
 
 ## Release 1.0
 
@@ -108,12 +108,13 @@ test plan, section Requirements and their top-level tests, lists every
 feature of the requirements with the top-level tests that cover it, and the
 cases that no top-level test runs.
 
-The table gives every target of the requirements with its figure. The
-figures are those of the clean `.ci/run` of commit 0017e0b, at seed 1, which
-runs every make target named in the table except `make model-figures`,
-`make synth`, `make pnr` and `make gl`. The synthesis, layout and gate-level
-figures are from the Sign-off document in `doc/`. The test plan, section
-Unit and test-plan figures, gives the budgets of the units.
+The table gives every target of the requirements with its figure. The figures
+are those of the clean `.ci/run` of commit 0017e0b at seed 1, which runs every
+make target named in the table except `make model-figures`, `make synth`,
+`make pnr` and `make gl`. The CI run time is also given for commit 43344fa,
+whose RTL and testbench are the same. The synthesis, layout and gate-level
+figures are from the Sign-off document in `doc/`. The test plan, section Unit
+and test-plan figures, gives the budgets of the units.
 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
@@ -130,7 +131,7 @@ Unit and test-plan figures, gives the budgets of the units.
 | Codewords equal to reedsolo, punctured subsets as configured | every job | 24 ENCODE jobs of random profiles | `make test-top TESTS=top_encode` |
 | Coding gain, frame error rate | no figure given | RS(255,223) on BPSK at 4.2, 4.5, 4.8, 5.1 and 5.4 dB: hard path 0.861, 0.563, 0.219, 0.064, 0.007; policy 1 with `ACCEPT` at 0x1FFF 0.841, 0.529, 0.174, 0.039, 0.002; soft decision alone 0.912, 0.665, 0.263, 0.062, 0.005 | `make model-figures` |
 | Clock of IHP SG13G2 | 64 MHz, no negative setup slack | +2.303 ns worst setup slack at the slow corner, before placement, on the release RTL (the read enable of the soft queue's payload RAM). Every passing layout has positive setup slack at both corners (see Layout) | `make synth` |
-| Layout, every net routed, no router DRC, no negative setup or hold slack at both corners | every unit or the whole block | met by 21 layouts of this release, which hold 46 of the 54 modules below `bth_top` (those of `bth_hdd`, `bth_newt` and `bth_gmd_body_step` at the reduced size only). Missed by the 8 modules with no passing layout (see Layout) | `make pnr` |
+| Layout, every net routed, no router DRC, no negative setup or hold slack at both corners | every unit or the whole block | met by 21 layouts of this release, which hold 46 of the 54 modules below `bth_top`. Missed by the other modules, which have no passing layout (see Layout) | `make pnr` |
 | Area | no figure given | 10,638,742 um^2 in synthesis, 474,709 cells, 53,349 flops and 48 SRAM macros on the release RTL, against 10,956,608 um^2, 538,030 cells, 63,853 flops and 36 macros before the soft queue kept its payload in RAM (commit 3fea2d0) | `make synth` |
 | Netlist passes one top-level test and leaves reset from X with every control output known | both | both, on the netlist of the release RTL (474,709 cells): `top_smoke` and three reset and Q-Channel tests pass, and every control output is known and at its reset value from the first reset edge | `make gl` |
 | Line and branch coverage, test plan cover points | >= 90% each, every point | 99.2% of lines (3,777 of 3,806), 99.3% of branches (1,501 of 1,511), 38 of 38 points | `make coverage` |
@@ -144,20 +145,22 @@ Each unit, or a submodule of a large unit, is laid out as its own design
 with the OpenROAD flow (`make pnr PNR_TOP=<unit>`, with `SIZE=reduced` for
 the reduced size), and `bth_top` as a whole is synthesized and timed by
 `make synth` and not laid out. A unit above 40,000 cells is laid out with its
-large children as hard blocks. `make pnr-report` prints the table of every
-layout and, for every module of `rtl/bth.f`, the passing layouts that contain
-it. The layout table of the Sign-off document in `doc/`, section Layouts of
-this release, gives the figures, commit and `make pnr` command of every run.
-That document also gives the flow settings with their reasons, the
-hierarchical layouts, the earlier runs, the synthesis of every unit and the
-gate-level runs.
+large children as hard blocks. `make pnr-report` prints the table of the
+layouts of `PNR_LAYOUTS` from their work folders in `build/`, and for every
+module of `rtl/bth.f` the passing layouts that contain it. Set `PNR_LAYOUTS`
+to the layouts whose work folders you have. The layout table of the Sign-off
+document in `doc/`, section Layouts of this release, gives the figures, commit
+and `make pnr` command of every run. That document also gives the flow
+settings with their reasons, the hierarchical layouts, the earlier runs, the
+synthesis of every unit and the gate-level runs.
 
 Twenty-one layouts of that table pass, and 46 of the 54 modules of
 `rtl/bth.f` below `bth_top` sit inside one of them (those of `bth_hdd`,
 `bth_newt` and `bth_gmd_body_step` at the reduced size only). The other 8
 have no passing layout: `bth_gf_inv`, `bth_gmd_tail`, `bth_gmd_bank`,
-`bth_gmd_body`, `bth_gmd`, `bth_sel_score`, `bth_sel_fix` and `bth_sel` (see
-Known issues).
+`bth_gmd_body`, `bth_gmd`, `bth_sel_score`, `bth_sel_fix` and `bth_sel`. The
+Sign-off document, sections Modules and their layouts and Earlier runs, gives
+the state of their runs.
 
 ## Known issues
 
@@ -167,11 +170,11 @@ Known issues).
 - The context banks of `bth_newt`, `bth_gmd` and `bth_sel` are not reset or
   cleared when a context is freed. Only a parked context, whose last pass
   wrote them, can be resumed, so stale contents are never read.
-- The context banks take about 340 kbit of SRAM in the RTL's RAM instances
-  (body state 192 kbit, head-root queue regions of 16 contexts 128 kbit,
-  starting values 16 kbit, head-part summaries 4.5 kbit, 1 kbit = 1,024
-  bits). Their lane select adds about 17,000 cells to `bth_newt`, estimated
-  from `make synth TOP=bth_newt`.
+- The context banks take about 340 kbit of SRAM, counted from the depths and
+  widths of the RTL's RAM instances (body state 192 kbit, head-root queue
+  regions of 16 contexts 128 kbit, starting values 16 kbit, head-part
+  summaries 4.5 kbit, 1 kbit = 1,024 bits). Their lane select adds about
+  17,000 cells to `bth_newt`, estimated from `make synth TOP=bth_newt`.
 - With `ACCEPT` at 0x1FFF a word that one attempt corrects can be decided for
   another codeword of lower generalized distance, so
   `make test-top TESTS=top_soft_correct` returns the word sent for 15 of its
@@ -203,24 +206,13 @@ Known issues).
   `bth_sel` drops on the verdict. Its tag is freed at the status write and
   can be reissued during that pass, so verdicts reach `bth_sel` through a
   queue in pass order rather than a table by tag.
-- The layout is not complete (see Layout). 8 modules of `rtl/bth.f` have
-  no passing layout:
-  - `bth_sel_score`, `bth_sel_fix` with `bth_gf_inv`, and `bth_sel`, which
-    takes them as blocks: `bth_sel_score` reached no violation in detailed
-    route in a run whose work folder was lost, `bth_sel_fix` has padding
-    that no run has used, and `bth_sel` waits for both.
-  - `bth_gmd_bank`: its first run, on commit 0781ce8, was stopped by hand
-    in global route after about 50 minutes of extra iterations to remove
-    overflow over its RAMs (+2.841 ns setup and +0.200 ns hold after the
-    clock tree), to free the machine for CI.
-  - `bth_gmd_tail`, `bth_gmd_body` and `bth_gmd`: the tail has no run. The
-    first run of `bth_gmd_body` stopped in macro placement (MPL-0040), and
-    its RAMs now have fixed positions, with which only its floorplan has
-    run. `bth_gmd` waits for both.
-- The work folders of every layout of the layout table up to commit f5dfafc
-  were lost, as its Work folder column shows, so `make pnr-report` cannot
-  print their rows and `make gl-layout` cannot run on their netlists until
-  they are run again. A parent with blocks needs the work folders of its
+- The layout is not complete. See Layout for the modules without a passing
+  layout.
+- The work folders of the layouts up to commit f5dfafc were lost, as the Work
+  folder column of the layout table shows. `make pnr-report` cannot print
+  their rows and `make gl-layout` cannot run on their netlists until they are
+  run again. The folders of the runs on commit 0781ce8 and later are kept on
+  the build machine. A parent with blocks needs the work folders of its
   children, so the layouts of a parent and its children must run on one
   machine without a loss between them.
 - No foundry DRC deck and no LVS have been run on the merged GDS of any
