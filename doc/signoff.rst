@@ -1812,11 +1812,12 @@ layouts of ``PNR_LAYOUTS``. Only the work folder of the stopped
      - full
      - unchanged since
      - stopped by hand in global route, on commit 0781ce8 with signals routed
-       up to TopMetal1. Global route ran its 30 extra iterations to remove
-       overflow over the RAMs and started a second round
+       up to TopMetal1. Global route ran 29 extra iterations to remove
+       overflow over the RAMs, dropped the non-default rule of one clock net
+       and was in the eleventh iteration of a second round when it was stopped
      - +2.841 (clock tree, both corners)
      - +0.200 (clock tree, both corners)
-     - about 50 min in global route
+     - 43 min in global route
      - ``make pnr PNR_TOP=bth_gmd_bank``
    * - ``bth_dma``
      - full
