@@ -204,31 +204,44 @@ export BTH_BLOCK_PLACEMENT = g_pack[0].u_pack 151.2 151.2 g_pack[1].u_pack 1058.
   g_pack[2].u_pack 1965.6 151.2 u_rd 151.2 1058.4 u_src_buf 982.8 1058.4
 endif
 
+# bth_gmd_body_step has 926 inputs and 768 outputs and no flop. Placed by connectivity alone,
+# its pins came out spread over all four edges, and in bth_gmd_body the nets from one step to
+# the other and back to the row registers had to go round both blocks. Global route of that
+# body overflowed over the blocks and RAMs and did not converge. The step keeps its inputs on
+# the left edge and its outputs on the right edge, one Metal3 track apart at the least, because
+# the default spacing of two tracks leaves only about 800 places on an edge of 766 um.
+ifeq ($(DESIGN_NAME),bth_gmd_body_step)
+export PRE_IO_PLACEMENT_TCL = $(BETHEL_ROOT)/syn/step_pins.tcl
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+
 # bth_gmd_body at the reduced size takes its two step instances as blocks of 765.8 um square,
-# side by side along the bottom edge. The channel of 217 um between them carries the 768 bits
-# from the first step to the second. syn/sram_place.tcl fixes the six bank RAMs of 784 by
-# 191 um above them in two columns of three, over the two steps, with their pins facing down,
-# because the macro placer found no solution around the fixed blocks (MPL-0040).
-# A step layout up to 860 um square still fits.
+# side by side along the bottom edge, the first step's outputs facing the second step's inputs
+# across a channel of 217 um. The channels left of the first step and right of the second are
+# 284 um wide, for the 926 and 768 nets between the steps and the row registers, which the
+# placer puts in the band above the steps. syn/sram_place.tcl fixes the six bank RAMs of 784 by
+# 191 um above that band in two columns of three, with their pins facing down, because the
+# macro placer found no solution around the fixed blocks (MPL-0040). A step layout up to 860 um
+# square still fits.
 #
 # The bank stays flat with its RAMs. Its own layout routes up to TopMetal1, but here signals
 # stop at Metal5, because the body is a block of bth_gmd and its abstract keeps TopMetal1 and
-# TopMetal2 for its supply pins. The halo of 60 um leaves a channel of at least 120 um beside
-# every RAM and block, where Metal2 to Metal4 are free.
+# TopMetal2 for its supply pins. The halo of 60 um keeps cells off the blocks and RAMs, and the
+# rows of RAMs stand 119 um apart for the nets of their pins.
 ifeq ($(DESIGN_NAME),bth_gmd_body)
 export CORE_UTILIZATION =
-export DIE_AREA = 0 0 2108.5 2108.5
-export CORE_AREA = 18.5 18.5 2090 2090
+export DIE_AREA = 0 0 2353.5 2183.5
+export CORE_AREA = 18.5 18.5 2335 2165
 export MACRO_PLACE_HALO = 60 60
-export BTH_BLOCK_PLACEMENT = u_step_one 151.2 151.2 u_step_two 1134 151.2
+export BTH_BLOCK_PLACEMENT = u_step_one 302.4 151.2 u_step_two 1285.2 151.2
 export MACRO_PLACEMENT_TCL = $(BETHEL_ROOT)/syn/sram_place.tcl
 export BTH_SRAM_PLACEMENT = \
-  u_bank.u_ram.g_macro.u_macro.g_bank[0].g_column[0].g_512x64.u_macro 151.2 1040 R0 \
-  u_bank.u_ram.g_macro.u_macro.g_bank[0].g_column[1].g_512x64.u_macro 151.2 1380 R0 \
-  u_bank.u_ram.g_macro.u_macro.g_bank[0].g_column[2].g_512x64.u_macro 151.2 1720 R0 \
-  u_bank.u_ram.g_macro.u_macro.g_bank[0].g_column[3].g_512x64.u_macro 1134 1040 R0 \
-  u_bank.u_ram.g_macro.u_macro.g_bank[0].g_column[4].g_512x64.u_macro 1134 1380 R0 \
-  u_bank.u_ram.g_macro.u_macro.g_bank[0].g_column[5].g_512x64.u_macro 1134 1720 R0
+  u_bank.u_ram.g_macro.u_macro.g_bank[0].g_column[0].g_512x64.u_macro 302.4 1290 R0 \
+  u_bank.u_ram.g_macro.u_macro.g_bank[0].g_column[1].g_512x64.u_macro 302.4 1600 R0 \
+  u_bank.u_ram.g_macro.u_macro.g_bank[0].g_column[2].g_512x64.u_macro 302.4 1910 R0 \
+  u_bank.u_ram.g_macro.u_macro.g_bank[0].g_column[3].g_512x64.u_macro 1285.2 1290 R0 \
+  u_bank.u_ram.g_macro.u_macro.g_bank[0].g_column[4].g_512x64.u_macro 1285.2 1600 R0 \
+  u_bank.u_ram.g_macro.u_macro.g_bank[0].g_column[5].g_512x64.u_macro 1285.2 1910 R0
 endif
 
 # bth_gmd at the reduced size takes its tail, of about 1,090 um square, and the body laid out
