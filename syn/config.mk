@@ -244,16 +244,17 @@ export BTH_SRAM_PLACEMENT = \
   u_bank.u_ram.g_macro.u_macro.g_bank[0].g_column[5].g_512x64.u_macro 1285.2 1910 R0
 endif
 
-# bth_gmd at the reduced size takes its tail, of about 1,090 um square, and the body laid out
-# above as blocks, side by side along the bottom edge. The glue (the pass control and the
-# script) gets the area above the tail and the channel of 160 um between the blocks. The core
-# still holds a tail layout up to 1,190 um square.
+# bth_gmd at the reduced size takes its body, of 2,353.5 by 2,183.5 um, and its tail, whose
+# floorplan at 35% utilization is about 1,214 um square, as blocks side by side along the
+# bottom edge. The glue (the pass control and the script) gets the area above the tail and the
+# channel of 217 um between the blocks. The core still holds a tail layout up to 1,300 um
+# square.
 ifeq ($(DESIGN_NAME),bth_gmd)
 export CORE_UTILIZATION =
-export DIE_AREA = 0 0 3690.5 2450.5
-export CORE_AREA = 18.5 18.5 3672 2432
+export DIE_AREA = 0 0 4100.5 2450.5
+export CORE_AREA = 18.5 18.5 4082 2432
 export MACRO_PLACE_HALO = 60 60
-export BTH_BLOCK_PLACEMENT = u_body 151.2 151.2 u_tail 2419.2 151.2
+export BTH_BLOCK_PLACEMENT = u_body 151.2 151.2 u_tail 2721.6 151.2
 endif
 
 # bth_sel takes its scoring, choice and correction units as blocks, which their own floorplans
