@@ -691,7 +691,16 @@ platform. None of them relaxes the clock, a port budget or a check.
        TopMetal1 and TopMetal2 for its supply pins. The first run of the
        body stopped in macro placement, where the macro placer found no
        place for the RAMs around the fixed blocks (MPL-0040), so the RAMs
-       are now fixed as in ``bth_sel``.
+       are now fixed as in ``bth_sel``. The second run overflowed in global
+       route round the steps and over the RAMs (see Earlier runs), so the
+       die is wider and taller, the steps keep their pins on two edges and
+       the RAMs stand above a band for the row registers.
+   * - Inputs of ``bth_gmd_body_step`` on its left edge and outputs on its
+       right edge (``PRE_IO_PLACEMENT_TCL`` with ``syn/step_pins.tcl``),
+       at least one Metal3 track apart (``PLACE_PINS_ARGS``)
+     - The body's second run did not converge in global route while the
+       step's pins were spread over all four edges. The default spacing of
+       two tracks leaves about 800 places on an edge for the 926 inputs.
 
 No reason was recorded for these settings, which date from the first flow
 setup:
@@ -1529,42 +1538,50 @@ with its two step instances as blocks, and its layout then becomes a block of
 
 The bank stays flat, because its own layout routes signals up to TopMetal1 over
 its RAMs and ``make pnr-abstract`` refuses such a layout as a block. In
-``bth_gmd_body`` its six RAMs of 784 by 191 um stand in two columns of three
-above the two step blocks, at x = 151.2 and 1,134 um and y = 1,040, 1,380 and
-1,720 um, with their pins facing down, and signals are routed up to Metal5
-only, so that the body can become a block. The 60 um halo leaves channels of at
-least 120 um beside every RAM. ``bth_gmd_script`` stays flat, because its full
-layout does not match the reduced instance, whose ports are narrower, and its
-cells fit in the glue of ``bth_gmd``. ``bth_gmd_ctrl`` is part of the tail's
-layout.
+``bth_gmd_body`` signals are routed up to Metal5 only, so that the body can
+become a block. ``bth_gmd_script`` stays flat, because its full layout does not
+match the reduced instance, whose ports are narrower, and its cells fit in the
+glue of ``bth_gmd``. ``bth_gmd_ctrl`` is part of the tail's layout.
 
-The blocks are placed as follows. A block's size is known only once its
-child is laid out. The body's core holds step layouts up to 860 um square,
-and that of ``bth_gmd`` a tail layout up to 1,190 um square.
+The step has 926 inputs and 768 outputs. Its layout keeps the inputs on the
+left edge and the outputs on the right edge (``syn/step_pins.tcl``), so that in
+the body the first step feeds the second straight across the channel between
+them. The row registers, which the first step reads and the second writes, are
+placed in the band above the two steps, and the channels left and right of the
+steps carry their nets. The six bank RAMs of 784 by 191 um stand above that
+band in two columns of three, with their pins facing down. The 60 um halo keeps
+cells off every block and RAM.
 
 .. list-table::
    :header-rows: 1
 
    * - Layout
      - Die (um)
-     - Block
+     - Block or RAM
      - Lower left corner (um)
    * - ``bth_gmd_body``
-     - 2,108.5 by 2,108.5
+     - 2,353.5 by 2,183.5
      - ``u_step_one``
-     - 151.2, 151.2
+     - 302.4, 151.2
    * - ``bth_gmd_body``
-     - 2,108.5 by 2,108.5
+     - 2,353.5 by 2,183.5
      - ``u_step_two``
-     - 1,134.0, 151.2
+     - 1,285.2, 151.2
+   * - ``bth_gmd_body``
+     - 2,353.5 by 2,183.5
+     - ``u_bank`` RAMs, columns 0 to 2 and 3 to 5
+     - x = 302.4 and 1,285.2, y = 1,290, 1,600 and 1,910
    * - ``bth_gmd``
-     - 3,690.5 by 2,450.5
+     - 4,100.5 by 2,450.5
      - ``u_body``
      - 151.2, 151.2
    * - ``bth_gmd``
-     - 3,690.5 by 2,450.5
+     - 4,100.5 by 2,450.5
      - ``u_tail``
-     - 2,419.2, 151.2
+     - 2,721.6, 151.2
+
+The body's core holds step layouts up to 860 um square, and that of
+``bth_gmd`` a tail layout up to 1,300 um square.
 
 You lay out the children first, write their abstracts, and then lay out each
 parent and write the body's abstract, in this order:
@@ -1837,6 +1854,21 @@ layouts of ``PNR_LAYOUTS``. Only the work folder of the stopped
      - not recorded
      - not recorded
      - not recorded
+     - ``make pnr PNR_TOP=bth_gmd_body SIZE=reduced``
+   * - ``bth_gmd_body``
+     - reduced
+     - unchanged since
+     - stopped by hand in the twelfth extra iteration of global route, on
+       commit aa69d9f with the RAMs fixed and the die of 2,108.5 um square.
+       The congestion report of the tenth iteration listed its limit of
+       20,000 overflowing cells with a total overflow of 37,618 (38,607 in
+       the fifth), 15,876 of it over the RAMs and 14,042 over the step
+       blocks. The pins of the step layout of commit 0781ce8 were spread
+       over all four edges, so the nets from step to step and back to the
+       row registers had to go round the blocks
+     - +0.041 (clock tree, both corners)
+     - +0.200 (clock tree, both corners)
+     - about 44 min, 20 of them in finished stages
      - ``make pnr PNR_TOP=bth_gmd_body SIZE=reduced``
 
 The first ten runs used two threads each on a machine shared by up to six
