@@ -1095,17 +1095,17 @@ run used the settings above.
    * - ``bth_gmd_body_step``
      - reduced
      - pass
-     - 19,038
-     - 36.9%
-     - +0.794
-     - +4.734
-     - +1.065
-     - +0.849
-     - 0 of 19,902
+     - 19,451
+     - 39.5%
+     - +0.424
+     - +4.600
+     - +1.355
+     - +0.963
+     - 0 of 19,957
      - 0
      - 0
-     - 43 min
-     - 0781ce8
+     - 44 min
+     - ae8c782
      - kept
      - ``make pnr PNR_TOP=bth_gmd_body_step SIZE=reduced``
 
@@ -1870,6 +1870,17 @@ layouts of ``PNR_LAYOUTS``. Only the work folder of the stopped
      - +0.200 (clock tree, both corners)
      - about 44 min, 20 of them in finished stages
      - ``make pnr PNR_TOP=bth_gmd_body SIZE=reduced``
+   * - ``bth_gmd_body_step``
+     - reduced
+     - unchanged since
+     - pass on commit 0781ce8 with its pins placed by connectivity on all
+       four edges, 19,038 cells at 36.9% utilization, 0 of 19,902 nets
+       unrouted, no DRC or antenna violation. It was replaced by the layout
+       with the pins on two edges, and its work folder was set aside
+     - +0.794 / +4.734
+     - +1.065 / +0.849
+     - 43 min
+     - ``make pnr PNR_TOP=bth_gmd_body_step SIZE=reduced``
 
 The first ten runs used two threads each on a machine shared by up to six
 layout runs, a ``.ci/run`` and gate-level builds. Most of their time was in
