@@ -1596,19 +1596,26 @@ parent and write the body's abstract, in this order:
    make pnr-abstract PNR_TOP=bth_gmd_body SIZE=reduced
    make pnr PNR_TOP=bth_gmd SIZE=reduced
 
-The reduced ``bth_gmd_body_step`` passes on commit 0781ce8 (see Layouts of
-this release), and ``make pnr-abstract`` wrote its views. Its layout is
-765.8 um square. The first run of ``bth_gmd_body`` took these views, and its
-synthesis and floorplan passed, but macro placement stopped with MPL-0040,
-because the macro placer found no place for the six RAMs around the fixed
-blocks. With the RAMs at fixed positions (see the settings table),
-``make pnr PNR_TOP=bth_gmd_body SIZE=reduced PNR_STAGE=floorplan`` on commit
-6df440d placed the blocks and RAMs, joined each block by 36 VDD and 40 VSS
-stripes and found every supply shape connected. The macro placer moved the
-RAMs 0.36 um right, to the placement grid, and warned that it could align
-only 8 of the 346 pins of each RAM to the routing tracks. The full run of
-``bth_gmd_body`` and the run of ``bth_gmd_tail`` have not finished, and
-``bth_gmd`` has no run yet.
+The reduced ``bth_gmd_body_step`` with its pins on two edges passes on commit
+ae8c782 (see Layouts of this release), and ``make pnr-abstract`` wrote its
+views. Its layout is 765.8 um square.
+
+``bth_gmd_body`` has no passing layout after three runs, and ``bth_gmd``,
+which takes it as a block, has therefore not been run. The first run stopped
+in macro placement (MPL-0040). The second and third ran into global route and
+were stopped by hand when the overflow did not fall, the third with the
+floorplan above and the steps' pins on two edges. In the third, the overflow
+sat over the step blocks, where the abstract leaves no routing capacity below
+TopMetal1, and rose from at least 49,113 in the fifth extra iteration to
+71,394 in the fifteenth. The nets between the register band and the steps
+that enter the steps from the side must run vertically through the channels
+beside them, and a channel of 284 um holds about 1,350 vertical tracks on
+Metal2 and Metal4 before the router's derating, against 926 inputs of one
+step. The best figure is that of the third run at the clock tree, +0.255 ns
+setup and +0.200 ns hold at both corners. Two ways remain untried: step pins
+on the edge that faces the register band, with a taller band, and a flat
+layout of the reduced body with its RAMs, which holds 49,661 cells. The
+Earlier runs table gives the three runs.
 
 Earlier runs
 ~~~~~~~~~~~~
@@ -1881,6 +1888,19 @@ layouts of ``PNR_LAYOUTS``. Only the work folder of the stopped
      - +1.065 / +0.849
      - 43 min
      - ``make pnr PNR_TOP=bth_gmd_body_step SIZE=reduced``
+   * - ``bth_gmd_body``
+     - reduced
+     - unchanged since
+     - stopped by hand in the sixteenth extra iteration of global route, on
+       commit ae8c782 with the die of 2,353.5 by 2,183.5 um and the steps'
+       pins on two edges. The congestion reports gave a total overflow of at
+       least 49,113 in the fifth iteration (the report's limit of 20,000
+       cells was reached), 45,784 in the tenth and 71,394 in the fifteenth,
+       nearly all of it over the step blocks
+     - +0.255 (clock tree, both corners)
+     - +0.200 (clock tree, both corners)
+     - 36 min, 16 of them in finished stages
+     - ``make pnr PNR_TOP=bth_gmd_body SIZE=reduced``
 
 The first ten runs used two threads each on a machine shared by up to six
 layout runs, a ``.ci/run`` and gate-level builds. Most of their time was in
