@@ -1108,8 +1108,24 @@ run used the settings above.
      - ae8c782
      - kept
      - ``make pnr PNR_TOP=bth_gmd_body_step SIZE=reduced``
+   * - ``bth_gmd_tail``
+     - reduced
+     - pass
+     - 39,371
+     - 34.1%
+     - +1.560
+     - +5.334
+     - +0.587
+     - +0.173
+     - 0 of 39,440
+     - 0
+     - 0
+     - 127 min
+     - aa69d9f
+     - kept
+     - ``make pnr PNR_TOP=bth_gmd_tail SIZE=reduced``
 
-Twenty-one layouts of this table pass. The runs that came before them, and
+Twenty-two layouts of this table pass. The runs that came before them, and
 those that have not passed, are listed under Earlier runs.
 
 Modules and their layouts
@@ -1160,8 +1176,8 @@ layouts of the table above.
 - ``bth_sort``: ``bth_sort``
 - ``bth_sort_queue``: ``bth_sort_queue``
 - ``bth_newt``: ``bth_newt:reduced``
-- ``bth_gmd_ctrl``: ``bth_gmd_ctrl``
-- ``bth_gmd_tail``: none
+- ``bth_gmd_ctrl``: ``bth_gmd_ctrl``, ``bth_gmd_tail:reduced``
+- ``bth_gmd_tail``: ``bth_gmd_tail:reduced``
 - ``bth_gmd_script``: ``bth_gmd_script``
 - ``bth_gmd_body_step``: ``bth_gmd_body_step:reduced``
 - ``bth_gmd_bank``: none
@@ -1173,12 +1189,12 @@ layouts of the table above.
 - ``bth_sel_fix``: none
 - ``bth_sel``: none
 
-The eight modules marked none have no passing layout. ``bth_gmd`` and
-``bth_gmd_body`` stay above 40,000 cells at the reduced size and are to be laid
-out with their children as blocks, as is ``bth_sel`` at full size.
-``bth_gmd_tail``, ``bth_gmd_bank`` and ``bth_sel_fix`` (with ``bth_gf_inv``)
-have no finished run, and ``bth_sel_score`` reached no violation in detailed
-route in a run whose work folder was lost (see Earlier runs).
+The seven modules marked none have no passing layout. ``bth_gmd_body`` has
+none after three runs, and ``bth_gmd``, which takes it as a block, has not
+been run (see Hierarchical layouts). ``bth_gmd_bank`` sits in the body and has
+no finished layout of its own. ``bth_sel`` is laid out at the reduced size with
+``bth_sel_score``, ``bth_sel_choose`` and ``bth_sel_fix`` (with ``bth_gf_inv``)
+as blocks, and none of the four has a finished reduced layout yet.
 
 Hierarchical layouts
 ~~~~~~~~~~~~~~~~~~~~
