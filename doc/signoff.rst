@@ -1124,8 +1124,24 @@ run used the settings above.
      - aa69d9f
      - kept
      - ``make pnr PNR_TOP=bth_gmd_tail SIZE=reduced``
+   * - ``bth_sel_score``
+     - reduced
+     - pass
+     - 11,582
+     - 47.5%
+     - +4.388
+     - +6.183
+     - +0.232
+     - +0.169
+     - 0 of 12,411
+     - 0
+     - 0
+     - 30 min
+     - ae8c782
+     - kept
+     - ``make pnr PNR_TOP=bth_sel_score SIZE=reduced``
 
-Twenty-two layouts of this table pass. The runs that came before them, and
+Twenty-three layouts of this table pass. The runs that came before them, and
 those that have not passed, are listed under Earlier runs.
 
 Modules and their layouts
@@ -1183,18 +1199,18 @@ layouts of the table above.
 - ``bth_gmd_bank``: none
 - ``bth_gmd_body``: none
 - ``bth_gmd``: none
-- ``bth_sel_score``: none
+- ``bth_sel_score``: ``bth_sel_score:reduced``
 - ``bth_sel_summary``: ``bth_sel_summary``
 - ``bth_sel_choose``: ``bth_sel_choose``
 - ``bth_sel_fix``: none
 - ``bth_sel``: none
 
-The seven modules marked none have no passing layout. ``bth_gmd_body`` has
+The six modules marked none have no passing layout. ``bth_gmd_body`` has
 none after three runs, and ``bth_gmd``, which takes it as a block, has not
 been run (see Hierarchical layouts). ``bth_gmd_bank`` sits in the body and has
 no finished layout of its own. ``bth_sel`` is laid out at the reduced size with
 ``bth_sel_score``, ``bth_sel_choose`` and ``bth_sel_fix`` (with ``bth_gf_inv``)
-as blocks, and none of the four has a finished reduced layout yet.
+as blocks. Of these, only ``bth_sel_score`` has a finished reduced layout yet.
 
 Hierarchical layouts
 ~~~~~~~~~~~~~~~~~~~~
