@@ -14,7 +14,7 @@ SYNTH_DIR = $(BUILD)/synth/$(TOP)$(SIZE_SUFFIX)
 SYNTH_UNITS := bth_regs bth_cmdq bth_dma bth_enc bth_syn bth_hdd bth_sort bth_sort_queue bth_newt bth_gmd \
 	bth_sel bth_ctx bth_ctx_resume
 REDUCED_UNITS := bth_dma bth_hdd bth_sort_queue bth_newt bth_gmd bth_sel bth_dma_wr bth_dma_pack \
-	bth_gmd_tail bth_gmd_body bth_gmd_body_step bth_sel_fix
+	bth_gmd_tail bth_gmd_body bth_gmd_body_step bth_sel_score bth_sel_choose bth_sel_fix
 
 # Layouts of the sign-off set, each UNIT or UNIT:reduced
 PNR_LAYOUTS ?= bth_regs bth_ctx bth_newt:reduced bth_cmdq bth_hdd:reduced bth_clock_gate bth_gmd_ctrl bth_dma_unpack \

@@ -651,16 +651,17 @@ platform. None of them relaxes the clock, a port budget or a check.
        With the core 65 um right of the third packer, global route of the
        first run overflowed in 294 places in that channel, so the core was
        made 150 um wider, and the second run passed.
-   * - A fixed core of 2,685.5 by 2,504.5 um, fixed block and RAM
+   * - A fixed core of 2,161.5 by 1,741.5 um, fixed block and RAM
        positions, a 60 um halo and signals routed up to TopMetal1 for
-       ``bth_sel`` (``DIE_AREA``, ``CORE_AREA``, ``BTH_BLOCK_PLACEMENT``,
-       ``BTH_SRAM_PLACEMENT`` with ``syn/sram_place.tcl``,
-       ``MACRO_PLACE_HALO``, ``MAX_ROUTING_LAYER``,
+       ``bth_sel`` at the reduced size (``DIE_AREA``, ``CORE_AREA``,
+       ``BTH_BLOCK_PLACEMENT``, ``BTH_SRAM_PLACEMENT`` with
+       ``syn/sram_place.tcl``, ``MACRO_PLACE_HALO``, ``MAX_ROUTING_LAYER``,
        ``LAYER_PARASITICS_FILE``)
-     - Its three blocks must sit on the stripe pitch and its 16 RAMs beside
-       the units that use them. Blocks and RAMs cover the lower metals over
-       more than half the core, and ``bth_sel_summary``, which stays flat in
-       it, routed only with TopMetal1. No full layout run has used them yet.
+     - Its three blocks must sit on the stripe pitch and its two queue RAMs
+       beside the correction unit that reads them. Blocks and RAMs cover
+       the lower metals over about half the core, and the global routes of
+       ``bth_sort_queue`` and ``bth_sel_summary`` finished only with
+       TopMetal1. No layout run has used these settings yet.
    * - Fixed cores, fixed block positions and a 60 um halo for
        ``bth_gmd_body`` and ``bth_gmd`` (``DIE_AREA``, ``CORE_AREA``,
        ``BTH_BLOCK_PLACEMENT``, ``MACRO_PLACE_HALO``), with the body's
@@ -1379,17 +1380,26 @@ threads, on a machine shared with a second layout. At the reduced size
 (``HDR_ENTRY_W``) is 98 bits there and 131 bits in its full layout, and
 ``bth_dma_rd`` has no reduced layout.
 
-``bth_sel`` at full size
-^^^^^^^^^^^^^^^^^^^^^^^^
+``bth_sel`` at the reduced size
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The instances of ``bth_sel`` and their parameters are listed below. None of
-its four children has a parameter, so every instance of them matches the
-child's own layout. The scoring, choice and correction units
-(``bth_sel_score``, ``bth_sel_choose`` and ``bth_sel_fix``) are the
-children laid out as blocks. ``bth_sel_summary`` stays flat with its two
-summary RAMs, because its layout routes signals on TopMetal1 and
-``make pnr-abstract`` refuses it. The row reader, the RAMs of the candidate
-table and the root queue and the output FIFO are part of the glue.
+``bth_sel`` is laid out at the reduced size, with its scoring, choice and
+correction units (``bth_sel_score``, ``bth_sel_choose`` and ``bth_sel_fix``)
+as blocks from their own reduced layouts. All three are in
+``REDUCED_UNITS``, because their widths follow the lane count. No instance in
+``bth_sel`` sets a parameter of these children, so each reduced instance
+matches the reduced layout of its module. ``scripts/pnr_blocks.py`` makes
+``u_score``, ``u_choose`` and ``u_fix`` blocks when it is given the three
+children at the reduced size. Given the full-size layout of the scoring or
+the choice unit, it refuses them, because ``SLICE_CNT_W`` is 3 in the reduced
+``u_score`` and 4 in the full layout, and ``CAND_GROUPS`` is 2 in the reduced
+``u_choose`` and 4 in the full layout.
+
+``bth_sel_summary`` stays flat. It has no reduced layout, and at the reduced
+size its RAM of 32 words of 68 bits and the candidate table of 32 words of
+64 bits are built of flops, because they hold fewer than 4,096 bits. The
+two root queues remain on SRAM macros. The row reader, the summary, the
+candidate table and the output FIFO form the glue.
 
 .. list-table::
    :header-rows: 1
@@ -1404,55 +1414,49 @@ table and the root queue and the output FIFO are part of the glue.
      - Flat
    * - ``u_score``
      - ``bth_sel_score``
-     - none, as its own layout
+     - none, as its reduced layout
      - Block
    * - ``u_table``
      - ``bth_ram_tp``
-     - ``DEPTH`` 64, ``WIDTH`` 128
-     - Flat, four ``RM_IHPSG13_2P_64x32_c2``
+     - ``DEPTH`` 32, ``WIDTH`` 64
+     - Flat, flops
    * - ``g_queue[0].u_queue``, ``g_queue[1].u_queue``
      - ``bth_ram_sp``
-     - ``DEPTH`` 2176, ``WIDTH`` 32
-     - Flat, five ``RM_IHPSG13_1P_512x32_c2_bm_bist`` each
+     - ``DEPTH`` 544, ``WIDTH`` 32
+     - Flat, one ``RM_IHPSG13_1P_1024x32_c2_bm_bist`` each
    * - ``u_summary``
      - ``bth_sel_summary``
      - none
-     - Flat, two ``RM_IHPSG13_1P_64x64_c2_bm_bist``
+     - Flat, flops
    * - ``u_choose``
      - ``bth_sel_choose``
-     - none, as its own layout
+     - none, as its reduced layout
      - Block
    * - ``u_fix``
      - ``bth_sel_fix``
-     - none, as its own layout
+     - none, as its reduced layout
      - Block
    * - ``u_out_fifo``
      - ``bth_fifo``
      - ``WIDTH`` 73, ``DEPTH`` 2
      - Flat
 
-The flow's synthesis of ``bth_sel`` with the three blocks black-boxed gave
-the glue 10,080 standard cells, 1,364 of them flops, and 176,497 um^2 of
-cell area beside the 16 RAMs. These figures are from the synthesis report
-of the flow's ``synth`` target, run outside ``make pnr`` with
-``SYNTH_BLACKBOXES`` naming the three children, because ``make pnr`` takes
-only children with finished layouts. The target stops after the report,
-when OpenROAD reads a netlist with black boxes. The flow's synthesis of
-``bth_sel_score`` and ``bth_sel_fix`` alone gave 247,487 and 448,561 um^2 of
-cell area, so their floorplans at 35% utilization will be about 878 and
-1,169 um square, and the floorplan of ``bth_sel`` keeps room of that size
-for them.
+On commit aa69d9f, ``make synth TOP=bth_sel SIZE=reduced`` gives 50,256
+cells, 8,158 of them flops, with 820,573 um^2 of standard-cell area beside
+the two queue RAMs of 416.64 by 336.46 um. ``make synth SIZE=reduced`` of
+the three children on the same commit repeats their rows in the table under
+Reduced size. Together they hold 26,672 cells, 2,840 flops and 383,726 um^2,
+which leaves 23,584 cells, 5,318 flops and 436,847 um^2 for the glue. These
+are differences of flat syntheses. The flow's synthesis of ``bth_sel`` with
+its blocks has not been run.
 
 The correction unit takes the lower left corner and the scoring unit the
-space above it. The queue RAMs stand in two columns of five to the right of
-the correction unit, and the table RAMs in a column of four above them, so
-the RAMs sit between the unit that writes them and the unit that reads
-them. The choice unit sits to the right of the scoring unit with the summary
-RAMs above it. Every RAM faces its pins down. ``syn/sram_place.tcl`` fixes
-the RAMs at the positions of ``BTH_SRAM_PLACEMENT`` after the blocks and
-fails when a RAM is missing from the list, reaches outside the core with its
-halo or lies within the halo of another macro. The die is 2,722.5 by
-2,541.5 um.
+lower right, and the choice unit sits above the scoring unit. The two queue
+RAMs stand side by side above the correction unit, which reads them, with
+their pins facing down towards it. The glue gets the channels between them,
+which are at least 180 um wide for the blocks at their estimated sizes, and
+the strips along the core edges. The 60 um halo keeps cells off the blocks
+and RAMs. The die is 2,198.5 by 1,778.5 um.
 
 .. list-table::
    :header-rows: 1
@@ -1460,66 +1464,55 @@ halo or lies within the halo of another macro. The die is 2,722.5 by
    * - Block or RAM
      - Size (um)
      - Lower left corner (um)
+     - Largest size that fits (um)
    * - ``u_fix``
-     - about 1,169 square
+     - about 929 square
      - 151.2, 151.2
+     - 1,089 square
    * - ``u_score``
-     - about 878 square
-     - 151.2, 1,512.0
+     - about 654 square
+     - 1,360.8, 151.2
+     - 758 square
    * - ``u_choose``
-     - 596.22 by 596.22
-     - 1,209.6, 1,512.0
-   * - ``g_queue[0]`` RAMs, banks 0 to 4
-     - 416.64 by 191.34
-     - 1,406.1, and 151.2 to 1,159.2 every 252
-   * - ``g_queue[1]`` RAMs, banks 0 to 4
-     - 416.64 by 191.34
-     - 1,905.06, and 151.2 to 1,159.2 every 252
-   * - ``u_table`` RAMs, columns 0 to 3
-     - 702.83 by 74.87
-     - 1,905.32, and 1,415 to 1,820 every 135
-   * - ``u_summary`` RAMs, columns 0 and 1
-     - 784.48 by 64.36
-     - 1,215, and 2,170 and 2,295
+     - about 439 square
+     - 1,360.8, 1,058.4
+     - 641 square
+   * - ``g_queue[0]`` RAM
+     - 416.64 by 336.46
+     - 151.2, 1,302
+     - fixed
+   * - ``g_queue[1]`` RAM
+     - 416.64 by 336.46
+     - 756, 1,302
+     - fixed
 
-The x positions of the queue and table RAMs are those of the placed RAMs,
-up to 0.32 um right of the 1,406 and 1,905 um that ``BTH_SRAM_PLACEMENT``
-gives.
+A larger block would bring its halo into the core edge, the halo of another
+block or a RAM's halo, and ``syn/block_place.tcl`` or ``syn/sram_place.tcl``
+would stop the floorplan. The blocks and RAMs at the sizes above leave
+2.0 mm^2 of the core free, of which the glue's 436,847 um^2 is 22%. With
+every block 100 um larger it is 28%.
 
-``bth_sel_score`` and ``bth_sel_fix`` have no finished layout yet, so the
-floorplan and placement were tried with ``bth_sel_choose`` as the only
-block. You run this dry run with::
+You lay out the three children first, write their abstracts, and then lay
+out ``bth_sel``, in this order:
 
-   make pnr PNR_TOP=bth_sel PNR_STAGE=place NUM_CORES=1 \
-     PNR_BLOCKS_bth_sel=bth_sel_choose BTH_BLOCK_PLACEMENT="u_choose 1209.6 1512"
+.. code-block:: sh
 
-The scoring and correction units were then flat, and their cells were
-placed over the areas kept for their blocks. The abstract of
-``bth_sel_choose`` came from ``make pnr-abstract`` on a copy of its passing
-layout in the table of this release. In the first try the two queue columns
-stood 63 um apart, and the cell rails between them met no VDD stripe on
-TopMetal1, so the supply check of the floorplan failed. With the columns at
-least 82 um apart, the power grid reached the choice unit through 28 VDD and
-32 VSS stripe extensions, and every supply shape was connected.
+   make pnr PNR_TOP=bth_sel_score SIZE=reduced
+   make pnr-abstract PNR_TOP=bth_sel_score SIZE=reduced
+   make pnr PNR_TOP=bth_sel_choose SIZE=reduced
+   make pnr-abstract PNR_TOP=bth_sel_choose SIZE=reduced
+   make pnr PNR_TOP=bth_sel_fix SIZE=reduced
+   make pnr-abstract PNR_TOP=bth_sel_fix SIZE=reduced
+   make pnr PNR_TOP=bth_sel SIZE=reduced
 
-The dry run's synthesis held 99,855 standard cells, and global placement
-removed 54,941 buffers of them. After global and detailed placement the
-design held 63,327 standard cells, tie cells and repair buffers included,
-which fill 17.1% of the core area left beside the RAMs and the choice unit. These figures include
-the two units that will be blocks, so they say little about the glue. The
-worst slack before clock-tree synthesis, with ideal clocks and estimated
-wires, was +1.439 ns for setup and -0.10 ns for hold, at an address input
-of a queue RAM at the slow corner. The hold repair of clock-tree synthesis
-has not run on it.
-
-Neither the floorplan with all three blocks nor clock-tree synthesis,
-routing and the final checks of ``bth_sel`` have been run, so it has no
-result yet. The block sizes of ``bth_sel_score`` and ``bth_sel_fix`` above
-are estimates until their layouts finish. ``syn/block_place.tcl`` and
-``syn/sram_place.tcl`` stop the floorplan if a block then comes closer to
-another block or a RAM than the halo allows. At the reduced size
-``bth_sel`` cannot take ``bth_sel_score``, whose ``SLICE_CNT_W`` is 3 there
-and 4 in its full layout.
+The earlier floorplan of ``bth_sel`` was for the full size and was never run
+past placement. No run of ``bth_sel`` at the reduced size has been made, so
+the positions above have not yet passed the checks of the floorplan. The
+block sizes are estimates, from the area of ``make synth`` raised by the
+22% by which the flow's synthesis exceeded it for the full-size correction
+unit, at 35% utilization and with the 18.5 um core margin. The correction
+unit pads its cells by one site in placement, which does not change its
+core.
 
 ``bth_gmd_body`` and ``bth_gmd`` at the reduced size
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

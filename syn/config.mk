@@ -246,51 +246,37 @@ export MACRO_PLACE_HALO = 60 60
 export BTH_BLOCK_PLACEMENT = u_body 151.2 151.2 u_tail 2419.2 151.2
 endif
 
-# bth_sel takes its scoring, choice and correction units as blocks, which their own floorplans
-# make about 878, 596 and 1,169 um square. The core is fixed, because a size from utilization
-# would not follow the rows of blocks and RAMs. No full run has used it yet.
+# bth_sel at the reduced size takes its correction, scoring and choice units as blocks, which
+# their own floorplans make about 929, 654 and 439 um square. The correction and scoring units
+# sit side by side along the bottom edge and the choice unit above the scoring unit, so the
+# glue (the row reader, the write-out, and the summary and candidate table, which are flops at
+# this size) gets the cross of channels between them. The core is fixed because a size from
+# utilization would not follow the blocks, and it still holds layouts up to 1,030, 755 and
+# 540 um square. A halo of 60 um keeps cells off the block edges, as in bth_dma.
 ifeq ($(DESIGN_NAME),bth_sel)
 export CORE_UTILIZATION =
-export DIE_AREA = 0 0 2722.5 2541.5
-export CORE_AREA = 18.5 18.5 2704 2523
-endif
-
-# The correction unit takes the lower left corner and the scoring unit the space above it, so
-# both sit beside the queue and table RAMs that one writes and the other reads. A halo of 60 um
-# keeps cells off the block edges, as in bth_dma.
-ifeq ($(DESIGN_NAME),bth_sel)
-export BTH_BLOCK_PLACEMENT = u_fix 151.2 151.2 u_score 151.2 1512 u_choose 1209.6 1512
+export DIE_AREA = 0 0 2198.5 1778.5
+export CORE_AREA = 18.5 18.5 2180 1760
 export MACRO_PLACE_HALO = 60 60
+export BTH_BLOCK_PLACEMENT = u_fix 151.2 151.2 u_score 1360.8 151.2 u_choose 1360.8 1058.4
 endif
 
-# syn/sram_place.tcl fixes the queue and table RAMs in columns right of the correction unit and
-# the summary RAMs above the choice unit, near the units that use them, with their pins facing
-# down. The columns stand at least 82 um apart, because at 63 um the cell rails between them met
-# no VDD stripe on TopMetal1 and the supply check of the floorplan failed.
+# syn/sram_place.tcl fixes the two root queue RAMs of 417 by 336 um side by side above the
+# correction unit, which reads them, with their pins facing down towards it. They stand 188 um
+# apart. Keep at least 82 um between RAMs, because in the full-size floorplan the cell rails
+# between two RAM columns 63 um apart met no VDD stripe on TopMetal1, and the supply check of
+# the floorplan failed.
 ifeq ($(DESIGN_NAME),bth_sel)
 export MACRO_PLACEMENT_TCL = $(BETHEL_ROOT)/syn/sram_place.tcl
 export BTH_SRAM_PLACEMENT = \
-  g_queue[0].u_queue.g_macro.u_macro.g_bank[0].g_column[0].g_512x32.u_macro 1406 151.2 R0 \
-  g_queue[0].u_queue.g_macro.u_macro.g_bank[1].g_column[0].g_512x32.u_macro 1406 403.2 R0 \
-  g_queue[0].u_queue.g_macro.u_macro.g_bank[2].g_column[0].g_512x32.u_macro 1406 655.2 R0 \
-  g_queue[0].u_queue.g_macro.u_macro.g_bank[3].g_column[0].g_512x32.u_macro 1406 907.2 R0 \
-  g_queue[0].u_queue.g_macro.u_macro.g_bank[4].g_column[0].g_512x32.u_macro 1406 1159.2 R0 \
-  g_queue[1].u_queue.g_macro.u_macro.g_bank[0].g_column[0].g_512x32.u_macro 1905 151.2 R0 \
-  g_queue[1].u_queue.g_macro.u_macro.g_bank[1].g_column[0].g_512x32.u_macro 1905 403.2 R0 \
-  g_queue[1].u_queue.g_macro.u_macro.g_bank[2].g_column[0].g_512x32.u_macro 1905 655.2 R0 \
-  g_queue[1].u_queue.g_macro.u_macro.g_bank[3].g_column[0].g_512x32.u_macro 1905 907.2 R0 \
-  g_queue[1].u_queue.g_macro.u_macro.g_bank[4].g_column[0].g_512x32.u_macro 1905 1159.2 R0 \
-  u_table.g_macro.u_macro.g_bank[0].g_column[0].g_64x32.u_macro 1905 1415 R0 \
-  u_table.g_macro.u_macro.g_bank[0].g_column[1].g_64x32.u_macro 1905 1550 R0 \
-  u_table.g_macro.u_macro.g_bank[0].g_column[2].g_64x32.u_macro 1905 1685 R0 \
-  u_table.g_macro.u_macro.g_bank[0].g_column[3].g_64x32.u_macro 1905 1820 R0 \
-  u_summary.u_summary.g_macro.u_macro.g_bank[0].g_column[0].g_64x64.u_macro 1215 2170 R0 \
-  u_summary.u_summary.g_macro.u_macro.g_bank[0].g_column[1].g_64x64.u_macro 1215 2295 R0
+  g_queue[0].u_queue.g_macro.u_macro.g_bank[0].g_column[0].g_1024x32.u_macro 151.2 1302 R0 \
+  g_queue[1].u_queue.g_macro.u_macro.g_bank[0].g_column[0].g_1024x32.u_macro 756 1302 R0
 endif
 
-# Blocks and RAMs cover the lower metals over more than half the core, and bth_sel_summary,
-# flat here, routed only once it could use TopMetal1 over its RAMs. bth_sel therefore routes
-# up to TopMetal1 from its first run, over the blocks between their supply pins as well.
+# Blocks and RAMs cover the lower metals over about half the core, and the global routes of
+# bth_sort_queue and bth_sel_summary finished only once they could use TopMetal1 over their
+# RAMs. bth_sel therefore routes up to TopMetal1 from its first run, over the blocks between
+# their supply pins as well.
 ifeq ($(DESIGN_NAME),bth_sel)
 export MAX_ROUTING_LAYER = TopMetal1
 export LAYER_PARASITICS_FILE = $(BETHEL_ROOT)/syn/layer_rc.tcl
