@@ -1454,7 +1454,7 @@ The correction unit takes the lower left corner and the scoring unit the
 lower right, and the choice unit sits above the scoring unit. The two queue
 RAMs stand side by side above the correction unit, which reads them, with
 their pins facing down towards it. The glue gets the channels between them,
-which are at least 180 um wide for the blocks at their estimated sizes, and
+which are at least 188 um wide for the blocks at their estimated sizes, and
 the strips along the core edges. The 60 um halo keeps cells off the blocks
 and RAMs. The die is 2,198.5 by 1,778.5 um.
 
@@ -1486,11 +1486,13 @@ and RAMs. The die is 2,198.5 by 1,778.5 um.
      - 756, 1,302
      - fixed
 
-A larger block would bring its halo into the core edge, the halo of another
-block or a RAM's halo, and ``syn/block_place.tcl`` or ``syn/sram_place.tcl``
-would stop the floorplan. The blocks and RAMs at the sizes above leave
-2.0 mm^2 of the core free, of which the glue's 436,847 um^2 is 22%. With
-every block 100 um larger it is 28%.
+The largest sizes hold for all three blocks at once. A larger block would
+bring its halo over the core edge, the halo of another block or a RAM's
+halo, and ``syn/block_place.tcl`` or ``syn/sram_place.tcl`` would stop the
+floorplan. The blocks and RAMs at the sizes above leave 2.0 mm^2 of the
+core free, of which the glue's 436,847 um^2 is 22%. With every block 100 um
+larger it is 28%. Should the flow's synthesis make the glue 22% larger, as
+it did the full-size correction unit, these become 27% and 34%.
 
 You lay out the three children first, write their abstracts, and then lay
 out ``bth_sel``, in this order:

@@ -250,9 +250,10 @@ endif
 # their own floorplans make about 929, 654 and 439 um square. The correction and scoring units
 # sit side by side along the bottom edge and the choice unit above the scoring unit, so the
 # glue (the row reader, the write-out, and the summary and candidate table, which are flops at
-# this size) gets the cross of channels between them. The core is fixed because a size from
-# utilization would not follow the blocks, and it still holds layouts up to 1,030, 755 and
-# 540 um square. A halo of 60 um keeps cells off the block edges, as in bth_dma.
+# this size) gets the channels between them, at least 188 um wide at those sizes. The core is
+# fixed because a size from utilization would not follow the blocks. It still holds layouts up
+# to 1,089, 758 and 641 um square, all three at once. A halo of 60 um keeps cells off the block
+# edges, as in bth_dma.
 ifeq ($(DESIGN_NAME),bth_sel)
 export CORE_UTILIZATION =
 export DIE_AREA = 0 0 2198.5 1778.5
