@@ -1395,11 +1395,12 @@ the choice unit, it refuses them, because ``SLICE_CNT_W`` is 3 in the reduced
 ``u_score`` and 4 in the full layout, and ``CAND_GROUPS`` is 2 in the reduced
 ``u_choose`` and 4 in the full layout.
 
-``bth_sel_summary`` stays flat. It has no reduced layout, and at the reduced
-size its RAM of 32 words of 68 bits and the candidate table of 32 words of
-64 bits are built of flops, because they hold fewer than 4,096 bits. The
-two root queues remain on SRAM macros. The row reader, the summary, the
-candidate table and the output FIFO form the glue.
+``bth_sel_summary`` stays flat, because it has no reduced layout. At the
+reduced size its RAM of 32 words of 68 bits and the candidate table of 32
+words of 64 bits are small enough for the RAM wrappers to build them of
+flops (see Reduced size), and only the two root queues remain on SRAM
+macros. The glue holds the row reader, the summary, the candidate table, the
+queue RAMs, the write-out and the output FIFO.
 
 .. list-table::
    :header-rows: 1
