@@ -1455,7 +1455,7 @@ The correction unit takes the lower left corner and the scoring unit the
 lower right, and the choice unit sits above the scoring unit. The two queue
 RAMs stand side by side above the correction unit, which reads them, with
 their pins facing down towards it. The glue gets the channels between them,
-which are at least 188 um wide for the blocks at their estimated sizes, and
+which are at least 188 um wide, and
 the strips along the core edges. The 60 um halo keeps cells off the blocks
 and RAMs. The die is 2,198.5 by 1,778.5 um.
 
@@ -1467,15 +1467,15 @@ and RAMs. The die is 2,198.5 by 1,778.5 um.
      - Lower left corner (um)
      - Largest size that fits (um)
    * - ``u_fix``
-     - about 929 square
+     - 912.925 by 912.925
      - 151.2, 151.2
      - 1,089 square
    * - ``u_score``
-     - about 654 square
+     - 633.51 by 633.51
      - 1,360.8, 151.2
      - 758 square
    * - ``u_choose``
-     - about 439 square
+     - 431.255 by 431.255
      - 1,360.8, 1,058.4
      - 641 square
    * - ``g_queue[0]`` RAM
@@ -1491,9 +1491,9 @@ The largest sizes hold for all three blocks at once. A larger block would
 bring its halo over the core edge, the halo of another block or a RAM's
 halo, and ``syn/block_place.tcl`` or ``syn/sram_place.tcl`` would stop the
 floorplan. The blocks and RAMs at the sizes above leave 2.0 mm^2 of the
-core free, of which the glue's 436,847 um^2 is 22%. With every block 100 um
-larger it is 28%. Should the flow's synthesis make the glue 22% larger, as
-it did the full-size correction unit, these become 27% and 34%.
+core free, of which the glue's 436,847 um^2 is 21%. With every block 100 um
+larger it is 27%. The flow's synthesis made the three children 21 to 23%
+larger than ``make synth``, and the glue 22% larger would fill 26% and 33%.
 
 You lay out the three children first, write their abstracts, and then lay
 out ``bth_sel``, in this order:
@@ -1511,11 +1511,10 @@ out ``bth_sel``, in this order:
 The earlier floorplan of ``bth_sel`` was for the full size and was never run
 past placement. No run of ``bth_sel`` at the reduced size has been made, so
 the positions above have not yet passed the checks of the floorplan. The
-block sizes are estimates, from the area of ``make synth`` raised by the
-22% by which the flow's synthesis exceeded it for the full-size correction
-unit, at 35% utilization and with the 18.5 um core margin. The correction
-unit pads its cells by one site in placement, which does not change its
-core.
+block sizes are the dies of the floorplans of the three reduced child
+layouts on commit ae8c782, which had not finished when this floorplan was
+written, and their abstracts do not exist yet. The correction unit pads its
+cells by one site in placement, which does not change its core.
 
 ``bth_gmd_body`` and ``bth_gmd`` at the reduced size
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

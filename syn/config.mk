@@ -247,10 +247,10 @@ export BTH_BLOCK_PLACEMENT = u_body 151.2 151.2 u_tail 2419.2 151.2
 endif
 
 # bth_sel at the reduced size takes its correction, scoring and choice units as blocks, which
-# their own floorplans make about 929, 654 and 439 um square. The correction and scoring units
+# their own floorplans make 912.9, 633.5 and 431.3 um square. The correction and scoring units
 # sit side by side along the bottom edge and the choice unit above the scoring unit, so the
 # glue (the row reader, the write-out, and the summary and candidate table, which are flops at
-# this size) gets the channels between them, at least 188 um wide at those sizes. The core is
+# this size) gets the channels between them, at least 188 um wide. The core is
 # fixed because a size from utilization would not follow the blocks. It still holds layouts up
 # to 1,089, 758 and 641 um square, all three at once. A halo of 60 um keeps cells off the block
 # edges, as in bth_dma.
