@@ -1490,7 +1490,7 @@ and RAMs. The die is 2,198.5 by 1,778.5 um.
 The largest sizes hold for all three blocks at once. A larger block would
 bring its halo over the core edge, the halo of another block or a RAM's
 halo, and ``syn/block_place.tcl`` or ``syn/sram_place.tcl`` would stop the
-floorplan. The blocks and RAMs at the sizes above leave 2.0 mm^2 of the
+floorplan. The blocks and RAMs at the sizes above leave 2.1 mm^2 of the
 core free, of which the glue's 436,847 um^2 is 21%. With every block 100 um
 larger it is 27%. The flow's synthesis made the three children 21 to 23%
 larger than ``make synth``, and the glue 22% larger would fill 26% and 33%.
