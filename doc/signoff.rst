@@ -332,7 +332,8 @@ check count above 31 written to a profile is truncated rather than refused.
 
 ``make synth-units SIZE=reduced`` synthesizes the units of the table below
 and the submodules ``bth_dma_wr``, ``bth_dma_pack``, ``bth_gmd_tail``,
-``bth_gmd_body``, ``bth_gmd_body_step`` and ``bth_sel_fix``, and
+``bth_gmd_body``, ``bth_gmd_body_step``, ``bth_sel_score``,
+``bth_sel_choose`` and ``bth_sel_fix``, and
 ``make synth-report SIZE=reduced`` tabulates them. The other submodules are
 synthesized one by one with the command of their row. Their rows and the
 ``bth_sort_queue`` row were taken on the release RTL. The others were taken
