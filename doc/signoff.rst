@@ -656,8 +656,8 @@ platform. None of them relaxes the clock, a port budget or a check.
        half of its cells abutted a neighbour, so its first detailed-route
        iteration left 21,875 violations, 80% of them Metal2 spacing and
        shorts. Its earlier run also had a gap of only 0.385 um at its right
-       edge under the 17.5 um margin. No full layout run has used the
-       padding yet.
+       edge under the 17.5 um margin. The reduced layout with the padding
+       passes, and no full-size run has used it.
    * - A fixed core of 100 by 100 um for ``bth_clock_gate``
        (``DIE_AREA``, ``CORE_AREA``)
      - A core sized by utilization for its single cell is narrower than the
@@ -1142,8 +1142,40 @@ run used the settings above.
      - ae8c782
      - kept
      - ``make pnr PNR_TOP=bth_sel_score SIZE=reduced``
+   * - ``bth_sel_choose``
+     - reduced
+     - pass
+     - 4,648
+     - 39.8%
+     - +7.193
+     - +9.719
+     - +0.248
+     - +0.164
+     - 0 of 5,085
+     - 0
+     - 0
+     - 13 min
+     - ae8c782
+     - kept
+     - ``make pnr PNR_TOP=bth_sel_choose SIZE=reduced``
+   * - ``bth_sel_fix``
+     - reduced
+     - pass
+     - 23,855
+     - 39.8%
+     - +5.567
+     - +6.610
+     - +0.404
+     - +0.171
+     - 0 of 24,599
+     - 0
+     - 0
+     - 57 min
+     - ae8c782
+     - kept
+     - ``make pnr PNR_TOP=bth_sel_fix SIZE=reduced``
 
-Twenty-three layouts of this table pass. The runs that came before them, and
+Twenty-five layouts of this table pass. The runs that came before them, and
 those that have not passed, are listed under Earlier runs.
 
 Modules and their layouts
@@ -1161,8 +1193,8 @@ layouts of the table above.
 - ``bth_ram_sp_masked``: ``bth_ctx``
 - ``bth_ram_tp_macro``: ``bth_sort_queue``
 - ``bth_ram_tp``: ``bth_sort_queue``
-- ``bth_gf_mul``: ``bth_enc``
-- ``bth_gf_inv``: none
+- ``bth_gf_mul``: ``bth_enc``, ``bth_sel_fix:reduced``
+- ``bth_gf_inv``: ``bth_sel_fix:reduced``
 - ``bth_synd_lanes``: ``bth_syn``, ``bth_ctx_resume``
 - ``bth_regs_qch``: ``bth_regs``
 - ``bth_regs``: ``bth_regs``
@@ -1203,16 +1235,16 @@ layouts of the table above.
 - ``bth_gmd``: none
 - ``bth_sel_score``: ``bth_sel_score:reduced``
 - ``bth_sel_summary``: ``bth_sel_summary``
-- ``bth_sel_choose``: ``bth_sel_choose``
-- ``bth_sel_fix``: none
+- ``bth_sel_choose``: ``bth_sel_choose``, ``bth_sel_choose:reduced``
+- ``bth_sel_fix``: ``bth_sel_fix:reduced``
 - ``bth_sel``: none
 
-The six modules marked none have no passing layout. ``bth_gmd_body`` has
+The four modules marked none have no passing layout. ``bth_gmd_body`` has
 none after three runs, and ``bth_gmd``, which takes it as a block, has not
 been run (see Hierarchical layouts). ``bth_gmd_bank`` sits in the body and has
 no finished layout of its own. ``bth_sel`` is laid out at the reduced size with
-``bth_sel_score``, ``bth_sel_choose`` and ``bth_sel_fix`` (with ``bth_gf_inv``)
-as blocks. Of these, only ``bth_sel_score`` has a finished reduced layout yet.
+``bth_sel_score``, ``bth_sel_choose`` and ``bth_sel_fix`` as blocks, whose
+reduced layouts pass, and its own run has not been made.
 
 Hierarchical layouts
 ~~~~~~~~~~~~~~~~~~~~

@@ -128,8 +128,8 @@ endif
 # bth_sel_fix has the most cell pins of the units laid out (109,886), and about half of its
 # cells abutted a neighbour, so its first detailed-route iteration left 21,875 violations, 80%
 # of them Metal2 spacing and shorts. One site of padding on each side keeps neighbouring cells
-# two sites apart for the pin vias, for 6% more global-route wire.
-# No full run has used it yet.
+# two sites apart for the pin vias, for 6% more global-route wire. The reduced layout with the
+# padding routed with no violation.
 ifeq ($(DESIGN_NAME),bth_sel_fix)
 export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
 export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1

@@ -131,7 +131,7 @@ and test-plan figures, gives the budgets of the units.
 | Codewords equal to reedsolo, punctured subsets as configured | every job | 24 ENCODE jobs of random profiles | `make test-top TESTS=top_encode` |
 | Coding gain, frame error rate | no figure given | RS(255,223) on BPSK at 4.2, 4.5, 4.8, 5.1 and 5.4 dB: hard path 0.861, 0.563, 0.219, 0.064, 0.007; policy 1 with `ACCEPT` at 0x1FFF 0.841, 0.529, 0.174, 0.039, 0.002; soft decision alone 0.912, 0.665, 0.263, 0.062, 0.005 | `make model-figures` |
 | Clock of IHP SG13G2 | 64 MHz, no negative setup slack | +2.303 ns worst setup slack at the slow corner, before placement, on the release RTL (the read enable of the soft queue's payload RAM). Every passing layout has positive setup slack at both corners (see Layout) | `make synth` |
-| Layout, every net routed, no router DRC, no negative setup or hold slack at both corners | every unit or the whole block | met by 23 layouts of this release, which hold 48 of the 54 modules below `bth_top`. Missed by the other modules, which have no passing layout (see Layout) | `make pnr` |
+| Layout, every net routed, no router DRC, no negative setup or hold slack at both corners | every unit or the whole block | met by 25 layouts of this release, which hold 50 of the 54 modules below `bth_top`. Missed by the other modules, which have no passing layout (see Layout) | `make pnr` |
 | Area | no figure given | 10,638,742 um^2 in synthesis, 474,709 cells, 53,349 flops and 48 SRAM macros on the release RTL, against 10,956,608 um^2, 538,030 cells, 63,853 flops and 36 macros before the soft queue kept its payload in RAM (commit 3fea2d0) | `make synth` |
 | Netlist passes one top-level test and leaves reset from X with every control output known | both | both, on the netlist of the release RTL (474,709 cells): `top_smoke` and three reset and Q-Channel tests pass, and every control output is known and at its reset value from the first reset edge | `make gl` |
 | Line and branch coverage, test plan cover points | >= 90% each, every point | 99.2% of lines (3,777 of 3,806), 99.3% of branches (1,501 of 1,511), 38 of 38 points | `make coverage` |
@@ -154,11 +154,11 @@ and `make pnr` command of every run. That document also gives the flow
 settings with their reasons, the hierarchical layouts, the earlier runs, the
 synthesis of every unit and the gate-level runs.
 
-Twenty-three layouts of that table pass, and 48 of the 54 modules of
+Twenty-five layouts of that table pass, and 50 of the 54 modules of
 `rtl/bth.f` below `bth_top` sit inside one of them (those of `bth_hdd`,
-`bth_newt`, `bth_gmd_tail`, `bth_gmd_body_step` and `bth_sel_score` at the
-reduced size only). The other 6 have no passing layout: `bth_gf_inv`,
-`bth_gmd_bank`, `bth_gmd_body`, `bth_gmd`, `bth_sel_fix` and `bth_sel`. The
+`bth_newt`, `bth_gmd_tail`, `bth_gmd_body_step`, `bth_sel_score`,
+`bth_sel_fix` and `bth_gf_inv` at the reduced size only). The other 4 have no
+passing layout: `bth_gmd_bank`, `bth_gmd_body`, `bth_gmd` and `bth_sel`. The
 Sign-off document, sections Modules and their layouts and Earlier runs, gives
 the state of their runs.
 
