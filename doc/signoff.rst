@@ -1544,10 +1544,10 @@ out ``bth_sel``, in this order:
 The earlier floorplan of ``bth_sel`` was for the full size and was never run
 past placement. No run of ``bth_sel`` at the reduced size has been made, so
 the positions above have not yet passed the checks of the floorplan. The
-block sizes are the dies of the floorplans of the three reduced child
-layouts on commit ae8c782, which had not finished when this floorplan was
-written, and their abstracts do not exist yet. The correction unit pads its
-cells by one site in placement, which does not change its core.
+block sizes are the dies of the three reduced child layouts on commit
+ae8c782, which pass, and ``make pnr-abstract`` wrote their views. The
+correction unit pads its cells by one site in placement, which does not
+change its core.
 
 ``bth_gmd_body`` and ``bth_gmd`` at the reduced size
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
