@@ -222,7 +222,8 @@ endif
 # placer puts in the band above the steps. syn/sram_place.tcl fixes the six bank RAMs of 784 by
 # 191 um above that band in two columns of three, with their pins facing down, because the
 # macro placer found no solution around the fixed blocks (MPL-0040). A step layout up to 860 um
-# square still fits.
+# square still fits. The run with this floorplan did not converge in global route either, with
+# its overflow over the step blocks, so the body has no passing layout yet.
 #
 # The bank stays flat with its RAMs. Its own layout routes up to TopMetal1, but here signals
 # stop at Metal5, because the body is a block of bth_gmd and its abstract keeps TopMetal1 and
@@ -261,9 +262,9 @@ endif
 # their own floorplans make 912.9, 633.5 and 431.3 um square. The correction and scoring units
 # sit side by side along the bottom edge and the choice unit above the scoring unit, so the
 # glue (the row reader, the write-out, and the summary and candidate table, which are flops at
-# this size) gets the channels between them, at least 188 um wide. The core is
-# fixed because a size from utilization would not follow the blocks. It still holds layouts up
-# to 1,089, 758 and 641 um square, all three at once. A halo of 60 um keeps cells off the block
+# this size) gets the channels between them, at least 188 um wide. The core is fixed because a
+# size from utilization would not follow the blocks. It still holds layouts up to 1,089, 758
+# and 641 um square, all three at once. A halo of 60 um keeps cells off the block
 # edges, as in bth_dma.
 ifeq ($(DESIGN_NAME),bth_sel)
 export CORE_UTILIZATION =
