@@ -146,9 +146,9 @@ The RTL column gives the RTL that each unit was synthesized from. Commit
 bdc31cc differs from the release for its units only in the package's derived
 widths, whose values are the same at full size, and in an elaboration check of
 ``bth_gmd``. ``bth_sel`` was synthesized from earlier RTL that is unchanged for
-it since. ``make synth`` of ``bth_top`` on commit 0781ce8 gave the same cells,
-flops, macros, area and slack as its row, in 1,198 s on a machine shared with
-two layouts. Before the soft queue kept its payload in RAM (commit 3fea2d0),
+it since. ``make synth`` of ``bth_top`` on commits 0781ce8 and bc6f95d gave
+the same cells, flops, macros, area and slack as its row, in 1,198 s and 643 s,
+each on a machine shared with two layouts. Before the soft queue kept its payload in RAM (commit 3fea2d0),
 ``bth_top`` was 538,030 cells, 63,853 flops, 36 macros and 10,956,608 um^2 at
 +4.146 ns.
 
@@ -1060,7 +1060,7 @@ run used the settings above.
      - 0
      - 48 min
      - 0781ce8
-     - kept
+     - lost
      - ``make pnr PNR_TOP=bth_sort_queue``
    * - ``bth_ctx_resume``
      - full
@@ -1076,7 +1076,7 @@ run used the settings above.
      - 0
      - 128 min
      - 0781ce8
-     - kept
+     - lost
      - ``make pnr PNR_TOP=bth_ctx_resume``
    * - ``bth_gmd_script``
      - full
@@ -1092,7 +1092,7 @@ run used the settings above.
      - 0
      - 37 min
      - 0781ce8
-     - kept
+     - lost
      - ``make pnr PNR_TOP=bth_gmd_script``
    * - ``bth_gmd_body_step``
      - reduced
@@ -1108,7 +1108,7 @@ run used the settings above.
      - 0
      - 44 min
      - ae8c782
-     - kept
+     - lost
      - ``make pnr PNR_TOP=bth_gmd_body_step SIZE=reduced``
    * - ``bth_gmd_tail``
      - reduced
@@ -1124,7 +1124,7 @@ run used the settings above.
      - 0
      - 127 min
      - aa69d9f
-     - kept
+     - lost
      - ``make pnr PNR_TOP=bth_gmd_tail SIZE=reduced``
    * - ``bth_sel_score``
      - reduced
@@ -1685,8 +1685,7 @@ they are not counted in the list of modules above. Most were made before some
 of the settings above, and three of them on earlier RTL. In the RTL column,
 unchanged since means that the unit's RTL has not changed since the run.
 ``make pnr-report`` does not print these runs, because it reads only the
-layouts of ``PNR_LAYOUTS``. Only the work folder of the stopped
-``bth_gmd_bank`` run is kept.
+layouts of ``PNR_LAYOUTS``. Their work folders were lost.
 
 .. list-table::
    :header-rows: 1
@@ -1943,7 +1942,7 @@ layouts of ``PNR_LAYOUTS``. Only the work folder of the stopped
      - pass on commit 0781ce8 with its pins placed by connectivity on all
        four edges, 19,038 cells at 36.9% utilization, 0 of 19,902 nets
        unrouted, no DRC or antenna violation. It was replaced by the layout
-       with the pins on two edges, and its work folder was set aside
+       with the pins on two edges
      - +0.794 / +4.734
      - +1.065 / +0.849
      - 43 min

@@ -1092,7 +1092,8 @@ of commit 0781ce8 in the Sign-off layout table has not been run with
 ``make gl-layout`` yet. The layouts of bth_enc, bth_syn and bth_sort were run
 again on commit f5dfafc, whose RTL of these units is the same, with the same
 figures, and ``make gl-layout`` on their new netlists passed at seed 1 with the
-same counts as in the table. Their work folders were later lost as well. The
+same counts as in the table. Their work folders were later lost as well, as
+were those of every layout run before the runs on commit bc6f95d. The
 final netlist holds no antenna diodes, so its cell count is lower than the one
 that ``make pnr-report`` gives for the same layout.
 

@@ -215,11 +215,10 @@ the state of their runs.
   `bth_gmd`, which takes the body as a block, has therefore not been run. The
   Sign-off document, section Hierarchical layouts, gives the cause and the two
   ways left to try.
-- The work folders of the layouts up to commit f5dfafc were lost, as the Work
-  folder column of the layout table shows. `make pnr-report` cannot print
-  their rows and `make gl-layout` cannot run on their netlists until they are
-  run again. The folders of the runs on commit 0781ce8 and later are kept on
-  the build machine. A parent with blocks needs the work folders of its
+- The work folders of every layout made before commit bc6f95d were lost, as
+  the Work folder column of the layout table shows. `make pnr-report` cannot
+  print their rows and `make gl-layout` cannot run on their netlists until
+  they are run again. A parent with blocks needs the work folders of its
   children, so the layouts of a parent and its children must run on one
   machine without a loss between them.
 - No foundry DRC deck and no LVS have been run on the merged GDS of any
