@@ -1541,6 +1541,19 @@ The same changes moved the lines of M004 and M005 in ``bth_cmdq_check``, M018,
 M019, M039 and M040 in ``bth_hdd_chien`` and M035 in ``bth_sort_queue``, and
 these rows follow their lines.
 
+You can limit a draw to the lines of a change. ``--since REV`` keeps the
+lines that ``git diff -U0 REV`` marks as added or changed in the RTL files,
+and ``--lines FILE:FIRST-LAST``, which can be repeated, keeps the lines
+named. When both are given, a line that either keeps can be drawn. The diff
+is taken against the working tree, from which the lines are read, so REV
+must be one revision and not a range, and an untracked file has no marked
+lines. For example, the rows of a branch's own changes to the soft queue
+are drawn with:
+
+.. code-block:: sh
+
+   python3 scripts/mutants_draw.py --unit sort --count 2 --seed 5 --since main --limit 52
+
 .. list-table::
    :header-rows: 1
    :widths: 8 22 26 12 32
@@ -1710,6 +1723,24 @@ in this order:
 #. the unit tests named in ``TEST_FIRST`` (by default hdd, regs, sel and
    gmd),
 #. the other unit tests, then the top-level tests.
+
+Every ``dv/model/test_*.py`` file is a part of its own. One of them,
+``test_engines``, checks ``dv/model/engines.py``, a cycle model of the soft
+queue's choice, the head registers and the output arbiter for one or more
+soft engines. You give each word its queue, arrival cycle, context, pass
+length and data beats, and the model returns the engine that takes it, the
+cycles of its take and its outcome beat, and the order in which the jobs
+leave the arbiter. An engine holds one pass at a time unless you give it a
+larger depth, and a pass ends when its outcome beat leaves the arbiter. The
+engine count is ``SOFT_ENGINES`` of the shared package, or 1 while the
+package has none. The tests check the pinning of a context's words to
+engine c mod N, queue priority and age, the rule that a word without a
+context goes to the engine holding fewer passes with ties to engine 0,
+one choice per cycle, the give-way of an untaken head word to a more urgent
+one, and an arbiter that holds a job to its outcome beat and alternates.
+With one engine the order is checked against a pass-by-pass derivation,
+both with the give-way and with the head word held until it is taken, as
+bth_sort_queue does today. No RTL has been run against the model.
 
 Each top-level test generates its scenario while the shared build compiles,
 and runs once both have passed. ``make test-models`` on its own runs its

@@ -390,6 +390,60 @@ def read_table(path):
     return [dict(zip(COLUMNS, line.split("\t"))) for line in lines[1:] if line.strip()]
 
 
+def named_lines(specs):
+    """Map each file of --lines FILE:FIRST-LAST to the line numbers it names."""
+    lines = {}
+    for spec in specs:
+        match = re.fullmatch(r"(.+):(\d+)(?:-(\d+))?", spec)
+        if not match:
+            sys.exit(f"mutants_draw: --lines {spec} is not FILE:FIRST-LAST")
+        path = pathlib.Path(os.path.normpath(match.group(1)))
+        first = int(match.group(2))
+        last = int(match.group(3) or first)
+        if not path.exists():
+            sys.exit(f"mutants_draw: --lines names {path}, which does not exist")
+        if first < 1 or last < first:
+            sys.exit(f"mutants_draw: --lines {spec} has no lines")
+        lines.setdefault(path, set()).update(range(first, last + 1))
+    return lines
+
+
+def changed_lines(revision):
+    """Map each RTL file to the lines that git diff -U0 revision marks as added or changed."""
+    # The lines are read from the working tree, so a range ending elsewhere would name the wrong lines
+    if ".." in revision:
+        sys.exit(f"mutants_draw: --since takes one revision, not {revision}, because the diff is taken "
+                 "against the working tree")
+    result = subprocess.run(["git", "diff", "-U0", "--no-color", "--no-ext-diff", revision, "--", "rtl"],
+                            capture_output=True, text=True)
+    if result.returncode:
+        sys.exit(f"mutants_draw: git diff {revision} failed: {result.stderr.strip()}")
+
+    # Read the new-side file from each file header and the new-side lines from each hunk header
+    lines, path, header = {}, None, False
+    for text in result.stdout.splitlines():
+        if text.startswith("diff --git "):
+            path, header = None, True
+        elif header and text.startswith("+++ "):
+            name = text[4:]
+            path = pathlib.Path(name[2:]) if name.startswith("b/") else None
+        elif text.startswith("@@"):
+            header = False
+            hunk = re.match(r"@@ -\d+(?:,\d+)? \+(\d+)(?:,(\d+))? @@", text)
+            if not hunk:
+                sys.exit(f"mutants_draw: unparsed hunk header in git diff {revision}: {text}")
+            if path is not None and path.suffix == ".sv":
+                first = int(hunk.group(1))
+                lines.setdefault(path, set()).update(range(first, first + int(hunk.group(2) or 1)))
+    return lines
+
+
+def untracked(files):
+    result = subprocess.run(["git", "ls-files", "--others", "--exclude-standard", "--", *map(str, files)],
+                            capture_output=True, text=True, check=True)
+    return [pathlib.Path(name) for name in result.stdout.split()]
+
+
 def draw(candidates, count, source, scratch):
     if count == 0 or not candidates:
         return []
@@ -414,6 +468,10 @@ def main():
     parser.add_argument("--work", type=pathlib.Path, default=pathlib.Path("build/mutants/draw"))
     parser.add_argument("--limit", type=int, default=30, help="most rows the table may hold")
     parser.add_argument("--dry-run", action="store_true", help="print the rows without adding them")
+    parser.add_argument("--lines", action="append", default=[], metavar="FILE:FIRST-LAST",
+                        help="draw only from these lines, repeatable")
+    parser.add_argument("--since", metavar="REV", help="draw only from the RTL lines that git diff -U0 REV "
+                        "marks as added or changed, together with any lines of --lines")
     args = parser.parse_args()
 
     # Leave the existing rows as they are and refuse to grow the table past its limit
@@ -427,10 +485,30 @@ def main():
     taken = {(row["file"], row["line"]) for row in rows}
     files = [pathlib.Path(os.path.normpath(path)) for path in args.files or unit_files(args.unit)]
 
+    # Limit the draw to the named and changed lines
+    allowed = None
+    if args.lines or args.since:
+        allowed = named_lines(args.lines)
+        for path in allowed:
+            if path not in files:
+                sys.exit(f"mutants_draw: --lines names {path}, which is not among the files of the draw")
+        if args.since:
+            for path in untracked(files):
+                print(f"mutants_draw: {path} is untracked, so git diff marks none of its lines")
+            for path, numbers in changed_lines(args.since).items():
+                allowed.setdefault(path, set()).update(numbers)
+        named = [path for path in files if allowed.get(path)]
+        for path in named:
+            print(f"mutants_draw: {len(allowed[path])} lines of {path} may be drawn")
+        if not named:
+            print("mutants_draw: no line of the files of the draw is named or changed")
+
     # Collect the lines that a fault operator applies to, by kind
     candidates = {"control": [], "datapath": []}
     for path in files:
         for number, text, code in code_lines(path):
+            if allowed is not None and number not in allowed.get(path, ()):
+                continue
             if (str(path), str(number)) in taken or not eligible(code):
                 continue
             kind = classify(code)
