@@ -54,7 +54,8 @@ TOP_TESTS ?= top_smoke top_regs_access top_encode top_release top_hard_random to
 	top_resume_chain top_resume_reuse top_resume_hard_first top_resume_policies top_resume_chain_full \
 	top_resume_no_stall top_park_race top_soft_attempts top_resume_read_err \
 	top_ctx_status_err top_abort_held_claim top_prod_during_fetch top_held_claim_release top_resume_write_err \
-	top_soft_channel top_held_claim_latency top_held_claim_baseline
+	top_soft_channel top_held_claim_latency top_held_claim_baseline top_qchannel_dropped_pass \
+	top_soft_order_queues top_abort_soft_behind top_ctx_busy_pass
 ALGO_WORDS ?= 600
 ALGO_EXT_WORDS ?= 150
 TOP_GEN ?= dv/model/gen_scenarios.py

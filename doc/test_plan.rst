@@ -79,6 +79,13 @@ Checks in every top-level test
   ``dv/tb/link_selftest/run.sh`` and is not part of ``make test``.
 * A watchdog fails the test when no queue makes progress for 100,000 cycles.
 
+A scenario can also read the soft path activity, which is high while the
+soft clock enable or the busy output of bth_sort, bth_newt, bth_gmd or
+bth_sel is high, and the number of passes open on the bth_gmd link. The
+activity comes from the probes of the soft idle monitor, so a design without
+those units fails such a step. With the soft path guard armed, the test fails
+when ``o_qacceptn`` is low while the activity is high.
+
 When two attempts of one word yield different accepted codewords, the model
 reports the word separately and it does not count as a miss.
 
@@ -282,6 +289,14 @@ Normal operation
      - Strict priority across four queues, 13 tags on one queue with the
        others still served, then all 16 tags in use while write responses
        take 1,500 cycles and soft passes hold queue 1
+   * - top_soft_order_queues
+     - A soft word of queue 2 under policy 1, then of queue 1 under policy 2,
+       followed on its queue by hard RS(64,56) words and an ENCODE, while a
+       higher-priority queue posts three short jobs once the soft word's
+       input is read. The later words of the soft word's queue must write
+       their ``DST`` before it, the other queue's last record must come
+       before its record, and the records of each queue stay in descriptor
+       order.
    * - top_soft_random
      - DECODE at the three channel points with policies 1 and 2 against the
        model
@@ -415,6 +430,13 @@ Normal operation
    * - top_qchannel_reset
      - ``i_qreqn`` raised with reset applied at once while stopped and while
        denied, run state after reset, then a new accept and traffic
+   * - top_qchannel_dropped_pass
+     - Three RESUMEs of RS(255,223) under policy 1 that bring all 32 check
+       symbols and that the hard path corrects. Once every record is
+       answered and the queue reads drained, the last dropped pass must
+       still be running, and a request must then be denied. A request after
+       the soft engine has gone idle must be accepted. The soft path guard
+       is armed throughout.
    * - top_random_mix
      - Random operations on four queues with backpressure, error responses,
        aborts and profile writes
@@ -461,6 +483,13 @@ The last column names the finding of the design review that the test covers.
    * - top_abort_soft_engine
      - Abort in mid soft pass, another queue undisturbed
      - 3
+   * - top_abort_soft_behind
+     - Abort of queue 2 100 cycles after its word's pass opens on the
+       bth_gmd link, with a policy 2 word of queue 3 read in behind it. The
+       aborted word must complete ABORTED, the queue 3 word must take the
+       engine next and decode as the model says, and a burst of 18 jobs on
+       both queues, soft and hard, must then complete.
+     - 3
    * - top_ctx_abort
      - Abort with contexts parked, which stay parked and resume after the
        restart, and abort 200 cycles after a RESUME is posted, while it is
@@ -479,6 +508,16 @@ The last column names the finding of the design review that the test covers.
        near the expiry. The claim cycle of those cannot be placed from the
        testbench, so each accepts exactly the decoded result or CTX_EXPIRED,
        with ``IRQ_STATUS.CTX_EXPIRED`` left unchecked.
+     - 4
+   * - top_ctx_busy_pass
+     - ``CTX_RELEASE``, and ``CTX_TIMEOUT`` lowered to 1, each written while
+       a RESUME pass of the context is open on the bth_gmd link. The context
+       must read busy, ``CTX_EXPIRED`` must stay clear and the RESUME must
+       complete with its own result. The RESUME that parks again must then
+       expire at once, and its next RESUME complete CTX_EXPIRED. Last, a
+       context freed by a hard-corrected RESUME is released and claimed by a
+       DECODE with ``PARK`` while that RESUME's dropped pass still runs, and
+       the word parks and resumes.
      - 4
    * - top_ctx_reset
      - Reset with contexts parked on two queues, every context free after
@@ -1838,21 +1877,23 @@ entry perf-toggle of the test summary is ``make perf-toggle``.
    * - Q-Channel accept, deny with work, wake by ``o_qactive``, held core
        writes while stopped, reset while stopped or denied
      - top_qchannel, top_qchannel_deny, top_qchannel_wake,
-       top_qchannel_parked, top_qchannel_reset
+       top_qchannel_parked, top_qchannel_reset, top_qchannel_dropped_pass
    * - Strict priority of four queues, two descriptors prefetched per queue,
        13 tags on one queue and all 16 in use
      - top_priority_tags
    * - Status records in descriptor order per queue, up to four in flight, and
        only after their data writes are answered
      - every top-level test (scoreboard and memory checker),
-       top_priority_tags, top_data_write_err_last, top_queues_complete_race
+       top_priority_tags, top_data_write_err_last, top_queues_complete_race,
+       top_soft_order_queues
    * - ``ENABLE`` cleared with jobs in flight
      - top_enable_clear
    * - Abort with descriptors fetched, with jobs in the hard path, in the soft
        queue and in the soft engine, with contexts parked and with a context
        claim held
      - top_abort_fetched, top_abort_hdd, top_abort_soft_queue,
-       top_abort_soft_engine, top_ctx_abort, top_abort_held_claim
+       top_abort_soft_engine, top_abort_soft_behind, top_ctx_abort,
+       top_abort_held_claim
    * - Malformed descriptors, every reason and its precedence,
        ``MAL_RESUME_MASK``
      - top_malformed, top_ctx_profile_rewrite, top_ctx_expiry_resume
@@ -1909,7 +1950,7 @@ entry perf-toggle of the test summary is ``make perf-toggle``.
    * - Context timeout, ``CTX_EXPIRED``, ``CTX_RELEASE``, release of a busy
        context, timer stopped by the Q-Channel
      - top_ctx_claims, top_ctx_expiry_resume, top_ctx_release_busy,
-       top_qchannel_parked
+       top_ctx_busy_pass, top_qchannel_parked
    * - RESUME equal to a fresh decode of the combined word, in batches, chains
        and reused contexts
      - top_resume, top_resume_batches, top_resume_chain,

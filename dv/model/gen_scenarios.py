@@ -444,10 +444,16 @@ def run_step(scenario, step, state):
     elif kind == "idle":
         sc.idle(step["cycles"])
     elif kind == "order":
+        # Each side is the job's status record or the first beat of its DST buffer
         first = find_job(sc, *step["first"])
         second = find_job(sc, *step["second"])
-        sc.note(f"status of {first.label} must come before {second.label}")
-        sc.emit("order", *sc.hexs(first.stat_addr, second.stat_addr))
+        parts = step.get("parts", ["status", "status"])
+        for job, part in zip((first, second), parts):
+            if part == "dst" and not job.writes_data:
+                raise GenerationError(f"{job.label} writes no DST, so its DST write has no place in the order")
+        addresses = [job.desc.dst if part == "dst" else job.stat_addr for job, part in zip((first, second), parts)]
+        sc.note(f"{parts[0]} write of {first.label} must come before the {parts[1]} write of {second.label}")
+        sc.emit("order", *sc.hexs(*addresses))
     elif kind == "ctx_regs":
         sc.check_contexts()
     elif kind == "ctx_release":
@@ -462,6 +468,20 @@ def run_step(scenario, step, state):
         if "after_cycles" in step:
             sc.idle(step["after_cycles"])
         sc.release_busy(step["ctx"], step["queue"])
+    elif kind == "ctx_timeout_busy":
+        sc.timeout_busy(step["ctx"], step["queue"], step["cycles"])
+    elif kind == "soft_guard":
+        sc.soft_guard(step.get("armed", True))
+    elif kind == "soft_check":
+        sc.soft_check(step["active"])
+    elif kind == "soft_wait":
+        sc.soft_wait(step["active"], step.get("cycles", 20000))
+    elif kind == "link_check":
+        sc.link_check(step["open"])
+    elif kind == "link_wait":
+        sc.link_wait(step["open"], step.get("cycles", 20000))
+    elif kind == "drained":
+        sc.check_drained(step["queues"])
     elif kind == "quiesce":
         sc.quiesce(step.get("accept", True))
     elif kind == "wake":

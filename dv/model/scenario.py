@@ -847,16 +847,58 @@ class Scenario:
         self.irq_bits |= 1 << rec.IRQ_CTX_EXPIRED
         self.read_irq()
 
-    def release_busy(self, index, queue_index):
-        """CTX_RELEASE of a context that a job of the queue holds busy is ignored."""
+    def busy_registers(self, index, queue_index):
+        """CTX_STATE and CTX_OWNER with the context held busy by a job of the queue."""
         shift = 2 * index
         state = self.contexts.state_register() & ~(3 << shift) | contexts.BUSY << shift
         owner = self.contexts.owner_register() & ~(3 << shift) | (queue_index & 3) << shift
+        return state, owner
+
+    def release_busy(self, index, queue_index):
+        """CTX_RELEASE of a context that a job of the queue holds busy is ignored."""
+        state, owner = self.busy_registers(index, queue_index)
         self.note(f"release context {index} while queue {queue_index} holds it busy")
         self.apbr(rec.REG_CTX_STATE, state)
         self.apbw(rec.REG_CTX_RELEASE, index)
         self.apbr(rec.REG_CTX_STATE, state)
         self.apbr(rec.REG_CTX_OWNER, owner)
+
+    def timeout_busy(self, index, queue_index, cycles):
+        """CTX_TIMEOUT lowered below the count of a busy context expires nothing, because its timer is stopped."""
+        if any(self.contexts.contexts[other].state == contexts.PARKED
+               for other in range(contexts.NUM_CONTEXTS) if other != index):
+            raise GenerationError("another parked context would expire at the new CTX_TIMEOUT")
+        state, owner = self.busy_registers(index, queue_index)
+        self.note(f"CTX_TIMEOUT lowered to {cycles} while queue {queue_index} holds context {index} busy")
+        self.apbr(rec.REG_CTX_STATE, state)
+        self.set_context_timeout(cycles)
+        self.idle(20)
+        self.apbr(rec.REG_CTX_STATE, state)
+        self.apbr(rec.REG_CTX_OWNER, owner)
+        self.apbr(rec.REG_IRQ_STATUS, 0, 1 << rec.IRQ_CTX_EXPIRED)
+
+    # Soft path activity and the passes open on the bth_gmd link
+    def soft_guard(self, armed):
+        self.emit("soft_guard", int(armed))
+
+    def soft_check(self, active):
+        self.emit("soft_check", int(active))
+
+    def soft_wait(self, active, timeout):
+        self.budget += timeout
+        self.emit("soft_wait", int(active), f"{timeout:x}")
+
+    def link_check(self, passes):
+        self.emit("link_open", f"{passes:x}")
+
+    def link_wait(self, passes, timeout):
+        self.budget += timeout
+        self.emit("link_wait", *self.hexs(passes, timeout))
+
+    def check_drained(self, queue_indices):
+        """Every named queue runs with nothing fetched, in flight or waiting for a status write."""
+        for queue_index in queue_indices:
+            self.apbr(rec.reg_qstatus(queue_index), rec.QSTATE_RUNNING | rec.QSTATUS_DRAINED, 0x7)
 
     # Q-Channel
     def check_qactive(self, expected):

@@ -34,6 +34,11 @@ int unsigned link_left_open = 0;
 localparam int unsigned LINK_DRAIN_CYCLES = 20000;
 int unsigned link_left_unclaimed = 0;
 
+// Soft clock enable or busy of any soft unit, -1 until the soft idle monitor reports
+int soft_activity = -1;
+bit soft_guard = 1'b0;
+bit soft_guard_failed = 1'b0;
+
 function automatic void fail(string message);
   error_count++;
   $display("[%0d] ERROR %s", cycle, message);
@@ -94,6 +99,20 @@ always @(posedge clk) begin
     finish_test();
   end
 end
+
+// With the guard armed, the core clock must never be stopped while the soft path works
+task automatic guard_soft_path();
+  forever begin
+    @(negedge clk);
+    if (soft_guard && rst_n && qacceptn === 1'b0 && soft_activity != 0 && !soft_guard_failed) begin
+      soft_guard_failed = 1'b1;
+      fail($sformatf("QACCEPTn low with the soft path active (activity %0d, %0d passes open on the link)",
+                     soft_activity, link_left_open));
+    end
+  end
+endtask
+
+initial guard_soft_path();
 
 // Insert random idle cycles between APB accesses, never right after a reset
 task automatic apb_gap();
@@ -619,6 +638,56 @@ task automatic run_command(string command);
     "qactive": begin
       logic expected = 1'(next_hex());
       if (qactive !== expected) fail($sformatf("o_qactive is %0d, expected %0d", qactive, expected));
+    end
+    "soft_guard": begin
+      soft_guard = next_hex() != 0;
+      soft_guard_failed = 1'b0;
+      if (soft_guard) $display("[%0d] soft path guard armed", cycle);
+      else $display("[%0d] soft path guard off", cycle);
+    end
+    "soft_check": begin
+      int expected = int'(next_hex());
+      $display("[%0d] soft path activity %0d, %0d passes open on the link", cycle, soft_activity,
+               link_left_open);
+      if (soft_activity != expected) begin
+        fail($sformatf("soft path activity is %0d, expected %0d", soft_activity, expected));
+      end
+    end
+    "soft_wait": begin
+      int              expected = int'(next_hex());
+      longint unsigned timeout = next_hex();
+      longint unsigned start = cycle;
+      while (soft_activity != expected) begin
+        if (soft_activity < 0 || cycle - start > timeout) begin
+          fail($sformatf("soft path activity %0d after %0d cycles, expected %0d", soft_activity,
+                         cycle - start, expected));
+          break;
+        end
+        @(negedge clk);
+      end
+      $display("[%0d] soft path activity %0d after %0d cycles", cycle, soft_activity, cycle - start);
+    end
+    "link_open": begin
+      int unsigned expected = 32'(next_hex());
+      $display("[%0d] %0d passes open on the link", cycle, link_left_open);
+      if (link_left_open != expected) begin
+        fail($sformatf("%0d passes open on the link, expected %0d", link_left_open, expected));
+      end
+    end
+    "link_wait": begin
+      int unsigned     expected = 32'(next_hex());
+      longint unsigned timeout = next_hex();
+      longint unsigned start = cycle;
+      while (link_left_open != expected) begin
+        if (cycle - start > timeout) begin
+          fail($sformatf("%0d passes open on the link after %0d cycles, expected %0d", link_left_open,
+                         cycle - start, expected));
+          break;
+        end
+        @(negedge clk);
+      end
+      $display("[%0d] %0d passes open on the link after %0d cycles", cycle, link_left_open,
+               cycle - start);
     end
     "irq": begin
       logic expected = 1'(next_hex());

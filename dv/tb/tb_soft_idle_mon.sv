@@ -4,14 +4,42 @@
 /* verilator lint_off DECLFILENAME */
 package tb_soft_idle_pkg;
 
+  localparam int unsigned UNITS = 5;
+
   // Levels by the hierarchical name of the instance that drives them
   logic level[string];
+
+  // Hierarchical name of the bth_top that the monitor is bound to
+  string top_scope = "";
 
   function automatic string parent_of(string path);
     for (int i = path.len() - 1; i > 0; i--) begin
       if (path[i] == ".") return path.substr(0, i - 1);
     end
     return "";
+  endfunction
+
+  function automatic string unit_name(int unsigned unit);
+    case (unit)
+      0: return "u_soft_gate";
+      1: return "u_sort";
+      2: return "u_newt";
+      3: return "u_gmd";
+      default: return "u_sel";
+    endcase
+  endfunction
+
+  // Soft clock enable or any soft unit busy: 1, all low: 0, a unit not found or unknown: -1
+  function automatic int activity();
+    int result = 0;
+    string path;
+    if (top_scope == "") return -1;
+    for (int unsigned unit = 0; unit < UNITS; unit++) begin
+      path = {top_scope, ".", unit_name(unit)};
+      if (!level.exists(path) || $isunknown(level[path])) return -1;
+      if (level[path]) result = 1;
+    end
+    return result;
   endfunction
 
 endpackage
@@ -39,17 +67,8 @@ module tb_soft_idle_mon (
     input logic i_clk,
     input logic i_rst_n
 );
-  localparam int unsigned UNITS = 5;
-
-  function automatic string unit_name(int unsigned unit);
-    case (unit)
-      0: return "u_soft_gate";
-      1: return "u_sort";
-      2: return "u_newt";
-      3: return "u_gmd";
-      default: return "u_sel";
-    endcase
-  endfunction
+  import tb_soft_idle_pkg::UNITS;
+  import tb_soft_idle_pkg::unit_name;
 
   string scope;
   string missing;
@@ -59,6 +78,7 @@ module tb_soft_idle_mon (
   // Check once that every soft unit exists, then watch them out of reset
   initial begin
     scope = tb_soft_idle_pkg::parent_of($sformatf("%m"));
+    tb_soft_idle_pkg::top_scope = scope;
     missing = "";
     reported = '{default: 1'b0};
     if ($test$plusargs("SOFT_IDLE_CHECK")) begin
@@ -86,6 +106,9 @@ module tb_soft_idle_mon (
       end
     end
   end
+
+  // Publish the soft path activity for the scenario runner on the free-running clock
+  always @(posedge i_clk) tb_top.soft_activity = tb_soft_idle_pkg::activity();
 endmodule
 
 bind bth_top tb_soft_idle_mon u_soft_idle_mon (
