@@ -511,13 +511,16 @@ The last column names the finding of the design review that the test covers.
      - 4
    * - top_ctx_busy_pass
      - ``CTX_RELEASE``, and ``CTX_TIMEOUT`` lowered to 1, each written while
-       a RESUME pass of the context is open on the bth_gmd link. The context
-       must read busy, ``CTX_EXPIRED`` must stay clear and the RESUME must
-       complete with its own result. The RESUME that parks again must then
-       expire at once, and its next RESUME complete CTX_EXPIRED. Last, a
-       context freed by a hard-corrected RESUME is released and claimed by a
-       DECODE with ``PARK`` while that RESUME's dropped pass still runs, and
-       the word parks and resumes.
+       a RESUME pass of the context is open on the bth_gmd link. A third
+       RESUME, of all 32 check symbols, is claimed about 70 cycles after its
+       context parks under a ``CTX_TIMEOUT`` of 250, and the context is read
+       150 cycles into its pass, more than 300 cycles after the park. Each
+       context must read busy, ``CTX_EXPIRED`` must stay clear and each
+       RESUME must complete with its own result. The RESUME that parks again
+       under the timeout of 1 must then expire at once, and its next RESUME
+       complete CTX_EXPIRED. Last, a context freed by a hard-corrected RESUME
+       is released and claimed by a DECODE with ``PARK`` while that RESUME's
+       dropped pass still runs, and the word parks and resumes.
      - 4
    * - top_ctx_reset
      - Reset with contexts parked on two queues, every context free after

@@ -468,6 +468,9 @@ def run_step(scenario, step, state):
         if "after_cycles" in step:
             sc.idle(step["after_cycles"])
         sc.release_busy(step["ctx"], step["queue"])
+    elif kind == "ctx_busy":
+        sc.note(f"context {step['ctx']} must still be busy for queue {step['queue']}")
+        sc.check_busy(step["ctx"], step["queue"])
     elif kind == "ctx_timeout_busy":
         sc.timeout_busy(step["ctx"], step["queue"], step["cycles"])
     elif kind == "soft_guard":

@@ -868,11 +868,15 @@ class Scenario:
         if any(self.contexts.contexts[other].state == contexts.PARKED
                for other in range(contexts.NUM_CONTEXTS) if other != index):
             raise GenerationError("another parked context would expire at the new CTX_TIMEOUT")
-        state, owner = self.busy_registers(index, queue_index)
         self.note(f"CTX_TIMEOUT lowered to {cycles} while queue {queue_index} holds context {index} busy")
-        self.apbr(rec.REG_CTX_STATE, state)
+        self.apbr(rec.REG_CTX_STATE, self.busy_registers(index, queue_index)[0])
         self.set_context_timeout(cycles)
         self.idle(20)
+        self.check_busy(index, queue_index)
+
+    def check_busy(self, index, queue_index):
+        """The context is busy for the queue and no context has expired."""
+        state, owner = self.busy_registers(index, queue_index)
         self.apbr(rec.REG_CTX_STATE, state)
         self.apbr(rec.REG_CTX_OWNER, owner)
         self.apbr(rec.REG_IRQ_STATUS, 0, 1 << rec.IRQ_CTX_EXPIRED)
