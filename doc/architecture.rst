@@ -789,9 +789,11 @@ the test plan, section Performance. On the hard path with error-free
 RS(255,223) traffic the syndrome unit and bth_dma account for most of them,
 because every symbol passes through both.
 
-The Q-Channel accepts a quiescence request only when every queue is drained
-and no AXI transaction is outstanding. It then gates the core clock, and
-otherwise it denies. Parked contexts keep their contents and their timers
+The Q-Channel accepts a quiescence request only when every queue is drained,
+the soft engine holds no word and runs no pass, and no AXI transaction is
+outstanding. It then gates the core clock, and otherwise it denies. A RESUME
+that the hard path has corrected keeps its soft pass until the engine drops
+it, so a request during that pass is denied. Parked contexts keep their contents and their timers
 stop while the clock is stopped.
 
 
