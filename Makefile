@@ -54,7 +54,7 @@ TOP_TESTS ?= top_smoke top_regs_access top_encode top_release top_hard_random to
 	top_resume_chain top_resume_reuse top_resume_hard_first top_resume_policies top_resume_chain_full \
 	top_resume_no_stall top_park_race top_soft_attempts top_resume_read_err \
 	top_ctx_status_err top_abort_held_claim top_prod_during_fetch top_held_claim_release top_resume_write_err \
-	top_soft_channel top_held_claim_latency top_held_claim_baseline
+	top_soft_channel top_held_claim_latency top_held_claim_baseline perf_capacity
 ALGO_WORDS ?= 600
 ALGO_EXT_WORDS ?= 150
 TOP_GEN ?= dv/model/gen_scenarios.py
@@ -124,13 +124,13 @@ SRAM_SLOW_LIBS = $(wildcard $(SG13G2)/sg13g2_sram/lib/RM_IHPSG13_*_slow_1p08V_12
 	unit-build unit-run top-build top-test top-gen top-run formal synth synth-units synth-report pnr pnr-abstract \
 	pnr-block-check pnr-report gl gl-sram gl-check gl-reset gl-smoke gl-run gl-layout gl-layout-check gl-layout-build \
 	gl-layout-run mutants mutant-eqy coverage \
-	perf-hard perf-soft perf-resume perf-toggle test-models model-figures clean
+	perf-hard perf-soft perf-resume perf-capacity perf-toggle test-models model-figures clean
 
 help:
 	@echo "CI targets: lint test elab formal mutants coverage"
 	@echo "By hand:    mutant-eqy model-figures"
 	@echo "Sign-off:   synth synth-units synth-report pnr pnr-abstract pnr-report gl gl-layout"
-	@echo "One test:   test-<unit> (units: $(UNITS)), test-top TESTS='<test> ...', perf-hard, perf-soft, perf-resume, perf-toggle"
+	@echo "One test:   test-<unit> (units: $(UNITS)), test-top TESTS='<test> ...', perf-hard, perf-soft, perf-resume, perf-capacity, perf-toggle"
 
 define check_python
 	@test -x $(PYTHON) || { echo "$(1): $(PYTHON) not found, run .ci/run once or pass PYTHON=<python with galois>"; exit 1; }
@@ -240,6 +240,9 @@ perf-soft:
 
 perf-resume:
 	@$(MAKE) test-top TESTS=perf_resume
+
+perf-capacity:
+	@$(MAKE) test-top TESTS=perf_capacity
 
 # Count flop toggles in a build of its own, compiled against a Verilator root whose toggle
 # counter of wide signals is fixed, while Yosys lists the flops. The error-free run also checks

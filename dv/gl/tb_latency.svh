@@ -31,3 +31,7 @@ endfunction
 function automatic void latency_check_posted(longint unsigned target);
   gate_level_unsupported("lat_check_posted");
 endfunction
+
+function automatic void soft_gaps(int unsigned expected);
+  gate_level_unsupported("soft_gaps");
+endfunction

@@ -523,6 +523,13 @@ def run_step(scenario, step, state):
         else:
             symbols = sum(job.symbols for job in jobs)
         sc.emit("perf", *sc.hexs(symbols, int(round(step.get("min_rate", 0.95) * 1000))))
+    elif kind == "soft_gaps":
+        # Expect one outcome from bth_sel for every soft word of the window
+        jobs = [job for job in state["perf_jobs"] if job.link_pass is not None]
+        if len(jobs) < 2:
+            raise GenerationError(f"soft gaps need two soft words in the throughput window, not {len(jobs)}")
+        sc.note(f"timing the gaps between the outcomes of {len(jobs)} soft words")
+        sc.emit("soft_gaps", *sc.hexs(len(jobs)))
     elif kind == "workload":
         jobs = state["perf_jobs"]
         sc.note(f"workload: {len(jobs)} words, {sum(job.symbols for job in jobs)} symbols")

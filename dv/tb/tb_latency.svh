@@ -170,3 +170,46 @@ function automatic void latency_check_io(longint unsigned target);
   end
   if (latency_probes.size() == 0) fail("latency check with no word timed");
 endfunction
+
+// A soft word leaves bth_sel with its outcome beat
+longint unsigned soft_outcome_cycles[$];
+always @(posedge clk) begin
+  if (rst_n && u_dut.sel_out_valid && u_dut.sel_out_ready && u_dut.sel_out.is_outcome) begin
+    soft_outcome_cycles.push_back(cycle);
+  end
+end
+
+// Gaps between the outcome beats of the soft words in the throughput window. While the soft queue
+// holds a word, a gap is the time the engine spends on one word.
+function automatic void soft_gaps(int unsigned expected);
+  longint unsigned first = 0;
+  longint unsigned last = 0;
+  longint unsigned widest = 0;
+  longint unsigned mean_tenths;
+  int unsigned     count = 0;
+  if (!u_mem.perf_seen_read || u_mem.perf_last_write <= u_mem.perf_first_read) begin
+    fail("soft gaps: the throughput window saw no descriptor read or no status write");
+    return;
+  end
+
+  // Take the outcome beats inside the window
+  foreach (soft_outcome_cycles[i]) begin
+    longint unsigned at = soft_outcome_cycles[i];
+    if (at < u_mem.perf_first_read || at > u_mem.perf_last_write) continue;
+    if (count != 0 && at - last > widest) widest = at - last;
+    if (count == 0) first = at;
+    last = at;
+    count++;
+  end
+  if (count != expected || count < 2) begin
+    fail($sformatf("soft gaps: %0d soft outcomes in the throughput window, expected %0d", count, expected));
+    return;
+  end
+
+  // Print the figures, which have no target
+  mean_tenths = (last - first) * 10 / (longint'(count) - 1);
+  $display("[%0d] soft gaps: %0d soft outcomes, the first %0d cycles after the first descriptor read", cycle,
+           count, first - u_mem.perf_first_read);
+  $display("[%0d] soft gaps: %0d.%0d cycles per word on average, %0d at most (no target)", cycle,
+           mean_tenths / 10, mean_tenths % 10, widest);
+endfunction

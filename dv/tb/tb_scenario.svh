@@ -343,6 +343,13 @@ task automatic run_perf();
   end
   span = u_mem.perf_last_write - u_mem.perf_first_read;
   rate_milli = symbols * 1000 / span;
+
+  // Print the rate, and with a target of zero say that none applies
+  if (min_milli == 0) begin
+    $display("[%0d] throughput: %0d symbols in %0d cycles, %0d.%03d symbols per cycle (no target)", cycle,
+             symbols, span, rate_milli / 1000, rate_milli % 1000);
+    return;
+  end
   $display(
       "[%0d] throughput: %0d symbols in %0d cycles, %0d.%03d symbols per cycle (target %0d.%03d)",
       cycle, symbols, span, rate_milli / 1000, rate_milli % 1000, min_milli / 1000,
@@ -631,6 +638,7 @@ task automatic run_command(string command);
       u_mem.set_perf_window(read_lo, read_hi, write_lo, next_addr());
     end
     "perf":      run_perf();
+    "soft_gaps": soft_gaps(32'(next_hex()));
     "link": begin
       int unsigned required = 32'(next_hex());
       int unsigned total = 32'(next_hex());
