@@ -718,7 +718,8 @@ Performance
 
 Each perf test runs from its make target and prints the figure next to its
 target. The workloads and the way each figure is measured are given in the
-interface specification, section Performance.
+interface specification, section Performance, except for perf_capacity,
+which has no target and is described below.
 
 perf_resume parks four RS(255,223) words with the last 8 check symbols held
 back, policy 1 and ``ERASE_THRESH`` = 15, then resumes each with the 8
@@ -796,6 +797,68 @@ word alone must stay within the target, and the second word of a pair within
 twice the target. The status record and output of every word are checked
 against the model, and the link monitor matches every soft pass.
 
+perf_capacity gives the rate of the soft path with the one soft engine of
+this release, as the reference for a build with a second engine. It posts
+100 back-to-back RS(255,223) DECODE jobs on one queue at the use-case-1
+channel point, with policy 2 so that every word takes the soft path,
+``ACCEPT`` at its reset value and a memory latency of 40 cycles. The rate is
+counted over the window of perf_hard, 100 x 255 symbols divided by the
+cycles from the first descriptor read address to the last status write
+response, so the two figures compare. The testbench also records the cycle
+in which bth_dma takes each outcome beat from bth_sel, which is one beat for
+every soft word, and prints the mean and the largest gap between them. The
+hard path hands over words faster than the engine finishes them, so the soft
+queue is not empty after the first word and a gap is the time the engine
+takes for one word. The test fails when a status record or ``DST`` byte
+differs from the model, when the link monitor misses a pass, on the poll
+timeout or the cycle watchdog, and when the window or one of the 100 outcome
+beats is missing.
+
+No requirement gives a figure for the soft path's rate, so no target applies
+to perf_capacity, and it prints "no target" beside its figures. They are the
+rate of one engine. The table gives them for commit bc8e1cd from ``make
+perf-capacity``, with ``SEED=2`` and ``SEED=3`` for the other seeds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 18 18 18 18
+
+   * - Seed
+     - Window (cycles)
+     - Symbols per cycle
+     - First outcome (cycles)
+     - Mean gap (cycles)
+     - Largest gap (cycles)
+   * - 1
+     - 33,009
+     - 0.772
+     - 835
+     - 324.5
+     - 353
+   * - 2
+     - 33,157
+     - 0.769
+     - 835
+     - 326.0
+     - 353
+   * - 3
+     - 33,156
+     - 0.769
+     - 836
+     - 326.0
+     - 356
+
+The first outcome is counted from the first descriptor read. Over the
+window one engine takes about 330 cycles per word at seed 1, against 257
+cycles per word for perf_hard on the same commit (0.991 symbols per cycle),
+so the soft path runs at 0.78 times the hard path's rate. Note that every
+word completes FAILED at all three seeds, because at the reset ``ACCEPT`` no
+candidate of these channel words is accepted (see Channel). The figures
+therefore leave out the check, correction and write-out of a word that the
+soft path corrects. The test takes about 12 s on a shared machine (9 s to
+generate and 3 s to run, 8 s with the line coverage of the test stage), so
+it is an entry of ``TOP_TESTS`` and runs in ``make test``.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 22 56
@@ -813,6 +876,9 @@ against the model, and the link monitor matches every soft pass.
    * - perf_resume
      - ``make perf-resume``
      - findings 7 and 11
+   * - perf_capacity
+     - ``make perf-capacity``
+     - the rate of one soft engine, with no target
    * - perf_toggle_hard, perf_toggle_soft, perf_toggle_soft_clean
      - ``make perf-toggle``, also run by ``make test``
      - finding 13 (both references)
