@@ -843,23 +843,27 @@ perf_capacity gives the rate of the soft path with the one soft engine of
 this release, as the reference for a build with a second engine. It posts
 100 back-to-back RS(255,223) DECODE jobs on one queue at the use-case-1
 channel point, with policy 2 so that every word takes the soft path,
-``ACCEPT`` at its reset value and a memory latency of 40 cycles. The rate is
-counted over the window of perf_hard, 100 x 255 symbols divided by the
-cycles from the first descriptor read address to the last status write
-response, so the two figures compare. The testbench also records the cycle
-in which bth_dma takes each outcome beat from bth_sel, which is one beat for
-every soft word, and prints the mean and the largest gap between them. The
-hard path hands over words faster than the engine finishes them, so the soft
-queue is not empty after the first word and a gap is the time the engine
-takes for one word. The test fails when a status record or ``DST`` byte
-differs from the model, when the link monitor misses a pass, on the poll
-timeout or the cycle watchdog, and when the window or one of the 100 outcome
-beats is missing.
+``ACCEPT`` at 0x1FFF and a memory latency of 40 cycles. At the reset
+``ACCEPT`` no candidate of these channel words is accepted (see Channel), so
+every word would complete FAILED and the run would leave out the correction
+and write-out of a word. With 0x1FFF the soft decision corrects all 100
+words. The rate is counted over the window of perf_hard, 100 x 255 symbols
+divided by the cycles from the first descriptor read address to the last
+status write response, so the two figures compare. The testbench also
+records the cycle in which bth_dma takes each outcome beat from bth_sel,
+which is one beat for every soft word, and prints the mean and the largest
+gap between them. The hard path hands over words faster than the engine
+finishes them, so the soft queue is not empty after the first word and a gap
+is the time the engine takes for one word. The test fails when a status
+record or ``DST`` byte differs from the model, when the link monitor misses
+a pass, on the poll timeout or the cycle watchdog, and when the window or
+one of the 100 outcome beats is missing.
 
 No requirement gives a figure for the soft path's rate, so no target applies
 to perf_capacity, and it prints "no target" beside its figures. They are the
-rate of one engine. The table gives them for commit bc8e1cd from ``make
-perf-capacity``, with ``SEED=2`` and ``SEED=3`` for the other seeds.
+rate of one engine. The table gives them for commit 1f5b29e with the
+``ACCEPT`` of 0x1FFF, from ``make perf-capacity``, with ``SEED=2`` and
+``SEED=3`` for the other seeds.
 
 .. list-table::
    :header-rows: 1
@@ -872,34 +876,32 @@ perf-capacity``, with ``SEED=2`` and ``SEED=3`` for the other seeds.
      - Mean gap (cycles)
      - Largest gap (cycles)
    * - 1
-     - 33,009
-     - 0.772
-     - 835
-     - 324.5
-     - 353
+     - 42,032
+     - 0.606
+     - 918
+     - 414.3
+     - 456
    * - 2
-     - 33,157
-     - 0.769
-     - 835
-     - 326.0
-     - 353
+     - 42,201
+     - 0.604
+     - 921
+     - 416.0
+     - 456
    * - 3
-     - 33,156
-     - 0.769
-     - 836
-     - 326.0
-     - 356
+     - 42,190
+     - 0.604
+     - 925
+     - 415.8
+     - 457
 
 The first outcome is counted from the first descriptor read. Over the
-window one engine takes about 330 cycles per word at seed 1, against 257
-cycles per word for perf_hard on the same commit (0.991 symbols per cycle),
-so the soft path runs at 0.78 times the hard path's rate. Note that every
-word completes FAILED at all three seeds, because at the reset ``ACCEPT`` no
-candidate of these channel words is accepted (see Channel). The figures
-therefore leave out the check, correction and write-out of a word that the
-soft path corrects. The test takes about 12 s on a shared machine (9 s to
-generate and 3 s to run, 8 s with the line coverage of the test stage), so
-it is an entry of ``TOP_TESTS`` and runs in ``make test``.
+window one engine takes about 420 cycles per word, against 257 cycles per
+word for perf_hard on the same RTL (0.991 symbols per cycle), so the soft
+path runs at 0.61 times the hard path's rate. With the reset ``ACCEPT``,
+where every word fails, the same run gave 0.772 symbols per cycle and a mean
+gap of 324.5 cycles at seed 1. The test takes about 12 s (9 s to generate
+and 3 s to run), so it is an entry of ``TOP_TESTS`` and runs in
+``make test``.
 
 .. list-table::
    :header-rows: 1
