@@ -861,7 +861,7 @@ one of the 100 outcome beats is missing.
 
 No requirement gives a figure for the soft path's rate, so no target applies
 to perf_capacity, and it prints "no target" beside its figures. They are the
-rate of one engine. The table gives them for commit 1f5b29e with the
+rate of one engine. The table gives them for commit d409eeb with the
 ``ACCEPT`` of 0x1FFF, from ``make perf-capacity``, with ``SEED=2`` and
 ``SEED=3`` for the other seeds.
 
