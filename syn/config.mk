@@ -93,6 +93,26 @@ export MAX_ROUTING_LAYER = TopMetal1
 export LAYER_PARASITICS_FILE = $(BETHEL_ROOT)/syn/layer_rc.tcl
 endif
 
+# At the reduced size the bank has six macros of 784 by 191 um, 4,302 cells and 1,558 ports.
+# The macro placer stacked five of them 60 um apart with their pins at mixed ends, and global
+# route overflowed in 179 places in the channels at the pin ends. syn/sram_place.tcl fixes
+# them as in bth_gmd_body, in two columns of three with their pins facing down and the rows
+# 119 um apart, and the cells get the bands above and below and the channel between columns.
+ifeq ($(DESIGN_NAME)$(filter BTH_REDUCED,$(BTH_DEFINES)),bth_gmd_bankBTH_REDUCED)
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 2070.5 1380.5
+export CORE_AREA = 18.5 18.5 2052 1362
+export MACRO_PLACE_HALO = 60 60
+export MACRO_PLACEMENT_TCL = $(BETHEL_ROOT)/syn/sram_place.tcl
+export BTH_SRAM_PLACEMENT = \
+  u_ram.g_macro.u_macro.g_bank[0].g_column[0].g_512x64.u_macro 151.2 302.4 R0 \
+  u_ram.g_macro.u_macro.g_bank[0].g_column[1].g_512x64.u_macro 151.2 612.36 R0 \
+  u_ram.g_macro.u_macro.g_bank[0].g_column[2].g_512x64.u_macro 151.2 922.32 R0 \
+  u_ram.g_macro.u_macro.g_bank[0].g_column[3].g_512x64.u_macro 1134 302.4 R0 \
+  u_ram.g_macro.u_macro.g_bank[0].g_column[4].g_512x64.u_macro 1134 612.36 R0 \
+  u_ram.g_macro.u_macro.g_bank[0].g_column[5].g_512x64.u_macro 1134 922.32 R0
+endif
+
 # bth_ctx_resume has 3,043 ports and a record RAM of 596 by 119 um, which the macro placer
 # puts in the lower left corner. Placed by connectivity, 711 pins sat on the bottom edge below
 # the RAM, whose nets had only the 49 um channel under it, and global route overflowed over the
