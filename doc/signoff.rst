@@ -584,7 +584,8 @@ platform. None of them relaxes the clock, a port budget or a check.
        minimum input delay against an ideal clock, so a unit that registers
        wide inputs directly needs a delay buffer on nearly every input bit
        (1,957 hold endpoints in the 9,408 instances of ``bth_dma_pack``,
-       whose first run stopped at the limit).
+       whose first run stopped at the limit, on a commit and with figures
+       that were not recorded).
    * - 20% core utilization for ``bth_sort_queue``, with signals routed up
        to TopMetal1 (``MAX_ROUTING_LAYER``) and TopMetal1 parasitics taken
        from the technology LEF (``syn/layer_rc.tcl``)
@@ -743,8 +744,8 @@ Every run below used the RTL of this release for its unit, and each row holds
 the figures that ``make pnr-report`` printed from the run's work folder. The
 Commit column gives the commit that the run was made on or, where that was not
 recorded and the cell says row added, the commit that added the row to this
-document. The work folders of the runs on commit 0781ce8 and later are kept on
-the build machine, and those of the earlier runs were lost. ``make pnr-report``
+document. The work folders of the runs on commit bc6f95d are kept on the build
+machine, and those of the earlier runs were lost. ``make pnr-report``
 cannot print the row of a lost folder, and ``make gl-layout`` cannot run on its
 netlist, but a passing row stays, because the RTL of its unit has not changed
 since.
@@ -1138,8 +1139,8 @@ run used the settings above.
      - 0 of 12,411
      - 0
      - 0
-     - 30 min
-     - ae8c782
+     - 18 min
+     - bc6f95d
      - kept
      - ``make pnr PNR_TOP=bth_sel_score SIZE=reduced``
    * - ``bth_sel_choose``
@@ -1154,8 +1155,8 @@ run used the settings above.
      - 0 of 5,085
      - 0
      - 0
-     - 13 min
-     - ae8c782
+     - 9 min
+     - bc6f95d
      - kept
      - ``make pnr PNR_TOP=bth_sel_choose SIZE=reduced``
    * - ``bth_sel_fix``
@@ -1170,19 +1171,23 @@ run used the settings above.
      - 0 of 24,599
      - 0
      - 0
-     - 57 min
-     - ae8c782
+     - 34 min
+     - bc6f95d
      - kept
      - ``make pnr PNR_TOP=bth_sel_fix SIZE=reduced``
 
 Twenty-five layouts of this table pass. The runs that came before them, and
-those that have not passed, are listed under Earlier runs.
+those that have not passed, are listed under Earlier runs. The three reduced
+children of ``bth_sel`` passed first on commit ae8c782, with the same figures
+in 30, 13 and 57 minutes, and were run again on commit bc6f95d, whose RTL of
+these units is the same, because ``bth_sel`` needs their work folders.
 
 Modules and their layouts
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The list joins the second part of ``make pnr-report`` for the passing
-layouts of the table above.
+The list joins the outputs of the second part of ``make pnr-report`` for the
+passing layouts of the table above, as they were printed while each work
+folder was kept.
 
 - ``bth_sync``: ``bth_regs``
 - ``bth_clock_gate``: ``bth_clock_gate``
