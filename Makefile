@@ -446,7 +446,6 @@ PNR_STAGE ?= finish
 # Children laid out as hard blocks of their parent. At SIZE=reduced a child of REDUCED_UNITS
 # comes from its reduced work folder, and any other child from its full one.
 PNR_BLOCKS_bth_dma := bth_dma_rd bth_dma_bytebuf bth_dma_pack
-PNR_BLOCKS_bth_gmd_body := bth_gmd_body_step
 PNR_BLOCKS_bth_gmd := bth_gmd_tail bth_gmd_body
 PNR_BLOCKS_bth_sel := bth_sel_score bth_sel_choose bth_sel_fix
 PNR_BLOCKS = $(PNR_BLOCKS_$(PNR_TOP))

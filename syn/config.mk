@@ -235,34 +235,27 @@ export PRE_IO_PLACEMENT_TCL = $(BETHEL_ROOT)/syn/step_pins.tcl
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
-# bth_gmd_body at the reduced size takes its two step instances as blocks of 765.8 um square,
-# side by side along the bottom edge, the first step's outputs facing the second step's inputs
-# across a channel of 217 um. The channels left of the first step and right of the second are
-# 284 um wide, for the 926 and 768 nets between the steps and the row registers, which the
-# placer puts in the band above the steps. syn/sram_place.tcl fixes the six bank RAMs of 784 by
-# 191 um above that band in two columns of three, with their pins facing down, because the
-# macro placer found no solution around the fixed blocks (MPL-0040). A step layout up to 860 um
-# square still fits. The run with this floorplan did not converge in global route either, with
-# its overflow over the step blocks, so the body has no passing layout yet.
-#
-# The bank stays flat with its RAMs. Its own layout routes up to TopMetal1, but here signals
-# stop at Metal5, because the body is a block of bth_gmd and its abstract keeps TopMetal1 and
-# TopMetal2 for its supply pins. The halo of 60 um keeps cells off the blocks and RAMs, and the
-# rows of RAMs stand 119 um apart for the nets of their pins.
+# bth_gmd_body at the reduced size is laid out flat, 49,661 cells in synthesis. With its two
+# steps as blocks, global route overflowed over the blocks in three runs, because the nets
+# between the steps and the row registers had only the channels beside the blocks.
+# syn/sram_place.tcl fixes the six bank RAMs of 784 by 191 um in the upper half, as in the
+# reduced bth_gmd_bank, in two columns of three with their pins facing down and the rows 119 um
+# apart. The steps, the row registers and the bank's cells get the lower half, about 2.2 mm^2.
+# Signals stop at Metal5, because the body is a block of bth_gmd and its abstract keeps
+# TopMetal1 and TopMetal2 for its supply pins.
 ifeq ($(DESIGN_NAME),bth_gmd_body)
 export CORE_UTILIZATION =
-export DIE_AREA = 0 0 2353.5 2183.5
-export CORE_AREA = 18.5 18.5 2335 2165
+export DIE_AREA = 0 0 2070.5 2080.5
+export CORE_AREA = 18.5 18.5 2052 2062
 export MACRO_PLACE_HALO = 60 60
-export BTH_BLOCK_PLACEMENT = u_step_one 302.4 151.2 u_step_two 1285.2 151.2
 export MACRO_PLACEMENT_TCL = $(BETHEL_ROOT)/syn/sram_place.tcl
 export BTH_SRAM_PLACEMENT = \
-  u_bank.u_ram.g_macro.u_macro.g_bank[0].g_column[0].g_512x64.u_macro 302.4 1290 R0 \
-  u_bank.u_ram.g_macro.u_macro.g_bank[0].g_column[1].g_512x64.u_macro 302.4 1600 R0 \
-  u_bank.u_ram.g_macro.u_macro.g_bank[0].g_column[2].g_512x64.u_macro 302.4 1910 R0 \
-  u_bank.u_ram.g_macro.u_macro.g_bank[0].g_column[3].g_512x64.u_macro 1285.2 1290 R0 \
-  u_bank.u_ram.g_macro.u_macro.g_bank[0].g_column[4].g_512x64.u_macro 1285.2 1600 R0 \
-  u_bank.u_ram.g_macro.u_macro.g_bank[0].g_column[5].g_512x64.u_macro 1285.2 1910 R0
+  u_bank.u_ram.g_macro.u_macro.g_bank[0].g_column[0].g_512x64.u_macro 151.2 1171.8 R0 \
+  u_bank.u_ram.g_macro.u_macro.g_bank[0].g_column[1].g_512x64.u_macro 151.2 1481.76 R0 \
+  u_bank.u_ram.g_macro.u_macro.g_bank[0].g_column[2].g_512x64.u_macro 151.2 1791.72 R0 \
+  u_bank.u_ram.g_macro.u_macro.g_bank[0].g_column[3].g_512x64.u_macro 1134 1171.8 R0 \
+  u_bank.u_ram.g_macro.u_macro.g_bank[0].g_column[4].g_512x64.u_macro 1134 1481.76 R0 \
+  u_bank.u_ram.g_macro.u_macro.g_bank[0].g_column[5].g_512x64.u_macro 1134 1791.72 R0
 endif
 
 # bth_gmd at the reduced size takes its body, of 2,353.5 by 2,183.5 um, and its tail, whose
