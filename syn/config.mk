@@ -273,18 +273,19 @@ endif
 
 # bth_sel at the reduced size takes its correction, scoring and choice units as blocks, which
 # their own floorplans make 912.9, 633.5 and 431.3 um square. The correction and scoring units
-# sit side by side along the bottom edge and the choice unit above the scoring unit, so the
-# glue (the row reader, the write-out, and the summary and candidate table, which are flops at
-# this size) gets the channels between them, at least 188 um wide. The core is fixed because a
-# size from utilization would not follow the blocks. It still holds layouts up to 1,089, 758
-# and 641 um square, all three at once. A halo of 60 um keeps cells off the block
-# edges, as in bth_dma.
+# sit side by side above a band of 375 um along the bottom edge, and the choice unit above the
+# scoring unit, so the glue (the row reader, the write-out, and the summary and candidate
+# table, which are flops at this size) gets that band and the channels between the blocks.
+# The band is there because the two lower blocks have most of their pins on their bottom
+# edges (845 of 1,243 and 750 of 1,873), and with the blocks 133 um above the core edge global
+# route overflowed in that channel. The core is fixed because a size from utilization would
+# not follow the blocks. A halo of 60 um keeps cells off the block edges, as in bth_dma.
 ifeq ($(DESIGN_NAME),bth_sel)
 export CORE_UTILIZATION =
-export DIE_AREA = 0 0 2198.5 1778.5
-export CORE_AREA = 18.5 18.5 2180 1760
+export DIE_AREA = 0 0 2198.5 2100.5
+export CORE_AREA = 18.5 18.5 2180 2082
 export MACRO_PLACE_HALO = 60 60
-export BTH_BLOCK_PLACEMENT = u_fix 151.2 151.2 u_score 1360.8 151.2 u_choose 1360.8 1058.4
+export BTH_BLOCK_PLACEMENT = u_fix 151.2 453.6 u_score 1360.8 453.6 u_choose 1360.8 1360.8
 endif
 
 # syn/sram_place.tcl fixes the two root queue RAMs of 417 by 336 um side by side above the
@@ -295,8 +296,8 @@ endif
 ifeq ($(DESIGN_NAME),bth_sel)
 export MACRO_PLACEMENT_TCL = $(BETHEL_ROOT)/syn/sram_place.tcl
 export BTH_SRAM_PLACEMENT = \
-  g_queue[0].u_queue.g_macro.u_macro.g_bank[0].g_column[0].g_1024x32.u_macro 151.2 1302 R0 \
-  g_queue[1].u_queue.g_macro.u_macro.g_bank[0].g_column[0].g_1024x32.u_macro 756 1302 R0
+  g_queue[0].u_queue.g_macro.u_macro.g_bank[0].g_column[0].g_1024x32.u_macro 151.2 1512 R0 \
+  g_queue[1].u_queue.g_macro.u_macro.g_bank[0].g_column[0].g_1024x32.u_macro 756 1512 R0
 endif
 
 # Blocks and RAMs cover the lower metals over about half the core, and the global routes of
