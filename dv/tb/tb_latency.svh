@@ -14,9 +14,14 @@ typedef struct {
   longint unsigned posted;
 } latency_probe_t;
 
-latency_probe_t  latency_probes[$];
-longint unsigned syn_last_cycles[$];
-longint unsigned decision_cycles[$];
+typedef struct {
+  tag_t            tag;
+  longint unsigned at;
+} tagged_cycle_t;
+
+latency_probe_t latency_probes[$];
+tagged_cycle_t  syn_last_cycles[$];
+tagged_cycle_t  decision_cycles[$];
 
 function automatic bit overlaps(runner_addr_t lo, runner_addr_t hi, runner_addr_t range_lo,
                                 runner_addr_t range_hi);
@@ -43,24 +48,39 @@ function automatic void latency_write(runner_addr_t lo, runner_addr_t hi);
   end
 endfunction
 
+tag_t syn_tag;
 always @(posedge clk) begin
   if (rst_n) begin
     if (rvalid && rready) latency_read(u_mem.rbeat_addr);
     if (awvalid) latency_write(awaddr, awaddr + runner_addr_t'((int'(awlen) + 1) * 8));
-    if (u_dut.dec_in_valid && u_dut.dec_in_ready && u_dut.dec_in.last) syn_last_cycles.push_back(cycle);
+
+    // Tag the last symbol of each word into bth_syn with its header's tag
+    if (u_dut.dec_in_valid && u_dut.dec_in_ready) begin
+      if (u_dut.dec_in.is_hdr) syn_tag <= beat_hdr(u_dut.dec_in.payload).tag;
+      else if (u_dut.dec_in.last) syn_last_cycles.push_back('{tag: syn_tag, at: cycle});
+    end
   end
 end
 
-// A decision starts where sel_out_valid rises
-logic sel_out_last;
+// A decision is the first beat that bth_sel offers for a job. Valid drops between the beats of
+// one job, so a job opens at the first beat after reset or after the outcome beat of the job ahead.
+logic sel_job_open;
 always @(posedge clk) begin
   if (!rst_n) begin
-    sel_out_last <= 1'b0;
-  end else begin
-    if (u_dut.sel_out_valid && !sel_out_last) decision_cycles.push_back(cycle);
-    sel_out_last <= u_dut.sel_out_valid;
+    sel_job_open <= 1'b0;
+  end else if (u_dut.sel_out_valid) begin
+    if (!sel_job_open) decision_cycles.push_back('{tag: u_dut.sel_out.tag, at: cycle});
+    sel_job_open <= !(u_dut.sel_out_ready && u_dut.sel_out.is_outcome);
   end
 end
+
+// Find the first decision with a tag from a given entry on and after a given cycle, or return -1
+function automatic int find_decision(tag_t tag, int first, longint unsigned after);
+  for (int i = first; i < decision_cycles.size(); i++) begin
+    if (decision_cycles[i].tag == tag && decision_cycles[i].at > after) return i;
+  end
+  return -1;
+endfunction
 
 function automatic void latency_arm();
   latency_probes.delete();
@@ -112,13 +132,17 @@ function automatic void latency_check_posted(longint unsigned target);
   if (latency_probes.size() == 0) fail("latency check with no word timed");
 endfunction
 
-// Word i of a group has i words queued ahead of it and gets (i+1) times the target
+// Word i of a group has i words queued ahead of it and gets (i+1) times the target. The words
+// enter bth_syn in the order they were posted. Each is matched by its tag to a decision after the
+// one of the word ahead, because the soft queue keeps that order.
 function automatic void latency_check(longint unsigned target);
+  int next_decision = 0;
   foreach (latency_probes[i]) begin
     latency_probe_t  probe = latency_probes[i];
     longint unsigned limit = target * longint'(i) + target;
     longint unsigned outer;
     longint unsigned inner;
+    int              decision;
     string           kind = (i == 0) ? "soft latency" : $sformatf("queued soft latency (%0d ahead)", i);
     if (probe.last_read == 0 || probe.first_write <= probe.last_read) begin
       fail($sformatf("%s %s: no input read or no output write seen", kind, probe.label));
@@ -129,13 +153,16 @@ function automatic void latency_check(longint unsigned target);
       fail($sformatf("%s %s: the word never entered bth_syn", kind, probe.label));
       continue;
     end
-    if (i >= decision_cycles.size() || decision_cycles[i] <= syn_last_cycles[i]) begin
-      fail($sformatf("%s %s: no decision offered on sel_out_valid", kind, probe.label));
+    decision = find_decision(syn_last_cycles[i].tag, next_decision, syn_last_cycles[i].at);
+    if (decision < 0) begin
+      fail($sformatf("%s %s: bth_sel offered no first beat with tag %0d", kind, probe.label,
+                     syn_last_cycles[i].tag));
       continue;
     end
-    inner = decision_cycles[i] - syn_last_cycles[i];
-    $display("[%0d] %s %s: %0d cycles from the last symbol into bth_syn to the decision, target %0d",
-             cycle, kind, probe.label, inner, limit);
+    next_decision = decision + 1;
+    inner = decision_cycles[decision].at - syn_last_cycles[i].at;
+    $display("[%0d] %s %s: %0d cycles from the last symbol into bth_syn to the decision (tag %0d), target %0d",
+             cycle, kind, probe.label, inner, syn_last_cycles[i].tag, limit);
     $display("[%0d] %s %s: %0d cycles from the last read beat to the first AWVALID, target %0d",
              cycle, kind, probe.label, outer, limit);
     if (inner > limit || outer > limit) begin
@@ -146,7 +173,8 @@ function automatic void latency_check(longint unsigned target);
 endfunction
 
 // A RESUME bypasses bth_syn, so only the figure from the last read beat to the first AWVALID is held
-// to the target. The cycles to the decision offered on sel_out_valid are printed beside it.
+// to the target. The cycles to the decision are printed beside it, taking the decisions in order
+// because no tag is seen on the way in.
 function automatic void latency_check_io(longint unsigned target);
   foreach (latency_probes[i]) begin
     latency_probe_t  probe = latency_probes[i];
@@ -158,9 +186,9 @@ function automatic void latency_check_io(longint unsigned target);
       continue;
     end
     outer = probe.first_write - probe.last_read;
-    if (i < decision_cycles.size() && decision_cycles[i] > probe.last_read) begin
+    if (i < decision_cycles.size() && decision_cycles[i].at > probe.last_read) begin
       $display("[%0d] %s %s: %0d cycles from the last read beat to the decision", cycle, kind,
-               probe.label, decision_cycles[i] - probe.last_read);
+               probe.label, decision_cycles[i].at - probe.last_read);
     end
     $display("[%0d] %s %s: %0d cycles from the last read beat to the first AWVALID, target %0d",
              cycle, kind, probe.label, outer, limit);
