@@ -833,11 +833,104 @@ wrong, and every profile runs policy 1.
 
 Each word gets two figures: the one of the specification, and the decision
 latency inside the block, from the last symbol into bth_syn to the first
-beat that bth_sel offers to bth_dma. The testbench reads both through
+beat that bth_sel offers to bth_dma for the word's own job. bth_sel drops
+its valid between the beats of a job, so the testbench takes as the first
+beat of a job the first beat offered after reset or after the outcome beat
+of the job ahead. It matches that beat to the word by the tag of the word's
+header into bth_syn, in the order of the soft queue, and a word with no
+matching beat fails the test. The testbench reads both figures through
 hierarchical references into bth_top, which it uses for measurement only. A
 word alone must stay within the target, and the second word of a pair within
 twice the target. The status record and output of every word are checked
 against the model, and the link monitor matches every soft pass.
+
+The table gives the figures of commit 1353334 from ``make perf-soft`` at
+seed 1. With ``SEED=2`` and ``SEED=3`` every figure is within 7 cycles of
+these. Earlier figures of the queued words to the decision were taken
+against a later beat of the word ahead and are replaced by these.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 10 26 18 18 18
+
+   * - Word
+     - Profile
+     - Timed as
+     - Last read beat to first ``o_awvalid`` (cycles)
+     - Last symbol into bth_syn to decision (cycles)
+     - Limit (cycles)
+   * - q0.0
+     - 0
+     - alone
+     - 806
+     - 710
+     - 1,200
+   * - q0.1
+     - 1
+     - alone, no attempt accepts
+     - 739
+     - 660
+     - 1,200
+   * - q0.2
+     - 2
+     - alone
+     - 801
+     - 709
+     - 1,200
+   * - q0.3
+     - 0
+     - alone
+     - 809
+     - 710
+     - 1,200
+   * - q0.4
+     - 3
+     - alone
+     - 738
+     - 636
+     - 1,200
+   * - q0.5
+     - 0
+     - alone
+     - 803
+     - 710
+     - 1,200
+   * - q0.6
+     - 4
+     - alone
+     - 565
+     - 471
+     - 1,200
+   * - q0.7
+     - 0
+     - alone
+     - 806
+     - 710
+     - 1,200
+   * - q0.8
+     - 3
+     - first of a pair
+     - 746
+     - 645
+     - 1,200
+   * - q0.9
+     - 2
+     - second of a pair
+     - 911
+     - 817
+     - 2,400
+   * - q0.10
+     - 0
+     - first of a pair
+     - 817
+     - 723
+     - 1,200
+   * - q0.11
+     - 0
+     - second of a pair
+     - 998
+     - 902
+     - 2,400
 
 perf_capacity gives the rate of the soft path with the one soft engine of
 this release, as the reference for a build with a second engine. It posts
@@ -2105,7 +2198,8 @@ Bethel-RS README, section Release 1.0.
      - Make target
    * - Queued soft decision, one pass ahead
      - <= 2,400 cycles
-     - 998 cycles (911 for a pair of two profiles)
+     - 998 cycles to the first ``o_awvalid`` and 902 to the decision (911
+       and 817 for a pair of two profiles), commit 1353334
      - ``make perf-soft``
    * - Soft pass of ``bth_gmd`` alone, worst-case RS(255,223)
      - part of the 1,200-cycle budget

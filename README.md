@@ -120,7 +120,7 @@ and test-plan figures, gives the budgets of the units.
 | Target | Required | Measured | Make target |
 |---|---|---|---|
 | Hard throughput, 200 back-to-back RS(255,223), 40-cycle memory | >= 0.95 symbols per cycle | 0.991 (51,000 symbols in 51,450 cycles) | `make perf-hard` |
-| Soft decision of a worst-case RS(255,223), last symbol in to decision | <= 1,200 cycles | 817 cycles at most from the last read beat to the first `o_awvalid`, and 723 from the last symbol into `bth_syn` to the decision, over ten words of five profiles, interleaved | `make perf-soft` |
+| Soft decision of a worst-case RS(255,223), last symbol in to decision | <= 1,200 cycles | 817 cycles at most from the last read beat to the first `o_awvalid`, and 723 from the last symbol into `bth_syn` to the decision, over ten words of five profiles, interleaved. The second word of a queued pair takes at most 998 cycles to the first `o_awvalid` and 902 to the decision, against its limit of 2,400. Commit 1353334 at seed 1 | `make perf-soft` |
 | Resume with 8 more check symbols of RS(255,223) | <= 300 cycles | 263 and 265 cycles when the soft decision stands, 231 and 231 when the hard path corrects | `make perf-resume` |
 | Flop toggles per symbol, error-free words against all soft at Es/N0 = 5.0 dB | <= 20% | 18.0% (216.8 against 1,203.5) at seed 1, 18.7% (216.9 against 1,162.5) at seed 2 and 18.8% (216.8 against 1,150.3) at seed 3, and 69.9% against policy 2 on error-free words | `make perf-toggle`, `make perf-toggle SEED=2`, `SEED=3` |
 | Soft-path enables on error-free traffic | never rise | never raised over 200 words | `make perf-toggle` |
