@@ -744,8 +744,8 @@ Every run below used the RTL of this release for its unit, and each row holds
 the figures that ``make pnr-report`` printed from the run's work folder. The
 Commit column gives the commit that the run was made on or, where that was not
 recorded and the cell says row added, the commit that added the row to this
-document. The work folders of the runs on commit bc6f95d are kept on the build
-machine, and those of the earlier runs were lost. ``make pnr-report``
+document. The work folders of the runs on commit bc6f95d and later are kept on
+the build machine, and those of the earlier runs were lost. ``make pnr-report``
 cannot print the row of a lost folder, and ``make gl-layout`` cannot run on its
 netlist, but a passing row stays, because the RTL of its unit has not changed
 since.
@@ -1127,6 +1127,22 @@ run used the settings above.
      - aa69d9f
      - lost
      - ``make pnr PNR_TOP=bth_gmd_tail SIZE=reduced``
+   * - ``bth_gmd_bank``
+     - reduced
+     - pass
+     - 13,254
+     - 40.2%
+     - +2.404
+     - +7.872
+     - +0.612
+     - +0.189
+     - 0 of 14,343
+     - 0
+     - 0
+     - 12 min
+     - 3418c9b
+     - kept
+     - ``make pnr PNR_TOP=bth_gmd_bank SIZE=reduced``
    * - ``bth_sel_score``
      - reduced
      - pass
@@ -1235,7 +1251,7 @@ folder was kept.
 - ``bth_gmd_tail``: ``bth_gmd_tail:reduced``
 - ``bth_gmd_script``: ``bth_gmd_script``
 - ``bth_gmd_body_step``: ``bth_gmd_body_step:reduced``
-- ``bth_gmd_bank``: none
+- ``bth_gmd_bank``: ``bth_gmd_bank:reduced``
 - ``bth_gmd_body``: none
 - ``bth_gmd``: none
 - ``bth_sel_score``: ``bth_sel_score:reduced``
@@ -1965,6 +1981,28 @@ layouts of ``PNR_LAYOUTS``. Their work folders were lost.
      - +0.200 (clock tree, both corners)
      - 36 min, 16 of them in finished stages
      - ``make pnr PNR_TOP=bth_gmd_body SIZE=reduced``
+   * - ``bth_gmd_bank``
+     - reduced
+     - unchanged since
+     - stopped in global route on commit bc6f95d, with an overflow of 179
+       after 30 extra iterations in the channels at the pin ends of the RAMs.
+       The macro placer had stacked five of the six RAMs 60 um apart with
+       their pins at mixed ends
+     - +1.586 (clock tree, both corners)
+     - +0.200 (clock tree, both corners)
+     - 10 min
+     - ``make pnr PNR_TOP=bth_gmd_bank SIZE=reduced``
+   * - ``bth_sel``
+     - reduced
+     - unchanged since
+     - stopped in global route on commit bc6f95d, with an overflow of 5,967
+       after 30 extra iterations, most of it in the 133 um channel below the
+       correction and scoring blocks, which face it with 845 and 750 of their
+       pins
+     - +0.915 (clock tree, both corners)
+     - +0.200 (clock tree, both corners)
+     - 27 min
+     - ``make pnr PNR_TOP=bth_sel SIZE=reduced``
 
 The first ten runs used two threads each on a machine shared by up to six
 layout runs, a ``.ci/run`` and gate-level builds. Most of their time was in
