@@ -6,7 +6,6 @@ module tb_gmd;
 
   localparam int RESET_CYCLES = int'(RESET_CYCLES_MIN) + 2;
   localparam int WATCHDOG_CYCLES = 20000;
-  localparam int MAX_MISMATCHES = 10;
   localparam int TAIL_VALUES = 4 * LANES;
   localparam int BODY_VALUES = 3 * LANES;
   localparam int TAIL_BUDGET = 70;
@@ -105,9 +104,6 @@ module tb_gmd;
       .o_busy            (busy)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
-
   // Run state
   string vec_dir;
   string set_name;
@@ -115,6 +111,7 @@ module tb_gmd;
   bit have_current;
   int cycle;
   int mismatches;
+  int mismatches_max = 10;
   int passes_checked;
   int beats_checked;
   int candidates_checked;
@@ -144,17 +141,7 @@ module tb_gmd;
   int kept_cycles_max;
   int resume_cycles_max;
 
-  function automatic void fail(string message);
-    $display("FAIL: [%s] %s (cycle %0d)", set_name, message, cycle);
-    mismatches++;
-    if (mismatches >= MAX_MISMATCHES) begin
-      $fatal(1, "FAIL: too many mismatches");
-    end
-  endfunction
-
-  function automatic bit chance(int percent);
-    return ($urandom % 100) < percent;
-  endfunction
+  `include "set_check.svh"
 
   // Field arithmetic, built here from the polynomial alone
   byte unsigned gf_exp[512];

@@ -7,7 +7,6 @@ module tb_hdd;
   localparam int WATCHDOG_CYCLES = 40000;
   localparam int SLOT_COUNT = int'(STREAM_SLOTS);
   localparam int STORE_SLOTS = int'(WS_SLOTS);
-  localparam int MAX_MISMATCHES = 10;
   localparam int SWEEP_FIRST = 28;
   localparam int SWEEP_LAST = 47;
   localparam real STREAM_RATE_MIN = 0.95;
@@ -131,6 +130,7 @@ module tb_hdd;
   int data_seen;
   int cycle;
   int mismatches;
+  int mismatches_max = 10;
   int checked_words;
   int checked_symbols;
   int first_hdr_cycle;
@@ -244,20 +244,7 @@ module tb_hdd;
       .o_busy             (hdd_busy)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
-
-  function automatic void fail(string message);
-    $display("FAIL: [%s] %s (cycle %0d)", set_name, message, cycle);
-    mismatches++;
-    if (mismatches >= MAX_MISMATCHES) begin
-      $fatal(1, "FAIL: too many mismatches");
-    end
-  endfunction
-
-  function automatic bit chance(int percent);
-    return ($urandom % 100) < percent;
-  endfunction
+  `include "set_check.svh"
 
   // Read the job fields at the start of a record
   function automatic void read_job(int fd, string what, output job_s job);

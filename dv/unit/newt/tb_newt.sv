@@ -5,7 +5,6 @@ module tb_newt;
 
   localparam int RESET_CYCLES = int'(RESET_CYCLES_MIN) + 2;
   localparam int WATCHDOG_CYCLES = 2000;
-  localparam int MAX_MISMATCHES = 10;
   localparam int COEFS = int'(CHK_MAX) + 1;
   `include "build_size.svh"
 
@@ -65,6 +64,7 @@ module tb_newt;
   int expect_index;
   int cycle;
   int mismatches;
+  int mismatches_max = 10;
   int checked_jobs;
   int checked_fields;
   int handover_accepts;
@@ -92,20 +92,7 @@ module tb_newt;
       .o_busy      (busy)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
-
-  function automatic void fail(string message);
-    $display("FAIL: [%s] %s (cycle %0d)", set_name, message, cycle);
-    mismatches++;
-    if (mismatches >= MAX_MISMATCHES) begin
-      $fatal(1, "FAIL: too many mismatches");
-    end
-  endfunction
-
-  function automatic bit chance(int percent);
-    return ($urandom % 100) < percent;
-  endfunction
+  `include "set_check.svh"
 
   // Request with random header fields that must pass through unchanged
   function automatic soft_req_t make_req(job_s job);

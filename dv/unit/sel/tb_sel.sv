@@ -174,9 +174,6 @@ module tb_sel;
       .o_busy        (busy)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
-
   // Run state
   string vec_dir;
   string set_name;
@@ -254,17 +251,7 @@ module tb_sel;
   ws_rd_req_t rd_held;
   int rd_offer_cycle;
 
-  function automatic void fail(string message);
-    $display("FAIL: [%s] %s (cycle %0d)", set_name, message, cycle);
-    mismatches++;
-    if (mismatches >= mismatches_max) begin
-      $fatal(1, "FAIL: too many mismatches");
-    end
-  endfunction
-
-  function automatic bit chance(int percent);
-    return ($urandom % 100) < percent;
-  endfunction
+  `include "set_check.svh"
 
   // Read one vector file
   function automatic void expect_token(int fd, string want);

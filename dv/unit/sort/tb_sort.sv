@@ -5,7 +5,6 @@ module tb_sort;
 
   localparam int RESET_CYCLES = int'(RESET_CYCLES_MIN) + 2;
   localparam int WATCHDOG_CYCLES = 5000;
-  localparam int MAX_MISMATCHES = 10;
   localparam int STORE_LATENCY = 2;
   localparam int PASS_OVERHEAD = 8;
 
@@ -59,6 +58,7 @@ module tb_sort;
   int reads_seen;
   int cycle;
   int mismatches;
+  int mismatches_max = 10;
   int checked_words;
   int checked_places;
 
@@ -105,20 +105,7 @@ module tb_sort;
       .mismatches(queue_mismatches)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
-
-  function automatic void fail(string message);
-    $display("FAIL: [%s] %s (cycle %0d)", set_name, message, cycle);
-    mismatches++;
-    if (mismatches >= MAX_MISMATCHES) begin
-      $fatal(1, "FAIL: too many mismatches");
-    end
-  endfunction
-
-  function automatic bit chance(int percent);
-    return ($urandom % 100) < percent;
-  endfunction
+  `include "set_check.svh"
 
   function automatic int row_count(int n);
     return (n + int'(WS_ROW_SYMS) - 1) / int'(WS_ROW_SYMS);
