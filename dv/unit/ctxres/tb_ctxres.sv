@@ -447,6 +447,7 @@ module tb_ctxres;
     end
 
   // Vector reading
+  `include "vector_file.svh"
 
   task automatic read_header(int fd, output job_hdr_t hdr);
     int tag, queue, op, n, ext, check, root, policy, thresh, accept, park, ctx;
@@ -714,10 +715,7 @@ module tb_ctxres;
     if (!$value$plusargs("VEC_DIR=%s", path)) begin
       $fatal(1, "FAIL: +VEC_DIR not given");
     end
-    fd = $fopen({path, "/", name, ".vec"}, "r");
-    if (fd == 0) begin
-      $fatal(1, "FAIL: cannot open %s/%s.vec", path, name);
-    end
+    fd = open_vector_file(path, name);
     items = 0;
     forever begin
       if ($fscanf(fd, "%s", keyword) != 1) begin

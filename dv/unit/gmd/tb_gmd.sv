@@ -205,23 +205,7 @@ module tb_gmd;
   endfunction
 
   // Read one vector file
-  function automatic void read_bytes(int fd, ref byte unsigned values[$], input int count,
-                                     input string what);
-    logic [7:0] value;
-    for (int i = 0; i < count; i++) begin
-      if ($fscanf(fd, "%h", value) != 1) begin
-        $fatal(1, "FAIL: short %s list", what);
-      end
-      values.push_back(byte'(value));
-    end
-  endfunction
-
-  function automatic void expect_token(int fd, string want);
-    string token;
-    if ($fscanf(fd, "%s", token) != 1 || token != want) begin
-      $fatal(1, "FAIL: expected '%s' in the vectors, found '%s'", want, token);
-    end
-  endfunction
+  `include "vector_file.svh"
 
   task automatic load_set(string name, ref gmd_pass passes[$]);
     int fd;
@@ -230,10 +214,7 @@ module tb_gmd;
     int unsigned value;
     byte unsigned row[$];
     passes.delete();
-    fd = $fopen({vec_dir, "/", name, ".vec"}, "r");
-    if (fd == 0) begin
-      $fatal(1, "FAIL: cannot open %s/%s.vec", vec_dir, name);
-    end
+    fd = open_vector_file(vec_dir, name);
     expect_token(fd, "passes");
     void'($fscanf(fd, "%d", pass_count));
     for (int index = 0; index < pass_count; index++) begin

@@ -254,23 +254,12 @@ module tb_sel;
   `include "set_check.svh"
 
   // Read one vector file
-  function automatic void expect_token(int fd, string want);
-    string token;
-    if ($fscanf(fd, "%s", token) != 1 || token != want) begin
-      $fatal(1, "FAIL: expected '%s' in the vectors, found '%s'", want, token);
-    end
-  endfunction
+  `include "vector_file.svh"
 
   function automatic void read_syms(int fd, ref byte unsigned values[$], input int count,
                                     input string what);
-    logic [7:0] value;
     values.delete();
-    for (int i = 0; i < count; i++) begin
-      if ($fscanf(fd, "%h", value) != 1) begin
-        $fatal(1, "FAIL: short %s list", what);
-      end
-      values.push_back(byte'(value));
-    end
+    read_bytes(fd, values, count, what);
   endfunction
 
   function automatic lane_vec_t lane_vec(byte unsigned values[$], int first);
@@ -286,10 +275,7 @@ module tb_sel;
     int pass_count;
     byte unsigned values[$];
     passes.delete();
-    fd = $fopen({vec_dir, "/", name, ".vec"}, "r");
-    if (fd == 0) begin
-      $fatal(1, "FAIL: cannot open %s/%s.vec", vec_dir, name);
-    end
+    fd = open_vector_file(vec_dir, name);
     expect_token(fd, "passes");
     void'($fscanf(fd, "%d", pass_count));
     for (int index = 0; index < pass_count; index++) begin

@@ -135,6 +135,8 @@ module tb_sort;
   endfunction
 
   // Read one vector file
+  `include "vector_file.svh"
+
   task automatic load_set(string name);
     int fd;
     int count;
@@ -143,10 +145,7 @@ module tb_sort;
     word_s word;
     words.delete();
     set_name = name;
-    fd = $fopen({vec_dir, "/", name, ".vec"}, "r");
-    if (fd == 0) begin
-      $fatal(1, "FAIL: cannot open %s/%s.vec", vec_dir, name);
-    end
+    fd = open_vector_file(vec_dir, name);
     while ($fscanf(
         fd, "%s", token
     ) == 1) begin
