@@ -83,43 +83,7 @@ module tb_dma;
   // DUT ports
   logic                          clk;
   logic                          rst_n;
-  logic                          awvalid;
-  logic                          awready;
-  logic         [  AXI_ID_W-1:0] awid;
-  logic         [AXI_ADDR_W-1:0] awaddr;
-  logic         [ AXI_LEN_W-1:0] awlen;
-  logic         [           2:0] awsize;
-  logic         [           1:0] awburst;
-  logic                          awlock;
-  logic         [           3:0] awcache;
-  logic         [           2:0] awprot;
-  logic         [           3:0] awqos;
-  logic                          wvalid;
-  logic                          wready;
-  logic         [AXI_DATA_W-1:0] wdata;
-  logic         [AXI_STRB_W-1:0] wstrb;
-  logic                          wlast;
-  logic                          bvalid;
-  logic                          bready;
-  logic         [  AXI_ID_W-1:0] bid;
-  logic         [           1:0] bresp;
-  logic                          arvalid;
-  logic                          arready;
-  logic         [  AXI_ID_W-1:0] arid;
-  logic         [AXI_ADDR_W-1:0] araddr;
-  logic         [ AXI_LEN_W-1:0] arlen;
-  logic         [           2:0] arsize;
-  logic         [           1:0] arburst;
-  logic                          arlock;
-  logic         [           3:0] arcache;
-  logic         [           2:0] arprot;
-  logic         [           3:0] arqos;
-  logic                          rvalid;
-  logic                          rready;
-  logic         [  AXI_ID_W-1:0] rid;
-  logic         [AXI_DATA_W-1:0] rdata;
-  logic         [           1:0] rresp;
-  logic                          rlast;
+  `include "bth_axi_signals.svh"
   logic                          desc_rd_valid;
   logic                          desc_rd_ready;
   desc_rd_req_t                  desc_rd;
@@ -255,88 +219,12 @@ module tb_dma;
       .READ_LATENCY(READ_LATENCY),
       .READS_MAX   (AXI_READS_MAX),
       .BURST_MAX   (AXI_BURST_MAX)
-  ) u_mem (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .awvalid(awvalid),
-      .awready(awready),
-      .awid   (awid),
-      .awaddr (awaddr),
-      .awlen  (awlen),
-      .awsize (awsize),
-      .awburst(awburst),
-      .awlock (awlock),
-      .awcache(awcache),
-      .awprot (awprot),
-      .awqos  (awqos),
-      .wvalid (wvalid),
-      .wready (wready),
-      .wdata  (wdata),
-      .wstrb  (wstrb),
-      .wlast  (wlast),
-      .bvalid (bvalid),
-      .bready (bready),
-      .bid    (bid),
-      .bresp  (bresp),
-      .arvalid(arvalid),
-      .arready(arready),
-      .arid   (arid),
-      .araddr (araddr),
-      .arlen  (arlen),
-      .arsize (arsize),
-      .arburst(arburst),
-      .arlock (arlock),
-      .arcache(arcache),
-      .arprot (arprot),
-      .arqos  (arqos),
-      .rvalid (rvalid),
-      .rready (rready),
-      .rid    (rid),
-      .rdata  (rdata),
-      .rresp  (rresp),
-      .rlast  (rlast)
-  );
+  ) u_mem (.*);
 
   bth_dma u_dut (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
-      .o_awvalid       (awvalid),
-      .i_awready       (awready),
-      .o_awid          (awid),
-      .o_awaddr        (awaddr),
-      .o_awlen         (awlen),
-      .o_awsize        (awsize),
-      .o_awburst       (awburst),
-      .o_awlock        (awlock),
-      .o_awcache       (awcache),
-      .o_awprot        (awprot),
-      .o_awqos         (awqos),
-      .o_wvalid        (wvalid),
-      .i_wready        (wready),
-      .o_wdata         (wdata),
-      .o_wstrb         (wstrb),
-      .o_wlast         (wlast),
-      .i_bvalid        (bvalid),
-      .o_bready        (bready),
-      .i_bid           (bid),
-      .i_bresp         (bresp),
-      .o_arvalid       (arvalid),
-      .i_arready       (arready),
-      .o_arid          (arid),
-      .o_araddr        (araddr),
-      .o_arlen         (arlen),
-      .o_arsize        (arsize),
-      .o_arburst       (arburst),
-      .o_arlock        (arlock),
-      .o_arcache       (arcache),
-      .o_arprot        (arprot),
-      .o_arqos         (arqos),
-      .i_rvalid        (rvalid),
-      .o_rready        (rready),
-      .i_rid           (rid),
-      .i_rdata         (rdata),
-      .i_rresp         (rresp),
-      .i_rlast         (rlast),
+      `include "bth_axi_ports.svh"
       .i_desc_rd_valid (desc_rd_valid),
       .o_desc_rd_ready (desc_rd_ready),
       .i_desc_rd       (desc_rd),
