@@ -435,16 +435,29 @@ module tb_regs;
 
   int wait_states;
 
-  // One transfer; starts in the same cycle when the previous one has just ended
-  task automatic apb_transfer(input logic write, input logic [11:0] addr, input logic [31:0] data,
-                              input logic [3:0] strb, output logic [31:0] rdata, output logic err);
-    if (last_access_end != cycle) tick();
+  // Drive the setup phase of a transfer
+  task automatic apb_setup(input logic write, input logic [11:0] addr, input logic [31:0] data,
+                           input logic [3:0] strb);
     psel = 1'b1;
     penable = 1'b0;
     pwrite = write;
     paddr = addr;
     pwdata = data;
-    pstrb = write ? strb : 4'b0000;
+    pstrb = strb;
+  endtask
+
+  // End a transfer driven by hand
+  task automatic apb_release();
+    psel = 1'b0;
+    penable = 1'b0;
+    last_access_end = cycle;
+  endtask
+
+  // One transfer; starts in the same cycle when the previous one has just ended
+  task automatic apb_transfer(input logic write, input logic [11:0] addr, input logic [31:0] data,
+                              input logic [3:0] strb, output logic [31:0] rdata, output logic err);
+    if (last_access_end != cycle) tick();
+    apb_setup(write, addr, data, write ? strb : 4'b0000);
     pprot = 3'($urandom);
     tick();
     penable = 1'b1;
@@ -460,10 +473,8 @@ module tb_regs;
     rdata = prdata;
     err   = pslverr;
     tick();
-    psel = 1'b0;
-    penable = 1'b0;
+    apb_release();
     pwdata = 32'($urandom);
-    last_access_end = cycle;
   endtask
 
   task automatic check_pulses();
@@ -840,12 +851,7 @@ module tb_regs;
     for (int access_cycle = 0; access_cycle < 2; access_cycle++) begin
       pulse_events(4'b0010, 4'b0000, 1'b1, 2'd1, 32'h0000_1000, 1'b0);
       tick();
-      psel = 1'b1;
-      penable = 1'b0;
-      pwrite = 1'b1;
-      paddr = 12'h008;
-      pwdata = 32'h0000_0022;
-      pstrb = 4'hF;
+      apb_setup(1'b1, 12'h008, 32'h0000_0022, 4'hF);
       tick();
       penable = 1'b1;
       if (access_cycle == 0) begin
@@ -868,9 +874,7 @@ module tb_regs;
       tick();
       evt_done = '0;
       evt_status_err = 1'b0;
-      psel = 1'b0;
-      penable = 1'b0;
-      last_access_end = cycle;
+      apb_release();
       check_equal("PSLVERR of set-over-clear write", err, 1'b0);
       m_irq_status[1] = 1'b1;
       m_irq_status[5] = 1'b1;
@@ -913,21 +917,14 @@ module tb_regs;
 
     // ENABLE write in the same cycle as the abort completion
     tick();
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = 1'b1;
-    paddr = 12'h120;
-    pwdata = 32'h0000_0401;
-    pstrb = 4'hF;
+    apb_setup(1'b1, 12'h120, 32'h0000_0401, 4'hF);
     tick();
     penable = 1'b1;
     evt_abort_done = 4'b0010;
     tick();
     evt_abort_done = '0;
     tick();
-    psel = 1'b0;
-    penable = 1'b0;
-    last_access_end = cycle;
+    apb_release();
     m_irq_status[9] = 1'b1;
     m_enable[1] = 1'b0;
     m_size[1] = 4'd4;
@@ -1015,11 +1012,7 @@ module tb_regs;
     qreqn = 1'b0;
     tick(8);
     if (qacceptn || core_clk_enable) fail("idle core not stopped before the held write");
-    psel = 1'b1;
-    pwrite = 1'b1;
-    paddr = 12'h014;
-    pwdata = 32'h0000_0005;
-    pstrb = 4'hF;
+    apb_setup(1'b1, 12'h014, 32'h0000_0005, 4'hF);
     tick();
     penable = 1'b1;
     repeat (6) begin
@@ -1040,9 +1033,7 @@ module tb_regs;
     end
     if (!qacceptn || !core_clk_enable) fail("held write served before the exit");
     tick();
-    psel = 1'b0;
-    penable = 1'b0;
-    last_access_end = cycle;
+    apb_release();
     m_release_count++;
     m_release_ctx = 4'd5;
     tick(2);
@@ -1065,9 +1056,7 @@ module tb_regs;
     check_equal("QACTIVE in APB setup", qactive, 1'b1);
     penable = 1'b1;
     tick(2);
-    psel = 1'b0;
-    penable = 1'b0;
-    last_access_end = cycle;
+    apb_release();
     read_check(12'h028);
     tick(3);
     check_equal("QACTIVE after APB idle", qactive, 1'b0);
@@ -1083,12 +1072,7 @@ module tb_regs;
 
       // Start a write and assert reset in the setup, first or second access cycle
       tick();
-      psel = 1'b1;
-      penable = 1'b0;
-      pwrite = 1'b1;
-      paddr = 12'h010;
-      pwdata = 32'h3333_3333;
-      pstrb = 4'hF;
+      apb_setup(1'b1, 12'h010, 32'h3333_3333, 4'hF);
       if (phase == 0) rst_n = 1'b0;
       tick();
       penable = 1'b1;
@@ -1104,11 +1088,7 @@ module tb_regs;
       // Release reset with the setup phase already driven
       rst_n = 1'b1;
       model_reset();
-      psel   = 1'b1;
-      pwrite = 1'b1;
-      paddr  = 12'h10C;
-      pwdata = 32'h4444_4440;
-      pstrb  = 4'hF;
+      apb_setup(1'b1, 12'h10C, 32'h4444_4440, 4'hF);
       model_write(12'h10C, 32'h4444_4440, 4'hF, err);
       tick();
       penable = 1'b1;
@@ -1116,9 +1096,7 @@ module tb_regs;
       if (!pready) fail("first access after reset not ready after one wait state");
       err = pslverr;
       tick();
-      psel = 1'b0;
-      penable = 1'b0;
-      last_access_end = cycle;
+      apb_release();
       check_equal("PSLVERR of first access after reset", err, 1'b0);
       check_outputs();
       read_check(12'h010);
@@ -1403,11 +1381,7 @@ module tb_regs;
 
     // Try an access while reset is held
     rst_n  = 1'b0;
-    psel   = 1'b1;
-    pwrite = 1'b1;
-    paddr  = 12'h010;
-    pwdata = 32'hFFFF_FFFF;
-    pstrb  = 4'hF;
+    apb_setup(1'b1, 12'h010, 32'hFFFF_FFFF, 4'hF);
     tick();
     penable = 1'b1;
     tick(4);
