@@ -1016,6 +1016,23 @@ module tb_ctx #(
 
   // Word store traffic
 
+  // Offer one symbol write, after a random gap when asked
+  task automatic offer_write(int slot, int pos, bit last, bit row_last, bit partial, bit gaps);
+    if (gaps && $urandom % 5 == 0) begin
+      wr_valid = 1'b0;
+      repeat (1 + $urandom % 12) @(negedge clk);
+    end
+    wr_valid = 1'b1;
+    wr.slot = ws_slot_t'(slot);
+    wr.pos = pos_t'(pos);
+    wr.last = last;
+    wr.row_last = row_last;
+    wr.partial = partial;
+    wr.sym = sym_t'($urandom);
+    wr.rel = rel_t'($urandom);
+    @(posedge clk);
+  endtask
+
   // Write the new symbols of a RESUME over some check positions of a context word, leaving
   // every other lane of their rows as it was
   task automatic write_partial(int slot, int n, bit gaps);
@@ -1034,20 +1051,10 @@ module tb_ctx #(
       positions.push_back(n - 1 - int'($urandom % check));
     end
     foreach (positions[j]) begin
-      if (gaps && $urandom % 5 == 0) begin
-        wr_valid = 1'b0;
-        repeat (1 + $urandom % 12) @(negedge clk);
-      end
-      wr_valid = 1'b1;
-      wr.slot = ws_slot_t'(slot);
-      wr.pos = pos_t'(positions[j]);
-      wr.last = j == positions.size() - 1;
-      wr.row_last = (j == positions.size() - 1) ||
-          (positions[j+1] / ROW_SYMS != positions[j] / ROW_SYMS);
-      wr.partial = 1'b1;
-      wr.sym = sym_t'($urandom);
-      wr.rel = rel_t'($urandom);
-      @(posedge clk);
+      offer_write(slot, positions[j], j == positions.size() - 1,
+                  (j == positions.size() - 1) ||
+                      (positions[j+1] / ROW_SYMS != positions[j] / ROW_SYMS),
+                  1'b1, gaps);
       if (j == positions.size() - 1) begin
         readable.push_back('{slot: slot, n: n});
         writer_active = 1'b0;
@@ -1085,19 +1092,8 @@ module tb_ctx #(
     writer_gaps   = gaps;
     resume = to_context && ($urandom % 2 == 0);
     for (int pos = 0; pos < n; pos++) begin
-      if (gaps && $urandom % 5 == 0) begin
-        wr_valid = 1'b0;
-        repeat (1 + $urandom % 12) @(negedge clk);
-      end
-      wr_valid = 1'b1;
-      wr.slot  = ws_slot_t'(slot);
-      wr.pos   = pos_t'(pos);
-      wr.last  = (pos == n - 1);
-      wr.row_last = (pos == n - 1) || (pos % ROW_SYMS == ROW_SYMS - 1);
-      wr.partial = 1'b0;
-      wr.sym   = sym_t'($urandom);
-      wr.rel   = rel_t'($urandom);
-      @(posedge clk);
+      offer_write(slot, pos, pos == n - 1, (pos == n - 1) || (pos % ROW_SYMS == ROW_SYMS - 1), 1'b0,
+                  gaps);
       if (pos == n - 1 && !resume) begin
         readable.push_back('{slot: slot, n: n});
         writer_active = 1'b0;
