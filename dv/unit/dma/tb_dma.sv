@@ -80,6 +80,23 @@ module tb_dma;
     logic         err;
   } stat_s;
 
+  // Knobs of one phase of random traffic, in percent, and its job counts
+  typedef struct {
+    int unsigned backpressure;
+    int unsigned crossing;
+    int unsigned long_jobs;
+    int unsigned out_data;
+    int unsigned write_err;
+    int unsigned abort;
+    int unsigned read_err;
+    int unsigned desc_err;
+    int unsigned stat_err;
+    int unsigned wide;
+    int unsigned jobs;
+    int unsigned descs;
+    int unsigned stats;
+  } traffic_s;
+
   // DUT ports
   logic                          clk;
   logic                          rst_n;
@@ -1104,6 +1121,24 @@ module tb_dma;
     u_mem.set_gaps(pct, pct);
   endtask
 
+  // Start a phase from the quiet settings
+  task automatic set_traffic(traffic_s mix);
+    set_quiet();
+    set_backpressure(mix.backpressure);
+    cross_pct = mix.crossing;
+    long_pct = mix.long_jobs;
+    out_data_pct = mix.out_data;
+    write_err_pct = mix.write_err;
+    abort_pct = mix.abort;
+    read_err_pct = mix.read_err;
+    desc_err_pct = mix.desc_err;
+    stat_err_pct = mix.stat_err;
+    wide_pct = mix.wide;
+    jobs_left = mix.jobs;
+    desc_left = mix.descs;
+    stat_left = mix.stats;
+  endtask
+
   task automatic wait_done(string name);
     int unsigned waited;
     int unsigned idle;
@@ -1285,71 +1320,33 @@ module tb_dma;
     repeat (4) @(negedge clk);
 
     // Descriptor reads with and without errors
-    set_backpressure(30);
-    desc_err_pct = 25;
-    desc_left = 80;
+    set_traffic('{backpressure: 30, desc_err: 25, descs: 80, default: 0});
     run_phase("descriptor reads");
 
     // Input streams of every operation, aligned anywhere, crossing pages
-    set_quiet();
-    set_backpressure(20);
-    cross_pct = 40;
-    long_pct  = 30;
-    jobs_left = 300;
+    set_traffic('{backpressure: 20, crossing: 40, long_jobs: 30, jobs: 300, default: 0});
     run_phase("input streams");
 
     // Input read errors
-    set_quiet();
-    set_backpressure(20);
-    cross_pct = 30;
-    read_err_pct = 60;
-    jobs_left = 150;
+    set_traffic('{backpressure: 20, crossing: 30, read_err: 60, jobs: 150, default: 0});
     run_phase("read errors");
 
     // Output writes on three producers, write errors, aborts, status records
-    set_quiet();
-    set_backpressure(25);
-    cross_pct = 40;
-    long_pct = 40;
-    out_data_pct = 80;
-    write_err_pct = 15;
-    abort_pct = 10;
-    stat_err_pct = 15;
-    wide_pct = 50;
-    jobs_left = 300;
-    stat_left = 120;
+    set_traffic('{backpressure: 25, crossing: 40, long_jobs: 40, out_data: 80, write_err: 15,
+                  abort: 10, stat_err: 15, wide: 50, jobs: 300, stats: 120, default: 0});
     run_phase("writes");
     if (multi_open_cycles == 0) fail("never more than one producer had a job open");
 
     // Everything at once under heavy backpressure
-    set_quiet();
-    set_backpressure(50);
-    cross_pct = 30;
-    long_pct = 30;
-    out_data_pct = 60;
-    write_err_pct = 10;
-    abort_pct = 10;
-    read_err_pct = 15;
-    desc_err_pct = 10;
-    stat_err_pct = 10;
-    wide_pct = 50;
-    jobs_left = 200;
-    desc_left = 60;
-    stat_left = 60;
+    set_traffic('{backpressure: 50, crossing: 30, long_jobs: 30, out_data: 60, write_err: 10,
+                  abort: 10, read_err: 15, desc_err: 10, stat_err: 10, wide: 50, jobs: 200,
+                  descs: 60, stats: 60, default: 0});
     run_phase("mixed traffic");
 
     // Soft engine rows of 1 to 8 symbols, unaligned and across pages, with aborts
-    set_quiet();
-    set_backpressure(25);
-    cross_pct = 60;
-    long_pct = 30;
-    out_data_pct = 85;
-    write_err_pct = 10;
-    abort_pct = 20;
-    wide_pct = 100;
+    set_traffic('{backpressure: 25, crossing: 60, long_jobs: 30, out_data: 85, write_err: 10,
+                  abort: 20, wide: 100, jobs: 300, stats: 40, default: 0});
     sel_pct = 80;
-    jobs_left = 300;
-    stat_left = 40;
     run_phase("rows");
     check_memory();
 
@@ -1379,14 +1376,8 @@ module tb_dma;
     if (rate > ROW_CYCLES_MAX) fail("soft engine port below one beat per cycle");
 
     // Reset in mid-traffic, then traffic again from the first cycle
-    set_quiet();
-    set_backpressure(20);
-    cross_pct = 30;
-    out_data_pct = 70;
-    jobs_left = 400;
-    desc_left = 100;
-    stat_left = 100;
-    wide_pct = 50;
+    set_traffic('{backpressure: 20, crossing: 30, out_data: 70, wide: 50, jobs: 400, descs: 100,
+                  stats: 100, default: 0});
     $display("Phase reset: traffic, then reset in its middle");
     repeat (3000) @(negedge clk);
     if (!busy || tag_used == '0) fail("no traffic in flight when reset was applied");
