@@ -703,6 +703,15 @@ module tb_ctxres;
     end
   endtask
 
+  // Set the output readiness and the input gaps, in percent
+  task automatic set_knobs(int tail_pct, int out_pct, int hard_pct, int rd_pct, int gaps);
+    tail_ready_pct = tail_pct;
+    out_ready_pct = out_pct;
+    hard_ready_pct = hard_pct;
+    rd_ready_pct = rd_pct;
+    gap_pct = gaps;
+  endtask
+
   // Run one vector file
   task automatic run_file(string name);
     int fd;
@@ -813,41 +822,21 @@ module tb_ctxres;
     $display("tb_ctxres: directed resumes at full rate");
     run_file("directed");
     $display("tb_ctxres: flows with backpressure and gaps");
-    tail_ready_pct = 40;
-    out_ready_pct = 50;
-    hard_ready_pct = 60;
-    rd_ready_pct = 50;
-    gap_pct = 30;
+    set_knobs(40, 50, 60, 50, 30);
     run_file("main");
     $display("tb_ctxres: flows with a stalled output");
-    tail_ready_pct = 5;
-    out_ready_pct = 10;
-    hard_ready_pct = 5;
-    rd_ready_pct = 20;
-    gap_pct = 10;
+    set_knobs(5, 10, 5, 20, 10);
     run_file("main");
     $display("tb_ctxres: resets in the middle of a resume");
-    tail_ready_pct = 70;
-    out_ready_pct = 70;
-    hard_ready_pct = 70;
-    rd_ready_pct = 70;
-    gap_pct = 20;
+    set_knobs(70, 70, 70, 70, 20);
     run_file("reset");
     $display("tb_ctxres: latency with d-1 = 32 and 8 new symbols");
-    tail_ready_pct = 100;
-    out_ready_pct = 100;
-    hard_ready_pct = 100;
-    rd_ready_pct = 100;
-    gap_pct = 0;
+    set_knobs(100, 100, 100, 100, 0);
     measuring = 1'b1;
     run_file("measure");
     measuring = 1'b0;
     $display("tb_ctxres: aborts in the cycle of the take and of the commit");
-    tail_ready_pct = 60;
-    out_ready_pct = 60;
-    hard_ready_pct = 60;
-    rd_ready_pct = 70;
-    gap_pct = 20;
+    set_knobs(60, 60, 60, 70, 20);
     run_file("abort");
 
     $display("tb_ctxres: %0d resume requests, %0d hard requests, %0d sort records, %0d outcomes checked, %0d rows read",
