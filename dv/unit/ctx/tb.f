@@ -1,1 +1,2 @@
++incdir+dv/unit
 dv/unit/ctx/tb_ctx.sv

@@ -185,9 +185,6 @@ module tb_ctx #(
       .o_evt_expired    (table_evt_expired)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
-
   always_comb begin
     for (int r = 0; r < READERS; r++) begin
       rd_valid[r] = rd_valid_drv[r];
@@ -195,13 +192,7 @@ module tb_ctx #(
     end
   end
 
-  function automatic void fail(string message);
-    $display("FAIL: %s (cycle %0d)", message, cycle);
-    errors++;
-    if (errors >= 10) begin
-      $fatal(1, "FAIL: too many mismatches");
-    end
-  endfunction
+  `include "error_check.svh"
 
   // Context model
 

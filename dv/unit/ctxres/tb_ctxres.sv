@@ -170,16 +170,7 @@ module tb_ctxres;
       .o_busy           (busy)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
-
-  function automatic void fail(string message);
-    $display("FAIL: %s (cycle %0d)", message, cycle);
-    errors++;
-    if (errors >= 10) begin
-      $fatal(1, "FAIL: too many mismatches");
-    end
-  endfunction
+  `include "error_check.svh"
 
   function automatic tail_rec_s seen_tail();
     tail_rec_s rec;

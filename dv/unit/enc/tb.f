@@ -1,1 +1,2 @@
++incdir+dv/unit
 dv/unit/enc/tb_enc.sv

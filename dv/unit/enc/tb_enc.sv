@@ -67,18 +67,9 @@ module tb_enc;
       .o_busy      (busy)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
-
   assign abort_tags = job_abort | noise_abort;
 
-  function automatic void fail(string message);
-    $display("FAIL: %s (cycle %0d)", message, cycle);
-    errors++;
-    if (errors >= 10) begin
-      $fatal(1, "FAIL: too many mismatches");
-    end
-  endfunction
+  `include "error_check.svh"
 
   // Read the vector file
   task automatic load_jobs(string path);

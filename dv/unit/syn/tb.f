@@ -1,2 +1,3 @@
++incdir+dv/unit
 dv/unit/syn/tb_syn.vlt
 dv/unit/syn/tb_syn.sv

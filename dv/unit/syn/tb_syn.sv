@@ -90,16 +90,7 @@ module tb_syn;
       .o_busy       (busy)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
-
-  function automatic void fail(string message);
-    $display("FAIL: %s (cycle %0d)", message, cycle);
-    errors++;
-    if (errors >= 10) begin
-      $fatal(1, "FAIL: too many mismatches");
-    end
-  endfunction
+  `include "error_check.svh"
 
   function automatic chk_mask_t random_mask(int check);
     chk_mask_t mask;
