@@ -67,16 +67,7 @@ module tb_top;
       .i_clk      (clk),
       .i_rst_n    (rst_n),
       .i_test_mode(1'b0),
-      .i_psel     (psel),
-      .i_penable  (penable),
-      .i_pwrite   (pwrite),
-      .i_paddr    (paddr),
-      .i_pwdata   (pwdata),
-      .i_pstrb    (pstrb),
-      .i_pprot    (pprot),
-      .o_pready   (pready),
-      .o_prdata   (prdata),
-      .o_pslverr  (pslverr),
+      `include "bth_apb_ports.svh"
       `include "bth_axi_ports.svh"
       .o_irq      (irq),
       .i_qreqn    (qreqn),

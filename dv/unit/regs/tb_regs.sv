@@ -65,16 +65,7 @@ module tb_regs;
   bth_regs u_dut (
       .i_clk                 (clk),
       .i_rst_n               (rst_n),
-      .i_psel                (psel),
-      .i_penable             (penable),
-      .i_pwrite              (pwrite),
-      .i_paddr               (paddr),
-      .i_pwdata              (pwdata),
-      .i_pstrb               (pstrb),
-      .i_pprot               (pprot),
-      .o_pready              (pready),
-      .o_prdata              (prdata),
-      .o_pslverr             (pslverr),
+      `include "bth_apb_ports.svh"
       .o_queue_cfg           (queue_cfg),
       .o_queue_abort         (queue_abort),
       .o_cons_load           (cons_load),
