@@ -385,7 +385,8 @@ module tb_dma;
     return start;
   endfunction
 
-  function automatic void add_read_err_in(addr_t base, int unsigned len);
+  // Fail one to three beats of a buffer, for reads or for writes
+  function automatic void add_err_in(bit write, addr_t base, int unsigned len);
     addr_t lo;
     addr_t hi;
     addr_t end_beat;
@@ -393,18 +394,7 @@ module tb_dma;
     hi = lo + addr_t'(8 * rand_range(1, 3));
     end_beat = (base + addr_t'(len) + 7) & ~addr_t'(7);
     if (hi > end_beat) hi = end_beat;
-    u_mem.add_error(1'b0, lo, hi, RESP_SLVERR);
-  endfunction
-
-  function automatic void add_write_err_in(addr_t base, int unsigned len);
-    addr_t lo;
-    addr_t hi;
-    addr_t end_beat;
-    lo = (base + addr_t'(rand32() % len)) & ~addr_t'(7);
-    hi = lo + addr_t'(8 * rand_range(1, 3));
-    end_beat = (base + addr_t'(len) + 7) & ~addr_t'(7);
-    if (hi > end_beat) hi = end_beat;
-    u_mem.add_error(1'b1, lo, hi, RESP_SLVERR);
+    u_mem.add_error(write, lo, hi, RESP_SLVERR);
   endfunction
 
   function automatic profile_t random_profile(bit long_code);
@@ -515,8 +505,8 @@ module tb_dma;
       preload(j.rel, j.in_len);
     end
     if (chance(read_err_pct)) begin
-      if (j.has_rel && chance(50)) add_read_err_in(j.rel, j.in_len);
-      else add_read_err_in(j.src, j.in_len);
+      if (j.has_rel && chance(50)) add_err_in(1'b0, j.rel, j.in_len);
+      else add_err_in(1'b0, j.src, j.in_len);
     end
     j.first_bad = j.in_len;
     for (int unsigned i = 0; i < j.in_len; i++) begin
@@ -576,7 +566,7 @@ module tb_dma;
     j.dst = alloc(dst_arena, out_len);
     dst_arena = j.dst + out_len;
     if (out_len > 0 && chance(write_err_pct)) begin
-      add_write_err_in(j.dst, out_len);
+      add_err_in(1'b1, j.dst, out_len);
     end
     j.write_err = 1'b0;
     for (int unsigned i = 0; i < out_len; i++) begin
