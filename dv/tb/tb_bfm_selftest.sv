@@ -123,20 +123,7 @@ module tb_bfm_selftest;
       .rlast  (rlast)
   );
 
-  bth_apb_bfm u_apb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .psel   (psel),
-      .penable(penable),
-      .pwrite (pwrite),
-      .paddr  (paddr),
-      .pwdata (pwdata),
-      .pstrb  (pstrb),
-      .pprot  (pprot),
-      .pready (pready),
-      .prdata (prdata),
-      .pslverr(pslverr)
-  );
+  bth_apb_bfm u_apb (.*);
 
   // Small APB completer: four registers, up to two wait states, PSLVERR above them.
   // It ignores PPROT and the byte offset, as the register block does.

@@ -87,20 +87,7 @@ module tb_top;
   bth_apb_bfm #(
       .ADDR_W(APB_ADDR_W),
       .DATA_W(APB_DATA_W)
-  ) u_apb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .psel   (psel),
-      .penable(penable),
-      .pwrite (pwrite),
-      .paddr  (paddr),
-      .pwdata (pwdata),
-      .pstrb  (pstrb),
-      .pprot  (pprot),
-      .pready (pready),
-      .prdata (prdata),
-      .pslverr(pslverr)
-  );
+  ) u_apb (.*);
 
   `include "tb_scenario.svh"
   `include "tb_latency.svh"
