@@ -1,4 +1,4 @@
-// Clock and mismatch count of the set-driven unit testbenches
+// Clock, mismatch count and vector folder of the set-driven unit testbenches
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -13,4 +13,12 @@
 
   function automatic bit chance(int percent);
     return ($urandom % 100) < percent;
+  endfunction
+
+  function automatic string vector_folder();
+    string folder;
+    if (!$value$plusargs("VEC_DIR=%s", folder)) begin
+      $fatal(1, "FAIL: +VEC_DIR=<folder> not given");
+    end
+    return folder;
   endfunction

@@ -1066,9 +1066,7 @@ module tb_gmd;
   endtask
 
   initial begin
-    if (!$value$plusargs("VEC_DIR=%s", vec_dir)) begin
-      $fatal(1, "FAIL: +VEC_DIR=<folder> not given");
-    end
+    vec_dir = vector_folder();
     build_field();
     cycle = 0;
     mismatches = 0;

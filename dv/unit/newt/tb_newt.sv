@@ -484,9 +484,7 @@ module tb_newt;
   endtask
 
   initial begin
-    if (!$value$plusargs("VEC_DIR=%s", vec_dir)) begin
-      $fatal(1, "FAIL: +VEC_DIR=<folder> not given");
-    end
+    vec_dir = vector_folder();
     mismatches = 0;
     checked_jobs = 0;
     checked_fields = 0;

@@ -1244,9 +1244,7 @@ module tb_sel;
   endtask
 
   initial begin
-    if (!$value$plusargs("VEC_DIR=%s", vec_dir)) begin
-      $fatal(1, "FAIL: +VEC_DIR=<folder> not given");
-    end
+    vec_dir = vector_folder();
     if (!$value$plusargs("MAX_MISMATCHES=%d", mismatches_max)) begin
       mismatches_max = 10;
     end

@@ -437,9 +437,7 @@ module tb_sort;
   endtask
 
   initial begin
-    if (!$value$plusargs("VEC_DIR=%s", vec_dir)) begin
-      $fatal(1, "FAIL: +VEC_DIR=<folder> not given");
-    end
+    vec_dir = vector_folder();
     mismatches = 0;
     checked_words = 0;
     checked_places = 0;
