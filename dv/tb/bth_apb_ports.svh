@@ -1,4 +1,4 @@
-// APB port connections of bth_top and bth_regs
+// DUT APB port connections
 
       .i_psel   (psel),
       .i_penable(penable),

@@ -1,4 +1,4 @@
-// AXI port connections of bth_top and bth_dma
+// DUT AXI port connections
 
       .o_awvalid(awvalid),
       .i_awready(awready),

@@ -1,4 +1,4 @@
-// AXI signals between the DUT and bth_axi_mem
+// DUT AXI signals
 
   logic                  awvalid;
   logic                  awready;

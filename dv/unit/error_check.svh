@@ -1,4 +1,4 @@
-// Clock and error count of the unit testbenches
+// Unit testbench clock and error count
 
   initial clk = 1'b0;
   always #5 clk = ~clk;

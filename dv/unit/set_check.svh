@@ -1,4 +1,4 @@
-// Clock, mismatch count and vector folder of the set-driven unit testbenches
+// Set-driven unit testbench checks
 
   initial clk = 1'b0;
   always #5 clk = ~clk;

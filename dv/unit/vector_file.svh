@@ -1,4 +1,4 @@
-// Vector file readers of the unit testbenches
+// Unit vector file readers
 
   function automatic int open_vector_file(string folder, string name);
     int fd;
