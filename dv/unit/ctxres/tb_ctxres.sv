@@ -170,16 +170,7 @@ module tb_ctxres;
       .o_busy           (busy)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
-
-  function automatic void fail(string message);
-    $display("FAIL: %s (cycle %0d)", message, cycle);
-    errors++;
-    if (errors >= 10) begin
-      $fatal(1, "FAIL: too many mismatches");
-    end
-  endfunction
+  `include "error_check.svh"
 
   function automatic tail_rec_s seen_tail();
     tail_rec_s rec;
@@ -447,6 +438,7 @@ module tb_ctxres;
     end
 
   // Vector reading
+  `include "vector_file.svh"
 
   task automatic read_header(int fd, output job_hdr_t hdr);
     int tag, queue, op, n, ext, check, root, policy, thresh, accept, park, ctx;
@@ -702,6 +694,15 @@ module tb_ctxres;
     end
   endtask
 
+  // Set the output readiness and the input gaps, in percent
+  task automatic set_knobs(int tail_pct, int out_pct, int hard_pct, int rd_pct, int gaps);
+    tail_ready_pct = tail_pct;
+    out_ready_pct = out_pct;
+    hard_ready_pct = hard_pct;
+    rd_ready_pct = rd_pct;
+    gap_pct = gaps;
+  endtask
+
   // Run one vector file
   task automatic run_file(string name);
     int fd;
@@ -714,10 +715,7 @@ module tb_ctxres;
     if (!$value$plusargs("VEC_DIR=%s", path)) begin
       $fatal(1, "FAIL: +VEC_DIR not given");
     end
-    fd = $fopen({path, "/", name, ".vec"}, "r");
-    if (fd == 0) begin
-      $fatal(1, "FAIL: cannot open %s/%s.vec", path, name);
-    end
+    fd = open_vector_file(path, name);
     items = 0;
     forever begin
       if ($fscanf(fd, "%s", keyword) != 1) begin
@@ -815,41 +813,21 @@ module tb_ctxres;
     $display("tb_ctxres: directed resumes at full rate");
     run_file("directed");
     $display("tb_ctxres: flows with backpressure and gaps");
-    tail_ready_pct = 40;
-    out_ready_pct = 50;
-    hard_ready_pct = 60;
-    rd_ready_pct = 50;
-    gap_pct = 30;
+    set_knobs(40, 50, 60, 50, 30);
     run_file("main");
     $display("tb_ctxres: flows with a stalled output");
-    tail_ready_pct = 5;
-    out_ready_pct = 10;
-    hard_ready_pct = 5;
-    rd_ready_pct = 20;
-    gap_pct = 10;
+    set_knobs(5, 10, 5, 20, 10);
     run_file("main");
     $display("tb_ctxres: resets in the middle of a resume");
-    tail_ready_pct = 70;
-    out_ready_pct = 70;
-    hard_ready_pct = 70;
-    rd_ready_pct = 70;
-    gap_pct = 20;
+    set_knobs(70, 70, 70, 70, 20);
     run_file("reset");
     $display("tb_ctxres: latency with d-1 = 32 and 8 new symbols");
-    tail_ready_pct = 100;
-    out_ready_pct = 100;
-    hard_ready_pct = 100;
-    rd_ready_pct = 100;
-    gap_pct = 0;
+    set_knobs(100, 100, 100, 100, 0);
     measuring = 1'b1;
     run_file("measure");
     measuring = 1'b0;
     $display("tb_ctxres: aborts in the cycle of the take and of the commit");
-    tail_ready_pct = 60;
-    out_ready_pct = 60;
-    hard_ready_pct = 60;
-    rd_ready_pct = 70;
-    gap_pct = 20;
+    set_knobs(60, 60, 60, 70, 20);
     run_file("abort");
 
     $display("tb_ctxres: %0d resume requests, %0d hard requests, %0d sort records, %0d outcomes checked, %0d rows read",

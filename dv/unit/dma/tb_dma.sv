@@ -80,46 +80,27 @@ module tb_dma;
     logic         err;
   } stat_s;
 
+  // Knobs of one phase of random traffic, in percent, and its job counts
+  typedef struct {
+    int unsigned backpressure;
+    int unsigned crossing;
+    int unsigned long_jobs;
+    int unsigned out_data;
+    int unsigned write_err;
+    int unsigned abort;
+    int unsigned read_err;
+    int unsigned desc_err;
+    int unsigned stat_err;
+    int unsigned wide;
+    int unsigned jobs;
+    int unsigned descs;
+    int unsigned stats;
+  } traffic_s;
+
   // DUT ports
   logic                          clk;
   logic                          rst_n;
-  logic                          awvalid;
-  logic                          awready;
-  logic         [  AXI_ID_W-1:0] awid;
-  logic         [AXI_ADDR_W-1:0] awaddr;
-  logic         [ AXI_LEN_W-1:0] awlen;
-  logic         [           2:0] awsize;
-  logic         [           1:0] awburst;
-  logic                          awlock;
-  logic         [           3:0] awcache;
-  logic         [           2:0] awprot;
-  logic         [           3:0] awqos;
-  logic                          wvalid;
-  logic                          wready;
-  logic         [AXI_DATA_W-1:0] wdata;
-  logic         [AXI_STRB_W-1:0] wstrb;
-  logic                          wlast;
-  logic                          bvalid;
-  logic                          bready;
-  logic         [  AXI_ID_W-1:0] bid;
-  logic         [           1:0] bresp;
-  logic                          arvalid;
-  logic                          arready;
-  logic         [  AXI_ID_W-1:0] arid;
-  logic         [AXI_ADDR_W-1:0] araddr;
-  logic         [ AXI_LEN_W-1:0] arlen;
-  logic         [           2:0] arsize;
-  logic         [           1:0] arburst;
-  logic                          arlock;
-  logic         [           3:0] arcache;
-  logic         [           2:0] arprot;
-  logic         [           3:0] arqos;
-  logic                          rvalid;
-  logic                          rready;
-  logic         [  AXI_ID_W-1:0] rid;
-  logic         [AXI_DATA_W-1:0] rdata;
-  logic         [           1:0] rresp;
-  logic                          rlast;
+  `include "bth_axi_signals.svh"
   logic                          desc_rd_valid;
   logic                          desc_rd_ready;
   desc_rd_req_t                  desc_rd;
@@ -255,88 +236,12 @@ module tb_dma;
       .READ_LATENCY(READ_LATENCY),
       .READS_MAX   (AXI_READS_MAX),
       .BURST_MAX   (AXI_BURST_MAX)
-  ) u_mem (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .awvalid(awvalid),
-      .awready(awready),
-      .awid   (awid),
-      .awaddr (awaddr),
-      .awlen  (awlen),
-      .awsize (awsize),
-      .awburst(awburst),
-      .awlock (awlock),
-      .awcache(awcache),
-      .awprot (awprot),
-      .awqos  (awqos),
-      .wvalid (wvalid),
-      .wready (wready),
-      .wdata  (wdata),
-      .wstrb  (wstrb),
-      .wlast  (wlast),
-      .bvalid (bvalid),
-      .bready (bready),
-      .bid    (bid),
-      .bresp  (bresp),
-      .arvalid(arvalid),
-      .arready(arready),
-      .arid   (arid),
-      .araddr (araddr),
-      .arlen  (arlen),
-      .arsize (arsize),
-      .arburst(arburst),
-      .arlock (arlock),
-      .arcache(arcache),
-      .arprot (arprot),
-      .arqos  (arqos),
-      .rvalid (rvalid),
-      .rready (rready),
-      .rid    (rid),
-      .rdata  (rdata),
-      .rresp  (rresp),
-      .rlast  (rlast)
-  );
+  ) u_mem (.*);
 
   bth_dma u_dut (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
-      .o_awvalid       (awvalid),
-      .i_awready       (awready),
-      .o_awid          (awid),
-      .o_awaddr        (awaddr),
-      .o_awlen         (awlen),
-      .o_awsize        (awsize),
-      .o_awburst       (awburst),
-      .o_awlock        (awlock),
-      .o_awcache       (awcache),
-      .o_awprot        (awprot),
-      .o_awqos         (awqos),
-      .o_wvalid        (wvalid),
-      .i_wready        (wready),
-      .o_wdata         (wdata),
-      .o_wstrb         (wstrb),
-      .o_wlast         (wlast),
-      .i_bvalid        (bvalid),
-      .o_bready        (bready),
-      .i_bid           (bid),
-      .i_bresp         (bresp),
-      .o_arvalid       (arvalid),
-      .i_arready       (arready),
-      .o_arid          (arid),
-      .o_araddr        (araddr),
-      .o_arlen         (arlen),
-      .o_arsize        (arsize),
-      .o_arburst       (arburst),
-      .o_arlock        (arlock),
-      .o_arcache       (arcache),
-      .o_arprot        (arprot),
-      .o_arqos         (arqos),
-      .i_rvalid        (rvalid),
-      .o_rready        (rready),
-      .i_rid           (rid),
-      .i_rdata         (rdata),
-      .i_rresp         (rresp),
-      .i_rlast         (rlast),
+      `include "bth_axi_ports.svh"
       .i_desc_rd_valid (desc_rd_valid),
       .o_desc_rd_ready (desc_rd_ready),
       .i_desc_rd       (desc_rd),
@@ -480,7 +385,8 @@ module tb_dma;
     return start;
   endfunction
 
-  function automatic void add_read_err_in(addr_t base, int unsigned len);
+  // Fail one to three beats of a buffer, for reads or for writes
+  function automatic void add_err_in(bit write, addr_t base, int unsigned len);
     addr_t lo;
     addr_t hi;
     addr_t end_beat;
@@ -488,18 +394,7 @@ module tb_dma;
     hi = lo + addr_t'(8 * rand_range(1, 3));
     end_beat = (base + addr_t'(len) + 7) & ~addr_t'(7);
     if (hi > end_beat) hi = end_beat;
-    u_mem.add_error(1'b0, lo, hi, RESP_SLVERR);
-  endfunction
-
-  function automatic void add_write_err_in(addr_t base, int unsigned len);
-    addr_t lo;
-    addr_t hi;
-    addr_t end_beat;
-    lo = (base + addr_t'(rand32() % len)) & ~addr_t'(7);
-    hi = lo + addr_t'(8 * rand_range(1, 3));
-    end_beat = (base + addr_t'(len) + 7) & ~addr_t'(7);
-    if (hi > end_beat) hi = end_beat;
-    u_mem.add_error(1'b1, lo, hi, RESP_SLVERR);
+    u_mem.add_error(write, lo, hi, RESP_SLVERR);
   endfunction
 
   function automatic profile_t random_profile(bit long_code);
@@ -610,8 +505,8 @@ module tb_dma;
       preload(j.rel, j.in_len);
     end
     if (chance(read_err_pct)) begin
-      if (j.has_rel && chance(50)) add_read_err_in(j.rel, j.in_len);
-      else add_read_err_in(j.src, j.in_len);
+      if (j.has_rel && chance(50)) add_err_in(1'b0, j.rel, j.in_len);
+      else add_err_in(1'b0, j.src, j.in_len);
     end
     j.first_bad = j.in_len;
     for (int unsigned i = 0; i < j.in_len; i++) begin
@@ -671,7 +566,7 @@ module tb_dma;
     j.dst = alloc(dst_arena, out_len);
     dst_arena = j.dst + out_len;
     if (out_len > 0 && chance(write_err_pct)) begin
-      add_write_err_in(j.dst, out_len);
+      add_err_in(1'b1, j.dst, out_len);
     end
     j.write_err = 1'b0;
     for (int unsigned i = 0; i < out_len; i++) begin
@@ -1216,6 +1111,24 @@ module tb_dma;
     u_mem.set_gaps(pct, pct);
   endtask
 
+  // Start a phase from the quiet settings
+  task automatic set_traffic(traffic_s mix);
+    set_quiet();
+    set_backpressure(mix.backpressure);
+    cross_pct = mix.crossing;
+    long_pct = mix.long_jobs;
+    out_data_pct = mix.out_data;
+    write_err_pct = mix.write_err;
+    abort_pct = mix.abort;
+    read_err_pct = mix.read_err;
+    desc_err_pct = mix.desc_err;
+    stat_err_pct = mix.stat_err;
+    wide_pct = mix.wide;
+    jobs_left = mix.jobs;
+    desc_left = mix.descs;
+    stat_left = mix.stats;
+  endtask
+
   task automatic wait_done(string name);
     int unsigned waited;
     int unsigned idle;
@@ -1397,71 +1310,33 @@ module tb_dma;
     repeat (4) @(negedge clk);
 
     // Descriptor reads with and without errors
-    set_backpressure(30);
-    desc_err_pct = 25;
-    desc_left = 80;
+    set_traffic('{backpressure: 30, desc_err: 25, descs: 80, default: 0});
     run_phase("descriptor reads");
 
     // Input streams of every operation, aligned anywhere, crossing pages
-    set_quiet();
-    set_backpressure(20);
-    cross_pct = 40;
-    long_pct  = 30;
-    jobs_left = 300;
+    set_traffic('{backpressure: 20, crossing: 40, long_jobs: 30, jobs: 300, default: 0});
     run_phase("input streams");
 
     // Input read errors
-    set_quiet();
-    set_backpressure(20);
-    cross_pct = 30;
-    read_err_pct = 60;
-    jobs_left = 150;
+    set_traffic('{backpressure: 20, crossing: 30, read_err: 60, jobs: 150, default: 0});
     run_phase("read errors");
 
     // Output writes on three producers, write errors, aborts, status records
-    set_quiet();
-    set_backpressure(25);
-    cross_pct = 40;
-    long_pct = 40;
-    out_data_pct = 80;
-    write_err_pct = 15;
-    abort_pct = 10;
-    stat_err_pct = 15;
-    wide_pct = 50;
-    jobs_left = 300;
-    stat_left = 120;
+    set_traffic('{backpressure: 25, crossing: 40, long_jobs: 40, out_data: 80, write_err: 15,
+                  abort: 10, stat_err: 15, wide: 50, jobs: 300, stats: 120, default: 0});
     run_phase("writes");
     if (multi_open_cycles == 0) fail("never more than one producer had a job open");
 
     // Everything at once under heavy backpressure
-    set_quiet();
-    set_backpressure(50);
-    cross_pct = 30;
-    long_pct = 30;
-    out_data_pct = 60;
-    write_err_pct = 10;
-    abort_pct = 10;
-    read_err_pct = 15;
-    desc_err_pct = 10;
-    stat_err_pct = 10;
-    wide_pct = 50;
-    jobs_left = 200;
-    desc_left = 60;
-    stat_left = 60;
+    set_traffic('{backpressure: 50, crossing: 30, long_jobs: 30, out_data: 60, write_err: 10,
+                  abort: 10, read_err: 15, desc_err: 10, stat_err: 10, wide: 50, jobs: 200,
+                  descs: 60, stats: 60, default: 0});
     run_phase("mixed traffic");
 
     // Soft engine rows of 1 to 8 symbols, unaligned and across pages, with aborts
-    set_quiet();
-    set_backpressure(25);
-    cross_pct = 60;
-    long_pct = 30;
-    out_data_pct = 85;
-    write_err_pct = 10;
-    abort_pct = 20;
-    wide_pct = 100;
+    set_traffic('{backpressure: 25, crossing: 60, long_jobs: 30, out_data: 85, write_err: 10,
+                  abort: 20, wide: 100, jobs: 300, stats: 40, default: 0});
     sel_pct = 80;
-    jobs_left = 300;
-    stat_left = 40;
     run_phase("rows");
     check_memory();
 
@@ -1491,14 +1366,8 @@ module tb_dma;
     if (rate > ROW_CYCLES_MAX) fail("soft engine port below one beat per cycle");
 
     // Reset in mid-traffic, then traffic again from the first cycle
-    set_quiet();
-    set_backpressure(20);
-    cross_pct = 30;
-    out_data_pct = 70;
-    jobs_left = 400;
-    desc_left = 100;
-    stat_left = 100;
-    wide_pct = 50;
+    set_traffic('{backpressure: 20, crossing: 30, out_data: 70, wide: 50, jobs: 400, descs: 100,
+                  stats: 100, default: 0});
     $display("Phase reset: traffic, then reset in its middle");
     repeat (3000) @(negedge clk);
     if (!busy || tag_used == '0) fail("no traffic in flight when reset was applied");

@@ -6,7 +6,6 @@ module tb_gmd;
 
   localparam int RESET_CYCLES = int'(RESET_CYCLES_MIN) + 2;
   localparam int WATCHDOG_CYCLES = 20000;
-  localparam int MAX_MISMATCHES = 10;
   localparam int TAIL_VALUES = 4 * LANES;
   localparam int BODY_VALUES = 3 * LANES;
   localparam int TAIL_BUDGET = 70;
@@ -105,9 +104,6 @@ module tb_gmd;
       .o_busy            (busy)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
-
   // Run state
   string vec_dir;
   string set_name;
@@ -115,6 +111,7 @@ module tb_gmd;
   bit have_current;
   int cycle;
   int mismatches;
+  int mismatches_max = 10;
   int passes_checked;
   int beats_checked;
   int candidates_checked;
@@ -144,17 +141,7 @@ module tb_gmd;
   int kept_cycles_max;
   int resume_cycles_max;
 
-  function automatic void fail(string message);
-    $display("FAIL: [%s] %s (cycle %0d)", set_name, message, cycle);
-    mismatches++;
-    if (mismatches >= MAX_MISMATCHES) begin
-      $fatal(1, "FAIL: too many mismatches");
-    end
-  endfunction
-
-  function automatic bit chance(int percent);
-    return ($urandom % 100) < percent;
-  endfunction
+  `include "set_check.svh"
 
   // Field arithmetic, built here from the polynomial alone
   byte unsigned gf_exp[512];
@@ -218,23 +205,7 @@ module tb_gmd;
   endfunction
 
   // Read one vector file
-  function automatic void read_bytes(int fd, ref byte unsigned values[$], input int count,
-                                     input string what);
-    logic [7:0] value;
-    for (int i = 0; i < count; i++) begin
-      if ($fscanf(fd, "%h", value) != 1) begin
-        $fatal(1, "FAIL: short %s list", what);
-      end
-      values.push_back(byte'(value));
-    end
-  endfunction
-
-  function automatic void expect_token(int fd, string want);
-    string token;
-    if ($fscanf(fd, "%s", token) != 1 || token != want) begin
-      $fatal(1, "FAIL: expected '%s' in the vectors, found '%s'", want, token);
-    end
-  endfunction
+  `include "vector_file.svh"
 
   task automatic load_set(string name, ref gmd_pass passes[$]);
     int fd;
@@ -243,10 +214,7 @@ module tb_gmd;
     int unsigned value;
     byte unsigned row[$];
     passes.delete();
-    fd = $fopen({vec_dir, "/", name, ".vec"}, "r");
-    if (fd == 0) begin
-      $fatal(1, "FAIL: cannot open %s/%s.vec", vec_dir, name);
-    end
+    fd = open_vector_file(vec_dir, name);
     expect_token(fd, "passes");
     void'($fscanf(fd, "%d", pass_count));
     for (int index = 0; index < pass_count; index++) begin
@@ -1098,9 +1066,7 @@ module tb_gmd;
   endtask
 
   initial begin
-    if (!$value$plusargs("VEC_DIR=%s", vec_dir)) begin
-      $fatal(1, "FAIL: +VEC_DIR=<folder> not given");
-    end
+    vec_dir = vector_folder();
     build_field();
     cycle = 0;
     mismatches = 0;

@@ -174,9 +174,6 @@ module tb_sel;
       .o_busy        (busy)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
-
   // Run state
   string vec_dir;
   string set_name;
@@ -254,36 +251,15 @@ module tb_sel;
   ws_rd_req_t rd_held;
   int rd_offer_cycle;
 
-  function automatic void fail(string message);
-    $display("FAIL: [%s] %s (cycle %0d)", set_name, message, cycle);
-    mismatches++;
-    if (mismatches >= mismatches_max) begin
-      $fatal(1, "FAIL: too many mismatches");
-    end
-  endfunction
-
-  function automatic bit chance(int percent);
-    return ($urandom % 100) < percent;
-  endfunction
+  `include "set_check.svh"
 
   // Read one vector file
-  function automatic void expect_token(int fd, string want);
-    string token;
-    if ($fscanf(fd, "%s", token) != 1 || token != want) begin
-      $fatal(1, "FAIL: expected '%s' in the vectors, found '%s'", want, token);
-    end
-  endfunction
+  `include "vector_file.svh"
 
   function automatic void read_syms(int fd, ref byte unsigned values[$], input int count,
                                     input string what);
-    logic [7:0] value;
     values.delete();
-    for (int i = 0; i < count; i++) begin
-      if ($fscanf(fd, "%h", value) != 1) begin
-        $fatal(1, "FAIL: short %s list", what);
-      end
-      values.push_back(byte'(value));
-    end
+    read_bytes(fd, values, count, what);
   endfunction
 
   function automatic lane_vec_t lane_vec(byte unsigned values[$], int first);
@@ -299,10 +275,7 @@ module tb_sel;
     int pass_count;
     byte unsigned values[$];
     passes.delete();
-    fd = $fopen({vec_dir, "/", name, ".vec"}, "r");
-    if (fd == 0) begin
-      $fatal(1, "FAIL: cannot open %s/%s.vec", vec_dir, name);
-    end
+    fd = open_vector_file(vec_dir, name);
     expect_token(fd, "passes");
     void'($fscanf(fd, "%d", pass_count));
     for (int index = 0; index < pass_count; index++) begin
@@ -1271,9 +1244,7 @@ module tb_sel;
   endtask
 
   initial begin
-    if (!$value$plusargs("VEC_DIR=%s", vec_dir)) begin
-      $fatal(1, "FAIL: +VEC_DIR=<folder> not given");
-    end
+    vec_dir = vector_folder();
     if (!$value$plusargs("MAX_MISMATCHES=%d", mismatches_max)) begin
       mismatches_max = 10;
     end

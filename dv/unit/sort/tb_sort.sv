@@ -5,7 +5,6 @@ module tb_sort;
 
   localparam int RESET_CYCLES = int'(RESET_CYCLES_MIN) + 2;
   localparam int WATCHDOG_CYCLES = 5000;
-  localparam int MAX_MISMATCHES = 10;
   localparam int STORE_LATENCY = 2;
   localparam int PASS_OVERHEAD = 8;
 
@@ -59,6 +58,7 @@ module tb_sort;
   int reads_seen;
   int cycle;
   int mismatches;
+  int mismatches_max = 10;
   int checked_words;
   int checked_places;
 
@@ -105,20 +105,7 @@ module tb_sort;
       .mismatches(queue_mismatches)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
-
-  function automatic void fail(string message);
-    $display("FAIL: [%s] %s (cycle %0d)", set_name, message, cycle);
-    mismatches++;
-    if (mismatches >= MAX_MISMATCHES) begin
-      $fatal(1, "FAIL: too many mismatches");
-    end
-  endfunction
-
-  function automatic bit chance(int percent);
-    return ($urandom % 100) < percent;
-  endfunction
+  `include "set_check.svh"
 
   function automatic int row_count(int n);
     return (n + int'(WS_ROW_SYMS) - 1) / int'(WS_ROW_SYMS);
@@ -148,6 +135,8 @@ module tb_sort;
   endfunction
 
   // Read one vector file
+  `include "vector_file.svh"
+
   task automatic load_set(string name);
     int fd;
     int count;
@@ -156,10 +145,7 @@ module tb_sort;
     word_s word;
     words.delete();
     set_name = name;
-    fd = $fopen({vec_dir, "/", name, ".vec"}, "r");
-    if (fd == 0) begin
-      $fatal(1, "FAIL: cannot open %s/%s.vec", vec_dir, name);
-    end
+    fd = open_vector_file(vec_dir, name);
     while ($fscanf(
         fd, "%s", token
     ) == 1) begin
@@ -451,9 +437,7 @@ module tb_sort;
   endtask
 
   initial begin
-    if (!$value$plusargs("VEC_DIR=%s", vec_dir)) begin
-      $fatal(1, "FAIL: +VEC_DIR=<folder> not given");
-    end
+    vec_dir = vector_folder();
     mismatches = 0;
     checked_words = 0;
     checked_places = 0;
