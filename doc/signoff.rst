@@ -334,13 +334,14 @@ check count above 31 written to a profile is truncated rather than refused.
 and the submodules ``bth_dma_wr``, ``bth_dma_pack``, ``bth_gmd_tail``,
 ``bth_gmd_body``, ``bth_gmd_body_step``, ``bth_sel_score``,
 ``bth_sel_choose`` and ``bth_sel_fix``, and
-``make synth-report SIZE=reduced`` tabulates them. The other submodules are
-synthesized one by one with the command of their row. Their rows and the
-``bth_sort_queue`` row were taken on the release RTL. The others were taken
-before the changes of this release to ``bth_ctx_resume_build``,
-``bth_hdd_resume``, ``bth_ws_reader`` and the payload path of ``bth_hdd``, so
-the rows of ``bth_hdd`` and ``bth_sel`` differ on the release RTL, and
-``bth_hdd`` is smaller by the header and syndrome copies of its stages.
+``make synth-report SIZE=reduced`` tabulates them. Their rows were taken on
+commit 3418c9b, whose RTL is that of this release, in 146 s with three
+syntheses at a time. The other submodules are synthesized one by one with
+the command of their row, also on the release RTL. Before the changes of
+this release to ``bth_ctx_resume_build``, ``bth_hdd_resume``,
+``bth_ws_reader`` and the payload path of ``bth_hdd``, ``bth_hdd`` had 38,388
+cells, 3,977 flops and 562,273 um^2 at +5.102 ns, because it kept header and
+syndrome copies in its stages, and ``bth_sel`` had 50,518 cells.
 
 .. list-table::
    :header-rows: 1
@@ -360,11 +361,11 @@ the rows of ``bth_hdd`` and ``bth_sel`` differ on the release RTL, and
      - +2.764
      - ``make synth TOP=bth_dma SIZE=reduced``
    * - ``bth_hdd``
-     - 38,388
-     - 3,977
+     - 36,846
+     - 3,487
      - 0
-     - 562,273
-     - +5.102
+     - 527,818
+     - +2.902
      - ``make synth TOP=bth_hdd SIZE=reduced``
    * - ``bth_sort_queue``
      - 3,363
@@ -388,11 +389,11 @@ the rows of ``bth_hdd`` and ``bth_sel`` differ on the release RTL, and
      - +6.621
      - ``make synth TOP=bth_gmd SIZE=reduced``
    * - ``bth_sel``
-     - 50,518
+     - 50,256
      - 8,158
      - 2
-     - 1,102,461
-     - +4.369
+     - 1,100,938
+     - +4.295
      - ``make synth TOP=bth_sel SIZE=reduced``
    * - ``bth_dma_rd``
      - 5,269
