@@ -123,7 +123,7 @@ reset is buffered only during layout.
      - 16
      - 1,928,453
      - +4.277
-     - unchanged since
+     - 3418c9b
      - ``make synth TOP=bth_sel``
    * - ``bth_ctx``
      - 15,289
@@ -145,8 +145,7 @@ reset is buffered only during layout.
 The RTL column gives the RTL that each unit was synthesized from. Commit
 bdc31cc differs from the release for its units only in the package's derived
 widths, whose values are the same at full size, and in an elaboration check of
-``bth_gmd``. ``bth_sel`` was synthesized from earlier RTL that is unchanged for
-it since. ``make synth`` of ``bth_top`` on commits 0781ce8 and bc6f95d gave
+``bth_gmd``. ``make synth`` of ``bth_top`` on commits 0781ce8 and bc6f95d gave
 the same cells, flops, macros, area and slack as its row, in 1,198 s and 643 s,
 each on a machine shared with two layouts. Before the soft queue kept its payload in RAM (commit 3fea2d0),
 ``bth_top`` was 538,030 cells, 63,853 flops, 36 macros and 10,956,608 um^2 at
