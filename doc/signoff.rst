@@ -147,9 +147,9 @@ bdc31cc differs from the release for its units only in the package's derived
 widths, whose values are the same at full size, and in an elaboration check of
 ``bth_gmd``. ``make synth`` of ``bth_top`` on commits 0781ce8 and bc6f95d gave
 the same cells, flops, macros, area and slack as its row, in 1,198 s and 643 s,
-each on a machine shared with two layouts. Before the soft queue kept its payload in RAM (commit 3fea2d0),
-``bth_top`` was 538,030 cells, 63,853 flops, 36 macros and 10,956,608 um^2 at
-+4.146 ns.
+each on a machine shared with two layouts. Before the soft queue kept its
+payload in RAM (commit 3fea2d0), ``bth_top`` was 538,030 cells, 63,853 flops,
+36 macros and 10,956,608 um^2 at +4.146 ns.
 
 The worst path of ``bth_top`` ends at the read enable (``B_MEN``) of the soft
 queue's payload RAM. The worst path of ``bth_hdd`` alone runs from its record
