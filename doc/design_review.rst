@@ -49,7 +49,9 @@ names it.
        aborted, and tags are freed after the status write.
      - top_abort_hdd, top_abort_soft_queue, top_abort_soft_engine and
        top_ctx_abort, which aborts with contexts parked and with a RESUME in
-       the soft engine (pass)
+       the soft engine (pass). top_abort_soft_behind, an abort in mid pass
+       with another queue's word behind it, passes on commit 3418c9b
+       (``make test-top TESTS=top_abort_soft_behind``).
    * - 4
      - A resume is accepted one cycle before its context expires, and the
        context is freed and taken by another queue while the resume waits.
@@ -59,9 +61,11 @@ names it.
        and the timers live in bth_ctx.
      - ctx_owner proof and the bth_ctx unit test, which includes a resume
        in the expiry cycle, top_ctx_expiry_resume with RESUMEs claimed near
-       the expiry, and top_ctx_release_busy (pass). The top-level tests
-       cannot place a claim in the exact expiry cycle, so that cycle is
-       covered by the unit test only.
+       the expiry, and top_ctx_release_busy (pass). top_ctx_busy_pass, a
+       release and a lowered timeout during a RESUME pass, passes on commit
+       3418c9b (``make test-top TESTS=top_ctx_busy_pass``). The top-level
+       tests cannot place a claim in the exact expiry cycle, so that cycle
+       is covered by the unit test only.
    * - 5
      - A status write fails while one queue holds all 16 tags, nothing
        drains, the other queues get no tag and quiescence is denied forever.
@@ -100,11 +104,12 @@ names it.
        latency budget.
      - high
      - bth_sel scores erased positions by products as the values pass and
-       queues only head roots. The plan replayed the tail script for the
-       winner at the end. The built unit instead keeps one numerator and one
-       denominator per tail lane of each candidate in a table of four
-       128-bit rows, written at four cycles a checkpoint, which avoids a
-       second 32-lane step array (see the later change below).
+       queues only head roots. The architecture first replayed the tail
+       script for the winner at the end. The unit as built keeps one
+       numerator and one denominator per tail lane of each candidate in a
+       table of four 128-bit rows, written at four cycles a checkpoint,
+       which avoids a second 32-lane step array (see the later change below
+       and the Bethel-RS Architecture, section Selection).
      - perf_soft with the 32 least reliable symbols in error (passes)
    * - 9
      - RS(255,224) with 16 errors, one at the least reliable symbol, is missed
@@ -160,8 +165,8 @@ names it.
        own.
      - top_n256 (passes)
 
-A second review of the corrected plan found three more cases in the hard
-path, and the reference model found a fourth in the soft path.
+A second review of the corrected architecture found three more cases in the
+hard path, and the reference model found a fourth in the soft path.
 
 .. list-table::
    :header-rows: 1
@@ -212,7 +217,7 @@ path, and the reference model found a fourth in the soft path.
        with ``ACCEPT`` at 15d for about 70% of the words and at 0x1FFF or a
        random limit for the rest, and passes with 600 decisions checked.
 
-Later changes to the plan were reviewed the same way, against the
+Later changes to the architecture were reviewed the same way, against the
 specification and the algorithm model, and found these cases.
 
 .. list-table::
@@ -385,26 +390,15 @@ specification, found these cases.
      - bth_ctx holds a claim on a busy context whose owner's status write
        has started until that write is answered, and then decides it on the
        parked or free state. A claim that arrives before the write starts
-       still completes CTX_NOT_FREE at once. bth_cmdq keeps a copy of that
-       hold and sets a claim that would be held aside in a register of its
-       queue, so only that queue waits, and offers the claim again from the
-       owner's tag free.
+       still completes CTX_NOT_FREE at once. Finding 20 later confined the
+       wait to the claim's own queue.
      - top_park_race (passes, earlier listed in ``dv/known_failing.txt``
        because each claim then completed CTX_NOT_FREE), the held claims of
-       the ctx unit test, one behind a 200-cycle write
-       response, and the ctx_owner proof, which also shows that the copy in
-       bth_cmdq equals the hold of bth_ctx_table (pass). The held_claim case
-       of the cmdq unit test (passes) runs 8 queue 0 DECODEs and a queue 2
-       claim while a queue 3 RESUME waits on a 400-cycle write response,
-       and checks that the RESUME is offered in the cycle after its owner's
-       tag free. In top_held_claim_latency (passes) a queue 0 DECODE posted
-       while a queue 3 RESUME is held takes 466, 601 and 600 cycles from
-       doorbell to status write, within the bound of 691 cycles that
-       top_held_claim_baseline sets (``make test-top
-       TESTS=top_held_claim_latency``). A release, a 3-cycle
-       timeout, a failed status write and an abort meeting a held claim
-       are run by top_held_claim_release, top_ctx_status_err and
-       top_abort_held_claim (pass)
+       the ctx unit test, one behind a 200-cycle write response, and the
+       ctx_owner proof (pass). A release, a 3-cycle timeout, a failed
+       status write and an abort meeting a held claim are run by
+       top_held_claim_release, top_ctx_status_err and top_abort_held_claim
+       (pass)
    * - 18
      - A DECODE with ``PARK`` holds back all d-1 check symbols and RESUMEs
        bring them a few at a time. A RESUME that adds no attempt runs no
@@ -420,8 +414,7 @@ specification, found these cases.
        each against the model.
 
 A review of the release RTL, read as a chip team would before tape-out,
-found these cases. Each changed the architecture of one unit, and the
-changes were reviewed against the specification in the same way.
+found these cases. Each changed the architecture of one unit.
 
 .. list-table::
    :header-rows: 1
@@ -448,8 +441,10 @@ changes were reviewed against the specification in the same way.
        register when it wins in the cycle it is written. 5,062 cells,
        861 flops and 12 macros in ``make synth TOP=bth_sort_queue``.
      - the sort and hdd unit tests with the payload RAM, perf_soft,
-       perf_resume, top_resume_no_stall and every soft and RESUME
-       top-level test, and ``make perf-toggle`` at seeds 1 to 3 (pass)
+       perf_resume, top_resume_no_stall, every soft and RESUME top-level
+       test and ``make perf-toggle`` (pass). ``make perf-toggle`` also
+       passes at seeds 2 and 3 on commit 3418c9b (test plan, section
+       Performance).
    * - 20
      - RESUME R of queue 3 is rung as soon as the FAILED_PARKED record of
        its context is in memory, and the status write gets a 400-cycle
@@ -463,9 +458,17 @@ changes were reviewed against the specification in the same way.
        queue. That queue takes no further descriptor until the claim is
        offered again at the owner's tag free. The other queues are checked,
        claimed and issued meanwhile.
-     - top_held_claim_latency against the bound of top_held_claim_baseline,
-       the held_claim case of the cmdq unit test, the cmdq_order proof with
-       a claim set aside and the ctx_owner proof of the copy (pass)
+     - In top_held_claim_latency (passes) a queue 0 DECODE posted while a
+       queue 3 RESUME is held takes 466, 601 and 600 cycles from doorbell
+       to status write, within the bound of 691 cycles that
+       top_held_claim_baseline sets (``make test-top
+       TESTS=top_held_claim_latency``). The held_claim case of the cmdq unit
+       test (passes) runs 8 queue 0 DECODEs and a queue 2 claim while a
+       queue 3 RESUME waits on a 400-cycle write response, and checks that
+       the RESUME is offered in the cycle after its owner's tag free. The
+       cmdq_order proof with a claim set aside and the ctx_owner proof,
+       which shows that the copy in bth_cmdq equals the hold of
+       bth_ctx_table, pass.
    * - 21
      - In bth_ctx_resume the abort tags reach ``o_sort_ready`` through
        logic with no register between (+5.95 ns of that path in

@@ -1126,11 +1126,12 @@ errors.
 
 GD is counted in units of 1/15 of a symbol, and every received symbol adds
 15 - r even when it is right. The reliabilities come from the inner decoder,
-whose scale the block cannot know. With the 4-bit quantizer of the test plan,
-a correctly decoded RS(255,223) word at a realistic channel point has a GD
-several times Forney's bound of 15d, so at the reset value of ``ACCEPT``
-the soft path corrects few words there. You must program ``ACCEPT`` for the
-soft path to correct most words at such channel points.
+whose scale the block cannot know. With the 4-bit quantizer of the Bethel-RS
+Test Plan, section Channel, a correctly decoded RS(255,223) word at a
+realistic channel point has a GD several times Forney's bound of 15d, so at
+the reset value of ``ACCEPT`` the soft path corrects few words there. You
+must program ``ACCEPT`` for the soft path to correct most words at such
+channel points.
 
 No setting makes the decision a bounded-distance decoder. An attempt that
 erases many symbols can find a wrong codeword whose GD is lower than that of

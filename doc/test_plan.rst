@@ -331,7 +331,7 @@ Normal operation
    * - top_soft_channel
      - 76 channel words under policy 2. RS(255,223) at 4.7 and 4.9 dB and
        RS(255,239) at 5.5 and 5.7 dB give 16 words each with ``ACCEPT`` =
-       0x1FFF, and 4.9 and 5.7 dB give 6 words each with ``ACCEPT`` at its
+       0x1FFF, and 4.8 and 5.6 dB give 6 words each with ``ACCEPT`` at its
        reset value. Every attempt is held against reedsolo, and every status
        record and ``DST`` byte against the model. The generator counts the
        words for which some attempt returns the word sent, and how many of
@@ -444,7 +444,7 @@ Normal operation
 Errors, races and reset
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The last column names the finding of the design review that the test covers.
+The last column names the findings of the design review that the test covers.
 
 .. list-table::
    :header-rows: 1
@@ -479,10 +479,10 @@ The last column names the finding of the design review that the test covers.
    * - top_abort_soft_queue
      - Abort while jobs wait for the soft engine, ABORTED records, another
        queue undisturbed
-     - 3
+     - 3, 21
    * - top_abort_soft_engine
      - Abort in mid soft pass, another queue undisturbed
-     - 3
+     - 3, 21
    * - top_abort_soft_behind
      - Abort of queue 2 100 cycles after its word's pass opens on the
        bth_gmd link, with a policy 2 word of queue 3 read in behind it. The
@@ -526,7 +526,7 @@ The last column names the finding of the design review that the test covers.
      - Reset with contexts parked on two queues, every context free after
        it, RESUMEs of the old contexts CTX_NOT_FREE, the contexts parked and
        resumed again
-     - 6
+     -
    * - top_abort_status_err
      - Abort written once a record's status write is sent and 300 cycles
        before its error response. The queue drains to DISABLED with
@@ -623,7 +623,7 @@ The last column names the finding of the design review that the test covers.
        have policy 2. Queue 0 then posts three hard DECODEs one at a time,
        and each must reach its first ``o_awvalid`` within 900 cycles of its
        doorbell (see below).
-     - 16
+     - 16, 19
    * - top_park_race
      - Write responses 200 cycles late. A RESUME rung as soon as the
        FAILED_PARKED record of its DECODE with ``PARK`` is in memory, a DECODE
@@ -643,12 +643,12 @@ The last column names the finding of the design review that the test covers.
        doorbell (see Performance). Three rounds, with words of 0, 8 and 16
        errors. A held claim that stopped acceptance on every queue would
        fail the test.
-     - 17
+     - 20
    * - top_held_claim_baseline
      - The traffic of top_held_claim_latency, except that each RESUME names
        a context that parked long before, so no claim is held. It measures
        the queue 0 figure that sets the bound of both tests.
-     - 17
+     - 20
    * - top_soft_accept_limit
      - The 20-errors case of the finding, d-1 erasures with no errors, and
        too many errors, each with ``ACCEPT`` = 0 and 0x1FFF
@@ -666,13 +666,19 @@ The last column names the finding of the design review that the test covers.
      -
    * - top_reset_traffic
      - Reset at random cycles under traffic on four queues, then a full run
-     -
+     - 6
    * - top_reset_soft_pass
      - Reset in mid soft pass, then an APB access in the first cycle after
        it and a soft job at once
      - 6
 
 The findings on budgets (7, 8, 11, 12 and 13) are covered by the perf tests.
+top_soft_correct and top_soft_tail_wrong also cover finding 1, and
+top_ctx_profile_rewrite finding 10. Finding 15 is covered by
+top_resume_hard_first and top_resume_policies, finding 18 by
+top_resume_chain_full, and finding 19, the soft queue's payload RAM, by every
+top-level test of the soft path or of RESUME. The perf tests that cover
+findings are listed under Performance.
 
 Three cases of the specification's table of requests that meet depend on
 one exact cycle that a scenario cannot place: a RESUME in the cycle its
@@ -916,16 +922,16 @@ and 3 s to run), so it is an entry of ``TOP_TESTS`` and runs in
    * - perf_soft
      - ``make perf-soft``
      - findings 7, 8 and 12 (interleaved profiles of other b, n and d, 32
-       least reliable symbols in error, the queued cases)
+       least reliable symbols in error, the queued cases) and 19
    * - perf_resume
      - ``make perf-resume``
-     - findings 7 and 11
+     - findings 7, 11, 15, 16 and 19
    * - perf_capacity
      - ``make perf-capacity``
      - the rate of one soft engine, with no target
    * - perf_toggle_hard, perf_toggle_soft, perf_toggle_soft_clean
      - ``make perf-toggle``, also run by ``make test``
-     - finding 13 (both references)
+     - findings 13 (both references) and 19
    * - synth
      - ``make synth``
      -
@@ -993,16 +999,52 @@ script prints the signals named like registers that hold no flop.
 
 ``SEED`` (1 unless you set it) seeds the words of the three runs and the X
 initialization of the simulation. Every seed writes the same folders, so run
-one seed after another. On the RTL of commit 82c8f50 the ratio was 18.0% at
-seed 1 (216.8 against 1,205.6 toggles per symbol, 783.9 of them in
-``u_gmd``), and 69.9% against policy 2 on error-free words. No figure of
-seeds 2 and 3 is recorded for that RTL or a later one. On the RTL before the
-RESUME changes they gave 19.4% and 19.6%, against 18.7% at seed 1, with the
-policy 1 count at 225.4 to 225.5 toggles per symbol and the soft-always
-count moving from 1,149.8 to 1,203.0 with the channel words. The figures
-before the flop list (18.3% to 19.2% at seeds 1 to 3) took every signal with
-an ``_r`` suffix, the registers of the assertions included, and missed the
-flops named otherwise, such as ports and ``_q`` stages.
+one seed after another. The table gives the figures of ``make perf-toggle
+SEED=1``, ``SEED=2`` and ``SEED=3``, run one after another on commit 3418c9b,
+whose RTL is that of the release. Each run passed. The counts are toggles
+per symbol, and each ratio divides the policy 1 count by the policy 2 count
+to its left.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 16 12 16 16 16
+
+   * - Seed
+     - Policy 1, error-free
+     - Policy 2 at 5.0 dB
+     - In ``u_gmd``
+     - Ratio, target at most 20%
+     - Policy 2, error-free
+     - Ratio, reported
+   * - 1
+     - 216.8
+     - 1,203.5
+     - 783.9
+     - 18.0%
+     - 310.2
+     - 69.9%
+   * - 2
+     - 216.9
+     - 1,162.5
+     - 747.9
+     - 18.7%
+     - 310.2
+     - 69.9%
+   * - 3
+     - 216.8
+     - 1,150.3
+     - 736.7
+     - 18.8%
+     - 310.2
+     - 69.9%
+
+On the RTL before the RESUME changes, seeds 2 and 3 gave 19.4% and 19.6%
+against 18.7% at seed 1, with the policy 1 count at 225.4 to 225.5 toggles
+per symbol and the soft-always count moving from 1,149.8 to 1,203.0 with the
+channel words. The figures before the flop list (18.3% to 19.2% at seeds 1
+to 3) took every signal with an ``_r`` suffix, the registers of the
+assertions included, and missed the flops named otherwise, such as ports and
+``_q`` stages.
 
 Verilator 5.052 counts the toggles of a signal wider than 64 bits wrongly.
 Its counter runs the bit loop of every 32-bit word to the end of the signal,
@@ -1224,9 +1266,17 @@ out the record check and the record timing and says so in its summary. It
 also takes back the slot of a failed RESUME once the output stage reads
 another slot or bth_hdd is idle, rather than when the drain state ends.
 tb_hdd built by hand with ``BTH_GATE_LEVEL`` against the RTL of bth_hdd
-passes at both sizes at seeds 1 to 3. tb_newt reads only the ports of
-bth_newt. Neither testbench has yet been run on the netlist of a reduced
-layout, so the reduced layouts of bth_hdd and bth_newt remain untested.
+passed at both sizes at seeds 1 to 3, but the command and the commit of
+those runs were not recorded. tb_newt reads only the ports of bth_newt.
+Neither testbench has yet been run on the netlist of a reduced layout, so
+the reduced layouts of bth_hdd and bth_newt remain untested. The layouts of
+bth_clock_gate, bth_gmd_ctrl, bth_dma_unpack, bth_sel_summary,
+bth_sel_choose, bth_sort_queue and bth_gmd_script, and the reduced layouts
+of bth_gmd_body_step, bth_gmd_tail, bth_sel_score, bth_sel_choose and
+bth_sel_fix, have not been run either, because none of these modules has a
+unit testbench of its own. The work folders of all but the last three were
+also lost, and the unit tests of bth_gmd and bth_sel, which contain the
+reduced modules, run at full size only.
 
 .. list-table::
    :header-rows: 1
@@ -1639,14 +1689,14 @@ each kind: two rows from ``bth_ctx_resume_build``, two from
 ``bth_sort_queue`` and one from ``bth_hdd_bm``, whose odd row went to
 datapath, the kind the table then held fewer of. The sort and hdd rows were
 drawn on another branch than the ctx rows, as M046 to M048, and were
-numbered M049 to M051 when the branches were merged. Each draw also needs a
-``--limit`` that covers the new total.
+numbered M049 to M051 when the branches were merged. The table of each
+branch held 48 rows after its draws, the limit given to each draw.
 
 .. code-block:: sh
 
-   python3 scripts/mutants_draw.py --unit ctx --count 2 --seed 4 --files rtl/ctx/bth_ctx_resume_build.sv
-   python3 scripts/mutants_draw.py --unit sort --count 2 --seed 4 --files rtl/sort/bth_sort_queue.sv
-   python3 scripts/mutants_draw.py --unit hdd --count 1 --seed 4 --files rtl/hdd/bth_hdd_bm.sv
+   python3 scripts/mutants_draw.py --unit ctx --count 2 --seed 4 --files rtl/ctx/bth_ctx_resume_build.sv --limit 48
+   python3 scripts/mutants_draw.py --unit sort --count 2 --seed 4 --files rtl/sort/bth_sort_queue.sv --limit 48
+   python3 scripts/mutants_draw.py --unit hdd --count 1 --seed 4 --files rtl/hdd/bth_hdd_bm.sv --limit 48
 
 The same changes moved the lines of M004 and M005 in ``bth_cmdq_check``, M018,
 M019, M039 and M040 in ``bth_hdd_chien`` and M035 in ``bth_sort_queue``, and
@@ -1803,8 +1853,8 @@ Running the tests
 -----------------
 
 ``.ci/run`` is the test command. It checks the tools, creates a Python virtual
-environment in ``build/venv`` with pinned galois, reedsolo and NumPy, and then
-runs each stage as its own make target:
+environment in ``build/venv`` with pinned galois, reedsolo and NumPy and
+their dependencies, and then runs each stage as its own make target:
 
 .. code-block:: sh
 
@@ -2092,8 +2142,8 @@ Unit and test-plan figures
 These are the budgets of the units and the bounds of this plan. The figures
 are from the clean ``.ci/run`` of commit 82c8f50 given in Running the tests,
 at seed 1, and have not been measured again in a clean run since the changes
-to the soft queue, bth_hdd, bth_cmdq and bth_ctx_resume_build. The targets of the requirements and their figures are in the
-Bethel-RS README, section Release 1.0.
+to the soft queue, bth_hdd, bth_cmdq and bth_ctx_resume_build. The targets of
+the requirements and their figures are in Bethel-RS, section Release 1.0.
 
 .. list-table::
    :header-rows: 1

@@ -55,7 +55,9 @@ These work at the top level and are covered by its tests:
   attempt in one pass, and selection by generalized distance under the
   profile's acceptance limit with a syndrome check before any write.
 - A clock gate of its own for the soft engine, open only while a word waits
-  or a pass runs, and operand isolation of the Forney stage.
+  or a pass runs, and operand isolation of the Forney stage. The isolation
+  has no test of its own and shows only in the toggle count (test plan,
+  section Requirements and their top-level tests).
 - 16 contexts with claims at acceptance, parking on a failed soft decision
   (FAILED_PARKED), RESUME by compare-and-set with the context's profile copy,
   software release, expiry by timeout with its interrupt, and timers that
@@ -75,21 +77,21 @@ These work at the top level and are covered by its tests:
 ## Running the tests
 
 The test command is `.ci/run`. It checks the tools, installs pinned galois,
-reedsolo and NumPy in a virtual environment in `build/venv`, then starts the
-stages `make lint`, `test`, `elab`, `formal` and `mutants` side by side and
-`make coverage` once the test stage has ended. Each stage writes its log to
-`build/ci/<stage>.log`, and the run ends with the start, time and result of
-every stage. A failure in any stage fails the run. On this machine with 8
-cores to itself, a clean clone of commit 43344fa passed in 654 s (venv
-16 s, and from 16 s on lint 199 s, test 550 s, elab 259 s, formal 637 s and
-mutants 252 s side by side, then coverage 4 s). The test plan,
-section Running the tests, describes the schedule. You can also run one part
-on its own, as below. Pass `PYTHON=<python>` to use another environment with
-the same packages.
+reedsolo and NumPy with their dependencies in a virtual environment in
+`build/venv`, then starts the stages `make lint`, `test`, `elab`, `formal`
+and `mutants` side by side and `make coverage` once the test stage has ended.
+Each stage writes its log to `build/ci/<stage>.log`, and the run ends with
+the start, time and result of every stage. A failure in any stage fails the
+run. On this machine with 8 cores to itself, a clean clone of commit 43344fa
+passed in 654 s (venv 16 s, and from 16 s on lint 199 s, test 550 s, elab
+259 s, formal 637 s and mutants 252 s side by side, then coverage 4 s). The
+test plan, section Running the tests, describes the schedule. You can also
+run one part on its own, as below. Pass `PYTHON=<python>` to use another
+environment with the same packages.
 
 | Make target | Runs | In CI |
 |---|---|---|
-| `make test` | every unit test and top-level test, and `make perf-toggle` | yes |
+| `make test` | every unit test and top-level test, `make perf-toggle`, and the model checks of `make test-models`, which count as one test | yes |
 | `make test-<unit>`, `make test-top TESTS=<test>` | one unit test, or the named top-level tests | in `make test` |
 | `make perf-hard`, `perf-soft`, `perf-resume`, `perf-toggle` | one performance test | in `make test` |
 | `make perf-capacity` | the soft path's rate with one soft engine, 100 RS(255,223) words at the use-case-1 channel point under policy 2 with `ACCEPT` at 0x1FFF, with no target | in `make test` |
@@ -112,17 +114,19 @@ cases that no top-level test runs.
 The table gives every target of the requirements with its figure. The figures
 are those of the clean `.ci/run` of commit 0017e0b at seed 1, which runs every
 make target named in the table except `make model-figures`, `make synth`,
-`make pnr` and `make gl`. The CI run time is also given for commit 43344fa,
-whose RTL and testbench are the same. The synthesis, layout and gate-level
-figures are from the Sign-off document in `doc/`. The test plan, section Unit
-and test-plan figures, gives the budgets of the units.
+`make pnr` and `make gl`. The toggle figures of seeds 2 and 3 were taken on
+commit 3418c9b, whose RTL is the same, and the test plan, section
+Performance, gives all three seeds. The CI run time is also given for commit
+43344fa, whose RTL and testbench are the same. The synthesis, layout and
+gate-level figures are from the Sign-off document in `doc/`. The test plan,
+section Unit and test-plan figures, gives the budgets of the units.
 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
 | Hard throughput, 200 back-to-back RS(255,223), 40-cycle memory | >= 0.95 symbols per cycle | 0.991 (51,000 symbols in 51,450 cycles) | `make perf-hard` |
 | Soft decision of a worst-case RS(255,223), last symbol in to decision | <= 1,200 cycles | 817 cycles at most from the last read beat to the first `o_awvalid`, and 723 from the last symbol into `bth_syn` to the decision, over ten words of five profiles, interleaved | `make perf-soft` |
 | Resume with 8 more check symbols of RS(255,223) | <= 300 cycles | 263 and 265 cycles when the soft decision stands, 231 and 231 when the hard path corrects | `make perf-resume` |
-| Flop toggles per symbol, error-free words against all soft at Es/N0 = 5.0 dB | <= 20% | 18.0% (216.8 against 1,203.5) at seed 1, 18.7% (216.9 against 1,162.5) at seed 2 and 18.8% (216.8 against 1,150.3) at seed 3, and 69.9% against policy 2 on error-free words | `make perf-toggle`, `make perf-toggle SEED=2`, `SEED=3` |
+| Flop toggles per symbol, error-free words against all soft at Es/N0 = 5.0 dB | <= 20% | 18.0% (216.8 against 1,203.5) at seed 1, 18.7% at seed 2 and 18.8% at seed 3, and 69.9% against policy 2 on error-free words at each seed | `make perf-toggle`, with `SEED=2` and `SEED=3` |
 | Soft-path enables on error-free traffic | never rise | never raised over 200 words | `make perf-toggle` |
 | Attempts equal to reedsolo with the least reliable positions erased | every attempt | 395 attempts of 32 soft passes, 189 with a codeword | `make test-top TESTS=top_soft_attempts` |
 | Pattern with 2e+s < d at some attempt corrected | every word | 15 of 28 words with errors on the most reliable positions, missed (see Known issues) | `make test-top TESTS=top_soft_correct` |
