@@ -115,18 +115,17 @@ The table gives every target of the requirements with its figure. The figures
 are those of the clean `.ci/run` of commit 0017e0b at seed 1, which runs every
 make target named in the table except `make model-figures`, `make synth`,
 `make pnr` and `make gl`. The toggle figures of seeds 2 and 3 were taken on
-commit 3418c9b, whose RTL is the same, and the test plan, section
-Performance, gives all three seeds. The CI run time is also given for commit
-43344fa, whose RTL and testbench are the same. The synthesis, layout and
-gate-level figures are from the Sign-off document in `doc/`. The test plan,
-section Unit and test-plan figures, gives the budgets of the units.
+commit 3418c9b, whose RTL is the same. The CI run time is also given for
+commit 43344fa, whose RTL and testbench are the same. The synthesis, layout
+and gate-level figures are from the Sign-off document in `doc/`. The test
+plan, section Unit and test-plan figures, gives the budgets of the units.
 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
 | Hard throughput, 200 back-to-back RS(255,223), 40-cycle memory | >= 0.95 symbols per cycle | 0.991 (51,000 symbols in 51,450 cycles) | `make perf-hard` |
 | Soft decision of a worst-case RS(255,223), last symbol in to decision | <= 1,200 cycles | 817 cycles at most from the last read beat to the first `o_awvalid`, and 723 from the last symbol into `bth_syn` to the decision, over ten words of five profiles, interleaved | `make perf-soft` |
 | Resume with 8 more check symbols of RS(255,223) | <= 300 cycles | 263 and 265 cycles when the soft decision stands, 231 and 231 when the hard path corrects | `make perf-resume` |
-| Flop toggles per symbol, error-free words against all soft at Es/N0 = 5.0 dB | <= 20% | 18.0% (216.8 against 1,203.5) at seed 1, 18.7% at seed 2 and 18.8% at seed 3, and 69.9% against policy 2 on error-free words at each seed | `make perf-toggle`, with `SEED=2` and `SEED=3` |
+| Flop toggles per symbol, error-free words against all soft at Es/N0 = 5.0 dB | <= 20% | 18.0% (216.8 against 1,203.5) at seed 1, 18.7% at seed 2 and 18.8% at seed 3 (test plan, section Performance), and 69.9% against policy 2 on error-free words at each seed | `make perf-toggle`, with `SEED=2` and `SEED=3` |
 | Soft-path enables on error-free traffic | never rise | never raised over 200 words | `make perf-toggle` |
 | Attempts equal to reedsolo with the least reliable positions erased | every attempt | 395 attempts of 32 soft passes, 189 with a codeword | `make test-top TESTS=top_soft_attempts` |
 | Pattern with 2e+s < d at some attempt corrected | every word | 15 of 28 words with errors on the most reliable positions, missed (see Known issues) | `make test-top TESTS=top_soft_correct` |
