@@ -1143,6 +1143,22 @@ run used the settings above.
      - 3418c9b
      - kept
      - ``make pnr PNR_TOP=bth_gmd_bank SIZE=reduced``
+   * - ``bth_sel``
+     - reduced
+     - pass
+     - 42,933
+     - 54.9%
+     - +0.959
+     - +4.710
+     - +0.541
+     - +0.148
+     - 0 of 44,865
+     - 0
+     - 0
+     - 62 min
+     - 4fe5524
+     - kept
+     - ``make pnr PNR_TOP=bth_sel SIZE=reduced``
    * - ``bth_sel_score``
      - reduced
      - pass
@@ -1207,13 +1223,13 @@ folder was kept.
 
 - ``bth_sync``: ``bth_regs``
 - ``bth_clock_gate``: ``bth_clock_gate``
-- ``bth_fifo``: ``bth_cmdq``, ``bth_hdd:reduced``, ``bth_dma_rd``, ``bth_dma_pack``, ``bth_enc``, ``bth_syn``, ``bth_dma``
-- ``bth_ws_reader``: ``bth_hdd:reduced``
-- ``bth_ram_sp_macro``: ``bth_ctx``, ``bth_newt:reduced``, ``bth_sel_summary``, ``bth_ctx_resume``
-- ``bth_ram_sp``: ``bth_newt:reduced``, ``bth_sel_summary``, ``bth_ctx_resume``
+- ``bth_fifo``: ``bth_cmdq``, ``bth_hdd:reduced``, ``bth_dma_rd``, ``bth_dma_pack``, ``bth_enc``, ``bth_syn``, ``bth_dma``, ``bth_sel:reduced``
+- ``bth_ws_reader``: ``bth_hdd:reduced``, ``bth_sel:reduced``
+- ``bth_ram_sp_macro``: ``bth_ctx``, ``bth_newt:reduced``, ``bth_sel_summary``, ``bth_ctx_resume``, ``bth_sel:reduced``, ``bth_gmd_bank:reduced``
+- ``bth_ram_sp``: ``bth_newt:reduced``, ``bth_sel_summary``, ``bth_ctx_resume``, ``bth_sel:reduced``, ``bth_gmd_bank:reduced``
 - ``bth_ram_sp_masked``: ``bth_ctx``
 - ``bth_ram_tp_macro``: ``bth_sort_queue``
-- ``bth_ram_tp``: ``bth_sort_queue``
+- ``bth_ram_tp``: ``bth_sort_queue``, ``bth_sel:reduced``
 - ``bth_gf_mul``: ``bth_enc``, ``bth_sel_fix:reduced``
 - ``bth_gf_inv``: ``bth_sel_fix:reduced``
 - ``bth_synd_lanes``: ``bth_syn``, ``bth_ctx_resume``
@@ -1255,10 +1271,10 @@ folder was kept.
 - ``bth_gmd_body``: none
 - ``bth_gmd``: none
 - ``bth_sel_score``: ``bth_sel_score:reduced``
-- ``bth_sel_summary``: ``bth_sel_summary``
+- ``bth_sel_summary``: ``bth_sel_summary``, ``bth_sel:reduced``
 - ``bth_sel_choose``: ``bth_sel_choose``, ``bth_sel_choose:reduced``
 - ``bth_sel_fix``: ``bth_sel_fix:reduced``
-- ``bth_sel``: none
+- ``bth_sel``: ``bth_sel:reduced``
 
 The four modules marked none have no passing layout. ``bth_gmd_body`` has
 none after three runs, and ``bth_gmd``, which takes it as a block, has not
@@ -1505,13 +1521,15 @@ which leaves 23,584 cells, 5,318 flops and 436,847 um^2 for the glue. These
 are differences of flat syntheses. The flow's synthesis of ``bth_sel`` with
 its blocks has not been run.
 
-The correction unit takes the lower left corner and the scoring unit the
-lower right, and the choice unit sits above the scoring unit. The two queue
-RAMs stand side by side above the correction unit, which reads them, with
-their pins facing down towards it. The glue gets the channels between them,
-which are at least 188 um wide, and
-the strips along the core edges. The 60 um halo keeps cells off the blocks
-and RAMs. The die is 2,198.5 by 1,778.5 um.
+The correction and scoring units sit side by side above a band of 375 um
+along the bottom edge, and the choice unit above the scoring unit. The two
+lower blocks have most of their pins on their bottom edges (845 of the 1,243
+pins of ``u_fix`` and 750 of the 1,873 of ``u_score``), because each child
+places its pins by connectivity in its own layout, so the band gives the
+glue and its nets room below them. The two queue RAMs stand side by side
+above the correction unit, which reads them, with their pins facing down
+towards it. The 60 um halo keeps cells off the blocks and RAMs. The die is
+2,198.5 by 2,100.5 um.
 
 .. list-table::
    :header-rows: 1
@@ -1519,35 +1537,21 @@ and RAMs. The die is 2,198.5 by 1,778.5 um.
    * - Block or RAM
      - Size (um)
      - Lower left corner (um)
-     - Largest size that fits (um)
    * - ``u_fix``
      - 912.925 by 912.925
-     - 151.2, 151.2
-     - 1,089 square
+     - 151.2, 453.6
    * - ``u_score``
      - 633.51 by 633.51
-     - 1,360.8, 151.2
-     - 758 square
+     - 1,360.8, 453.6
    * - ``u_choose``
      - 431.255 by 431.255
-     - 1,360.8, 1,058.4
-     - 641 square
+     - 1,360.8, 1,360.8
    * - ``g_queue[0]`` RAM
      - 416.64 by 336.46
-     - 151.2, 1,302
-     - fixed
+     - 151.2, 1,512
    * - ``g_queue[1]`` RAM
      - 416.64 by 336.46
-     - 756, 1,302
-     - fixed
-
-The largest sizes hold for all three blocks at once. A larger block would
-bring its halo over the core edge, the halo of another block or a RAM's
-halo, and ``syn/block_place.tcl`` or ``syn/sram_place.tcl`` would stop the
-floorplan. The blocks and RAMs at the sizes above leave 2.1 mm^2 of the
-core free, of which the glue's 436,847 um^2 is 21%. With every block 100 um
-larger it is 27%. The flow's synthesis made the three children 21 to 23%
-larger than ``make synth``, and the glue 22% larger would fill 26% and 33%.
+     - 756, 1,512
 
 You lay out the three children first, write their abstracts, and then lay
 out ``bth_sel``, in this order:
@@ -1562,12 +1566,10 @@ out ``bth_sel``, in this order:
    make pnr-abstract PNR_TOP=bth_sel_fix SIZE=reduced
    make pnr PNR_TOP=bth_sel SIZE=reduced
 
-The earlier floorplan of ``bth_sel`` was for the full size and was never run
-past placement. No run of ``bth_sel`` at the reduced size has been made, so
-the positions above have not yet passed the checks of the floorplan. The
-block sizes are the dies of the three reduced child layouts on commit
-ae8c782, which pass, and ``make pnr-abstract`` wrote their views. The
-correction unit pads its cells by one site in placement, which does not
+The first run on commit bc6f95d had the blocks 133 um above the core edge,
+and global route overflowed in that channel (see Earlier runs). The second,
+on commit 4fe5524 with the floorplan above, is in Layouts of this release.
+The correction unit pads its cells by one site in placement, which does not
 change its core.
 
 ``bth_gmd_body`` and ``bth_gmd`` at the reduced size
