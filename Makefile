@@ -20,7 +20,8 @@ REDUCED_UNITS := bth_dma bth_hdd bth_sort_queue bth_newt bth_gmd bth_sel bth_dma
 PNR_LAYOUTS ?= bth_regs bth_ctx bth_newt:reduced bth_cmdq bth_hdd:reduced bth_clock_gate bth_gmd_ctrl bth_dma_unpack \
 	bth_dma_rd bth_dma_bytebuf bth_dma_pack bth_sel_summary bth_sel_choose bth_sort_queue bth_enc bth_syn bth_sort bth_dma \
 	bth_ctx_resume bth_gmd_script bth_gmd_body_step:reduced bth_gmd_tail:reduced \
-	bth_sel_score:reduced bth_sel_choose:reduced bth_sel_fix:reduced bth_gmd_bank:reduced bth_sel:reduced
+	bth_sel_score:reduced bth_sel_choose:reduced bth_sel_fix:reduced bth_gmd_bank:reduced bth_sel:reduced \
+	bth_gmd_body:reduced
 
 # Tables of pnr-report and synth-report, md or rst
 PNR_REPORT_FORMAT ?= md

@@ -672,7 +672,7 @@ platform. None of them relaxes the clock, a port budget or a check.
        With the core 65 um right of the third packer, global route of the
        first run overflowed in 294 places in that channel, so the core was
        made 150 um wider, and the second run passed.
-   * - A fixed core of 2,161.5 by 1,741.5 um, fixed block and RAM
+   * - A fixed core of 2,161.5 by 2,063.5 um, fixed block and RAM
        positions, a 60 um halo and signals routed up to TopMetal1 for
        ``bth_sel`` at the reduced size (``DIE_AREA``, ``CORE_AREA``,
        ``BTH_BLOCK_PLACEMENT``, ``BTH_SRAM_PLACEMENT`` with
@@ -682,28 +682,36 @@ platform. None of them relaxes the clock, a port budget or a check.
        beside the correction unit that reads them. Blocks and RAMs cover
        the lower metals over about half the core, and the global routes of
        ``bth_sort_queue`` and ``bth_sel_summary`` finished only with
-       TopMetal1. No layout run has used these settings yet.
-   * - Fixed cores, fixed block positions and a 60 um halo for
-       ``bth_gmd_body`` and ``bth_gmd`` (``DIE_AREA``, ``CORE_AREA``,
-       ``BTH_BLOCK_PLACEMENT``, ``MACRO_PLACE_HALO``), with the body's
-       signals routed up to Metal5 beside the bank's RAMs, and the body's
-       six RAMs at fixed positions (``BTH_SRAM_PLACEMENT`` with
-       ``syn/sram_place.tcl``)
-     - Their blocks must sit on the stripe pitch, as in ``bth_dma``. The body
-       is a block of ``bth_gmd``, and the abstract of a block keeps
-       TopMetal1 and TopMetal2 for its supply pins. The first run of the
-       body stopped in macro placement, where the macro placer found no
-       place for the RAMs around the fixed blocks (MPL-0040), so the RAMs
-       are now fixed as in ``bth_sel``. The second run overflowed in global
-       route round the steps and over the RAMs (see Earlier runs), so the
-       die is wider and taller, the steps keep their pins on two edges and
-       the RAMs stand above a band for the row registers.
+       TopMetal1. The first run, with the lower blocks 133 um above the
+       core edge, overflowed in global route below them, where most of
+       their pins are, so they stand above a band of 375 um, and the second
+       run passed.
+   * - Fixed cores and a 60 um halo for ``bth_gmd_body`` and ``bth_gmd``
+       (``DIE_AREA``, ``CORE_AREA``, ``MACRO_PLACE_HALO``), fixed block
+       positions in ``bth_gmd`` (``BTH_BLOCK_PLACEMENT``), the body's six
+       RAMs at fixed positions (``BTH_SRAM_PLACEMENT`` with
+       ``syn/sram_place.tcl``) and its signals routed up to Metal5
+     - The blocks of ``bth_gmd`` must sit on the stripe pitch, as in
+       ``bth_dma``. The body is a block of ``bth_gmd``, and the abstract of
+       a block keeps TopMetal1 and TopMetal2 for its supply pins. Three runs
+       of the body with its two steps as blocks failed (see Earlier runs),
+       so the body is laid out flat with its RAMs in the upper half, as in
+       the reduced ``bth_gmd_bank``, and that run passed.
+   * - Six RAMs of the reduced ``bth_gmd_bank`` at fixed positions, in two
+       columns of three with their pins facing down (``DIE_AREA``,
+       ``CORE_AREA``, ``BTH_SRAM_PLACEMENT`` with ``syn/sram_place.tcl``,
+       ``MACRO_PLACE_HALO``)
+     - The macro placer stacked five of them 60 um apart with their pins at
+       mixed ends, and global route of the first run overflowed in 179
+       places in the channels at the pin ends. The second run passed.
    * - Inputs of ``bth_gmd_body_step`` on its left edge and outputs on its
        right edge (``PRE_IO_PLACEMENT_TCL`` with ``syn/step_pins.tcl``),
        at least one Metal3 track apart (``PLACE_PINS_ARGS``)
-     - The body's second run did not converge in global route while the
-       step's pins were spread over all four edges. The default spacing of
-       two tracks leaves about 800 places on an edge for the 926 inputs.
+     - The body's second run, with the steps as blocks, did not converge
+       in global route while the step's pins were spread over all four
+       edges. The default spacing of two tracks leaves about 800 places on
+       an edge for the 926 inputs. The body is now laid out flat, and the
+       step's passing layout keeps these settings.
 
 No reason was recorded for these settings, which date from the first flow
 setup:
@@ -1143,6 +1151,22 @@ run used the settings above.
      - 3418c9b
      - kept
      - ``make pnr PNR_TOP=bth_gmd_bank SIZE=reduced``
+   * - ``bth_gmd_body``
+     - reduced
+     - pass
+     - 62,896
+     - 40.3%
+     - +0.693
+     - +4.688
+     - +0.482
+     - +0.149
+     - 0 of 63,138
+     - 0
+     - 0
+     - 94 min
+     - 8051788
+     - kept
+     - ``make pnr PNR_TOP=bth_gmd_body SIZE=reduced``
    * - ``bth_sel``
      - reduced
      - pass
@@ -1208,7 +1232,7 @@ run used the settings above.
      - kept
      - ``make pnr PNR_TOP=bth_sel_fix SIZE=reduced``
 
-Twenty-five layouts of this table pass. The runs that came before them, and
+Twenty-eight layouts of this table pass. The runs that came before them, and
 those that have not passed, are listed under Earlier runs. The three reduced
 children of ``bth_sel`` passed first on commit ae8c782, with the same figures
 in 30, 13 and 57 minutes, and were run again on commit bc6f95d, whose RTL of
@@ -1225,8 +1249,8 @@ folder was kept.
 - ``bth_clock_gate``: ``bth_clock_gate``
 - ``bth_fifo``: ``bth_cmdq``, ``bth_hdd:reduced``, ``bth_dma_rd``, ``bth_dma_pack``, ``bth_enc``, ``bth_syn``, ``bth_dma``, ``bth_sel:reduced``
 - ``bth_ws_reader``: ``bth_hdd:reduced``, ``bth_sel:reduced``
-- ``bth_ram_sp_macro``: ``bth_ctx``, ``bth_newt:reduced``, ``bth_sel_summary``, ``bth_ctx_resume``, ``bth_sel:reduced``, ``bth_gmd_bank:reduced``
-- ``bth_ram_sp``: ``bth_newt:reduced``, ``bth_sel_summary``, ``bth_ctx_resume``, ``bth_sel:reduced``, ``bth_gmd_bank:reduced``
+- ``bth_ram_sp_macro``: ``bth_ctx``, ``bth_newt:reduced``, ``bth_sel_summary``, ``bth_ctx_resume``, ``bth_sel:reduced``, ``bth_gmd_bank:reduced``, ``bth_gmd_body:reduced``
+- ``bth_ram_sp``: ``bth_newt:reduced``, ``bth_sel_summary``, ``bth_ctx_resume``, ``bth_sel:reduced``, ``bth_gmd_bank:reduced``, ``bth_gmd_body:reduced``
 - ``bth_ram_sp_masked``: ``bth_ctx``
 - ``bth_ram_tp_macro``: ``bth_sort_queue``
 - ``bth_ram_tp``: ``bth_sort_queue``, ``bth_sel:reduced``
@@ -1266,9 +1290,9 @@ folder was kept.
 - ``bth_gmd_ctrl``: ``bth_gmd_ctrl``, ``bth_gmd_tail:reduced``
 - ``bth_gmd_tail``: ``bth_gmd_tail:reduced``
 - ``bth_gmd_script``: ``bth_gmd_script``
-- ``bth_gmd_body_step``: ``bth_gmd_body_step:reduced``
-- ``bth_gmd_bank``: ``bth_gmd_bank:reduced``
-- ``bth_gmd_body``: none
+- ``bth_gmd_body_step``: ``bth_gmd_body_step:reduced``, ``bth_gmd_body:reduced``
+- ``bth_gmd_bank``: ``bth_gmd_bank:reduced``, ``bth_gmd_body:reduced``
+- ``bth_gmd_body``: ``bth_gmd_body:reduced``
 - ``bth_gmd``: none
 - ``bth_sel_score``: ``bth_sel_score:reduced``
 - ``bth_sel_summary``: ``bth_sel_summary``, ``bth_sel:reduced``
@@ -1276,18 +1300,15 @@ folder was kept.
 - ``bth_sel_fix``: ``bth_sel_fix:reduced``
 - ``bth_sel``: ``bth_sel:reduced``
 
-The four modules marked none have no passing layout. ``bth_gmd_body`` has
-none after three runs, and ``bth_gmd``, which takes it as a block, has not
-been run (see Hierarchical layouts). ``bth_gmd_bank`` sits in the body and has
-no finished layout of its own. ``bth_sel`` is laid out at the reduced size with
-``bth_sel_score``, ``bth_sel_choose`` and ``bth_sel_fix`` as blocks, whose
-reduced layouts pass, and its own run has not been made.
+``bth_gmd`` is the one module marked none. It takes the body and the tail as
+blocks, and its run has not been made (see Hierarchical layouts).
 
 Hierarchical layouts
 ~~~~~~~~~~~~~~~~~~~~
 
 A unit that stays above 40,000 cells is laid out with its large children as
-hard blocks. Each child is laid out on its own, and the parent's layout holds
+hard blocks, except the reduced ``bth_gmd_body``, which passed only flat (see
+below). Each child is laid out on its own, and the parent's layout holds
 the glue and an abstract view of each child. The Makefile lists the children of
 a parent in ``PNR_BLOCKS_<parent>``, and ``make pnr PNR_TOP=<parent>`` takes
 them as blocks. Before that you lay out each child with
@@ -1580,10 +1601,9 @@ change its core.
 must then come from reduced layouts.
 No instance in ``bth_gmd`` or ``bth_gmd_body`` sets a parameter, and every
 size comes from ``BTH_REDUCED`` in the packages, so each reduced instance
-matches the reduced layout of its module. ``bth_gmd_body`` is laid out first
-with its two step instances as blocks, and its layout then becomes a block of
-``bth_gmd`` beside the tail. The cell counts below are those of
-``make synth TOP=<module> SIZE=reduced``.
+matches the reduced layout of its module. ``bth_gmd_body`` is laid out flat,
+and its layout then becomes a block of ``bth_gmd`` beside the tail. The cell
+counts below are those of ``make synth TOP=<module> SIZE=reduced``.
 
 .. list-table::
    :header-rows: 1
@@ -1597,7 +1617,7 @@ with its two step instances as blocks, and its layout then becomes a block of
      - ``u_step_one``, ``u_step_two``
      - ``bth_gmd_body_step``
      - 15,903 each
-     - Block
+     - Flat
    * - ``bth_gmd_body``
      - ``u_bank``
      - ``bth_gmd_bank``
@@ -1619,21 +1639,18 @@ with its two step instances as blocks, and its layout then becomes a block of
      - 4,678
      - Flat
 
-The bank stays flat, because its own layout routes signals up to TopMetal1 over
-its RAMs and ``make pnr-abstract`` refuses such a layout as a block. In
-``bth_gmd_body`` signals are routed up to Metal5 only, so that the body can
-become a block. ``bth_gmd_script`` stays flat, because its full layout does not
-match the reduced instance, whose ports are narrower, and its cells fit in the
-glue of ``bth_gmd``. ``bth_gmd_ctrl`` is part of the tail's layout.
+In ``bth_gmd_body`` signals are routed up to Metal5 only, so that the body
+can become a block whose abstract keeps TopMetal1 and TopMetal2 for its
+supply pins. ``bth_gmd_script`` stays flat in ``bth_gmd``, because its full
+layout does not match the reduced instance, whose ports are narrower, and its
+cells fit in the glue of ``bth_gmd``. ``bth_gmd_ctrl`` is part of the tail's
+layout.
 
-The step has 926 inputs and 768 outputs. Its layout keeps the inputs on the
-left edge and the outputs on the right edge (``syn/step_pins.tcl``), so that in
-the body the first step feeds the second straight across the channel between
-them. The row registers, which the first step reads and the second writes, are
-placed in the band above the two steps, and the channels left and right of the
-steps carry their nets. The six bank RAMs of 784 by 191 um stand above that
-band in two columns of three, with their pins facing down. The 60 um halo keeps
-cells off every block and RAM.
+The six bank RAMs of 784 by 191 um stand in the upper half of the body in two
+columns of three, with their pins facing down and the rows 119 um apart, as
+in the reduced layout of ``bth_gmd_bank``. The steps, the row registers and
+the bank's cells get the lower half, about 2.2 mm^2. The 60 um halo keeps
+cells off every RAM and block.
 
 .. list-table::
    :header-rows: 1
@@ -1643,17 +1660,9 @@ cells off every block and RAM.
      - Block or RAM
      - Lower left corner (um)
    * - ``bth_gmd_body``
-     - 2,353.5 by 2,183.5
-     - ``u_step_one``
-     - 302.4, 151.2
-   * - ``bth_gmd_body``
-     - 2,353.5 by 2,183.5
-     - ``u_step_two``
-     - 1,285.2, 151.2
-   * - ``bth_gmd_body``
-     - 2,353.5 by 2,183.5
+     - 2,070.5 by 2,080.5
      - ``u_bank`` RAMs, columns 0 to 2 and 3 to 5
-     - x = 302.4 and 1,285.2, y = 1,290, 1,600 and 1,910
+     - x = 151.2 and 1,134, y = 1,171.8, 1,481.76 and 1,791.72
    * - ``bth_gmd``
      - 4,100.5 by 2,450.5
      - ``u_body``
@@ -1663,42 +1672,36 @@ cells off every block and RAM.
      - ``u_tail``
      - 2,721.6, 151.2
 
-The body's core holds step layouts up to 860 um square, and that of
-``bth_gmd`` a tail layout up to 1,300 um square.
+The core of ``bth_gmd`` was sized for the earlier body of 2,353.5 by
+2,183.5 um, so it holds the body layout of 2,070.5 by 2,080.5 um, and a tail
+layout up to 1,300 um square.
 
-You lay out the children first, write their abstracts, and then lay out each
-parent and write the body's abstract, in this order:
+You lay out the children first, write their abstracts, and then lay out
+``bth_gmd``, in this order:
 
 .. code-block:: sh
 
-   make pnr PNR_TOP=bth_gmd_body_step SIZE=reduced
-   make pnr-abstract PNR_TOP=bth_gmd_body_step SIZE=reduced
    make pnr PNR_TOP=bth_gmd_tail SIZE=reduced
    make pnr-abstract PNR_TOP=bth_gmd_tail SIZE=reduced
    make pnr PNR_TOP=bth_gmd_body SIZE=reduced
    make pnr-abstract PNR_TOP=bth_gmd_body SIZE=reduced
    make pnr PNR_TOP=bth_gmd SIZE=reduced
 
-The reduced ``bth_gmd_body_step`` with its pins on two edges passes on commit
-ae8c782 (see Layouts of this release), and ``make pnr-abstract`` wrote its
-views. Its layout is 765.8 um square.
+The flat body passes on commit 8051788 (see Layouts of this release), and
+``make pnr-abstract`` wrote its views. The three earlier runs took the two
+steps as blocks from the layout of ``bth_gmd_body_step``, which still passes
+on its own (see Earlier runs). The first stopped in macro placement
+(MPL-0040), and the second and third overflowed in global route over the
+step blocks, whose abstracts leave no routing capacity below TopMetal1,
+because the nets between the steps and the row registers had only the
+channels beside the blocks. Flat, the same nets route over the step logic,
+and global route finished with no overflow.
 
-``bth_gmd_body`` has no passing layout after three runs, and ``bth_gmd``,
-which takes it as a block, has therefore not been run. The first run stopped
-in macro placement (MPL-0040). The second and third ran into global route and
-were stopped by hand when the overflow did not fall, the third with the
-floorplan above and the steps' pins on two edges. In the third, the overflow
-sat over the step blocks, where the abstract leaves no routing capacity below
-TopMetal1, and rose from at least 49,113 in the fifth extra iteration to
-71,394 in the fifteenth. The nets between the register band and the steps
-that enter the steps from the side must run vertically through the channels
-beside them, and a channel of 284 um holds about 1,350 vertical tracks on
-Metal2 and Metal4 before the router's derating, against 926 inputs of one
-step. The best figure is that of the third run at the clock tree, +0.255 ns
-setup and +0.200 ns hold at both corners. Two ways remain untried: step pins
-on the edge that faces the register band, with a taller band, and a flat
-layout of the reduced body with its RAMs, which holds 49,661 cells. The
-Earlier runs table gives the three runs.
+``bth_gmd`` has not been run. It needs the work folders of the tail and the
+body on one machine, and the reduced tail layout, whose folder was lost,
+must be run again first (127 minutes on four threads). The run of
+``bth_gmd`` itself, with 87,128 cells in synthesis of which the blocks hold
+78,850, did not fit in the time left after the body had passed.
 
 Earlier runs
 ~~~~~~~~~~~~
@@ -1994,6 +1997,22 @@ layouts of ``PNR_LAYOUTS``. Their work folders were lost.
      - +0.200 (clock tree, both corners)
      - 10 min
      - ``make pnr PNR_TOP=bth_gmd_bank SIZE=reduced``
+   * - ``bth_gmd_body``
+     - reduced
+     - pass
+     - 62,896
+     - 40.3%
+     - +0.693
+     - +4.688
+     - +0.482
+     - +0.149
+     - 0 of 63,138
+     - 0
+     - 0
+     - 94 min
+     - 8051788
+     - kept
+     - ``make pnr PNR_TOP=bth_gmd_body SIZE=reduced``
    * - ``bth_sel``
      - reduced
      - unchanged since

@@ -1369,7 +1369,9 @@ of bth_gmd_body_step, bth_gmd_tail, bth_sel_score, bth_sel_choose and
 bth_sel_fix, have not been run either, because none of these modules has a
 unit testbench of its own. The work folders of all but the last three were
 also lost, and the unit tests of bth_gmd and bth_sel, which contain the
-reduced modules, run at full size only.
+reduced modules, run at full size only. For the same reason the reduced
+layouts of bth_gmd_bank, bth_gmd_body and bth_sel, whose work folders are
+kept, have not been run with ``make gl-layout``.
 
 .. list-table::
    :header-rows: 1
@@ -1464,12 +1466,12 @@ to a constant, and each test failed on it:
 Layouts with blocks
 ^^^^^^^^^^^^^^^^^^^
 
-The netlist of a parent laid out with blocks (bth_dma, bth_sel, bth_gmd_body
-and bth_gmd) holds each block as one cell named after the child module. For
+The netlist of a parent laid out with blocks (bth_dma, bth_sel and bth_gmd)
+holds each block as one cell named after the child module. For
 such a parent, ``make gl-layout`` also takes the final netlist of each
 child's own layout and uses it as the body of the child's cell. The children
 are those of ``PNR_BLOCKS_<parent>`` in the Makefile, together with their own
-blocks, so bth_gmd also takes bth_gmd_body_step. Each child netlist is read
+blocks. Each child netlist is read
 from the work folder that the parent's layout took the child's abstract
 from, which is ``$(PNR_BUILD)/pnr/<child>``, or ``<child>-reduced`` for a
 child of ``REDUCED_UNITS`` at ``SIZE=reduced``.

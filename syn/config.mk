@@ -229,7 +229,8 @@ endif
 # the other and back to the row registers had to go round both blocks. Global route of that
 # body overflowed over the blocks and RAMs and did not converge. The step keeps its inputs on
 # the left edge and its outputs on the right edge, one Metal3 track apart at the least, because
-# the default spacing of two tracks leaves only about 800 places on an edge of 766 um.
+# the default spacing of two tracks leaves only about 800 places on an edge of 766 um. The body
+# is now laid out flat, and the step's passing layout keeps these pins.
 ifeq ($(DESIGN_NAME),bth_gmd_body_step)
 export PRE_IO_PLACEMENT_TCL = $(BETHEL_ROOT)/syn/step_pins.tcl
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks

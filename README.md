@@ -135,7 +135,7 @@ plan, section Unit and test-plan figures, gives the budgets of the units.
 | Codewords equal to reedsolo, punctured subsets as configured | every job | 24 ENCODE jobs of random profiles | `make test-top TESTS=top_encode` |
 | Coding gain, frame error rate | no figure given | RS(255,223) on BPSK at 4.2, 4.5, 4.8, 5.1 and 5.4 dB: hard path 0.861, 0.563, 0.219, 0.064, 0.007; policy 1 with `ACCEPT` at 0x1FFF 0.841, 0.529, 0.174, 0.039, 0.002; soft decision alone 0.912, 0.665, 0.263, 0.062, 0.005 | `make model-figures` |
 | Clock of IHP SG13G2 | 64 MHz, no negative setup slack | +2.303 ns worst setup slack at the slow corner, before placement, on the release RTL (the read enable of the soft queue's payload RAM). Every passing layout has positive setup slack at both corners (see Layout) | `make synth` |
-| Layout, every net routed, no router DRC, no negative setup or hold slack at both corners | every unit or the whole block | met by 25 layouts of this release, which hold 50 of the 54 modules below `bth_top`. Missed by the other modules, which have no passing layout (see Layout) | `make pnr` |
+| Layout, every net routed, no router DRC, no negative setup or hold slack at both corners | every unit or the whole block | met by 28 layouts of this release, which hold 53 of the 54 modules below `bth_top`. Missed by `bth_gmd`, whose layout has not been run (see Layout) | `make pnr` |
 | Area | no figure given | 10,638,742 um^2 in synthesis, 474,709 cells, 53,349 flops and 48 SRAM macros on the release RTL, against 10,956,608 um^2, 538,030 cells, 63,853 flops and 36 macros before the soft queue kept its payload in RAM (commit 3fea2d0) | `make synth` |
 | Netlist passes one top-level test and leaves reset from X with every control output known | both | both, on the netlist of the release RTL (474,709 cells): `top_smoke` and three reset and Q-Channel tests pass, and every control output is known and at its reset value from the first reset edge | `make gl` |
 | Line and branch coverage, test plan cover points | >= 90% each, every point | 99.2% of lines (3,777 of 3,806), 99.3% of branches (1,501 of 1,511), 38 of 38 points | `make coverage` |
@@ -149,7 +149,8 @@ Each unit, or a submodule of a large unit, is laid out as its own design
 with the OpenROAD flow (`make pnr PNR_TOP=<unit>`, with `SIZE=reduced` for
 the reduced size), and `bth_top` as a whole is synthesized and timed by
 `make synth` and not laid out. A unit above 40,000 cells is laid out with its
-large children as hard blocks. `make pnr-report` prints the table of the
+large children as hard blocks, except `bth_gmd_body`, whose reduced layout of
+49,661 cells in synthesis is flat. `make pnr-report` prints the table of the
 layouts of `PNR_LAYOUTS` from their work folders in `build/`, and for every
 module of `rtl/bth.f` the passing layouts that contain it. Set `PNR_LAYOUTS`
 to the layouts whose work folders you have. The layout table of the Sign-off
@@ -158,13 +159,16 @@ and `make pnr` command of every run. That document also gives the flow
 settings with their reasons, the hierarchical layouts, the earlier runs, the
 synthesis of every unit and the gate-level runs.
 
-Twenty-five layouts of that table pass, and 50 of the 54 modules of
-`rtl/bth.f` below `bth_top` sit inside one of them (those of `bth_hdd`,
-`bth_newt`, `bth_gmd_tail`, `bth_gmd_body_step`, `bth_sel_score`,
-`bth_sel_fix` and `bth_gf_inv` at the reduced size only). The other 4 have no
-passing layout: `bth_gmd_bank`, `bth_gmd_body`, `bth_gmd` and `bth_sel`. The
-Sign-off document, sections Modules and their layouts and Earlier runs, gives
-the state of their runs.
+Twenty-eight layouts of that table pass, and 53 of the 54 modules of
+`rtl/bth.f` below `bth_top` sit inside one of them. Fifteen of these are laid
+out at the reduced size only: `bth_hdd` with its five submodules
+(`bth_ws_reader`, `bth_hdd_resume`, `bth_hdd_bm`, `bth_hdd_chien` and
+`bth_hdd_out`), `bth_newt`, `bth_gmd_tail`, `bth_gmd_body`,
+`bth_gmd_body_step`, `bth_gmd_bank`, `bth_sel`, `bth_sel_score`,
+`bth_sel_fix` and `bth_gf_inv`. The other module, `bth_gmd`, has no passing
+layout, because its run has not been made. The Sign-off document, sections
+Modules and their layouts and Hierarchical layouts, gives the list and the
+state of the runs.
 
 ## Known issues
 
@@ -210,15 +214,13 @@ the state of their runs.
   `bth_sel` drops on the verdict. Its tag is freed at the status write and
   can be reissued during that pass, so verdicts reach `bth_sel` through a
   queue in pass order rather than a table by tag.
-- The layout is not complete. See Layout for the modules without a passing
+- The layout is not complete. See Layout for the module without a passing
   layout.
-- `bth_gmd_body` at the reduced size has no passing layout after three runs.
-  The best reached global route after the clock tree, with +0.255 ns setup
-  and +0.200 ns hold at both corners, and global route overflowed over the
-  step blocks without converging (71,394 in its fifteenth extra iteration).
-  `bth_gmd`, which takes the body as a block, has therefore not been run. The
-  Sign-off document, section Hierarchical layouts, gives the cause and the two
-  ways left to try.
+- `bth_gmd` has no layout. It takes the reduced body and tail as blocks, so
+  it needs their work folders on one machine, and the reduced tail, whose
+  folder was lost, must be laid out again first (127 minutes on four
+  threads). The body passed only with its fourth run, laid out flat, too
+  late for the tail and `bth_gmd` to follow.
 - The work folders of every layout made before commit bc6f95d were lost, as
   the Work folder column of the layout table shows. `make pnr-report` cannot
   print their rows and `make gl-layout` cannot run on their netlists until
