@@ -2084,7 +2084,17 @@ outputs, and it counts each one as an error.
      - ``make gl-smoke``
      - Flatten
      - Verilator build
-   * - Release RTL, an earlier ``make synth``, 474,709 cells
+   * - Commit b33de57, release RTL, the netlist of ``make synth`` on commit
+       bc6f95d, 474,709 cells
+     - pass
+     - pass, every control output at its reset value from the first reset edge
+       on, and 459 errors without reset
+     - pass, ``top_smoke`` ends at cycle 952, and the three reset and
+       Q-Channel tests pass
+     - 108 s
+     - 722 s on a machine shared with a ``.ci/run``
+   * - Release RTL, an earlier ``make synth`` whose commit was not recorded,
+       474,709 cells
      - pass
      - pass, every control output at its reset value from the first reset edge
        on, and 459 errors without reset

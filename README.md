@@ -137,11 +137,11 @@ plan, section Unit and test-plan figures, gives the budgets of the units.
 | Clock of IHP SG13G2 | 64 MHz, no negative setup slack | +2.303 ns worst setup slack at the slow corner, before placement, on the release RTL (the read enable of the soft queue's payload RAM). Every passing layout has positive setup slack at both corners (see Layout) | `make synth` |
 | Layout, every net routed, no router DRC, no negative setup or hold slack at both corners | every unit or the whole block | met by 28 layouts of this release, which hold 53 of the 54 modules below `bth_top`. Missed by `bth_gmd`, whose layout has not been run (see Layout) | `make pnr` |
 | Area | no figure given | 10,638,742 um^2 in synthesis, 474,709 cells, 53,349 flops and 48 SRAM macros on the release RTL, against 10,956,608 um^2, 538,030 cells, 63,853 flops and 36 macros before the soft queue kept its payload in RAM (commit 3fea2d0) | `make synth` |
-| Netlist passes one top-level test and leaves reset from X with every control output known | both | both, on the netlist of the release RTL (474,709 cells): `top_smoke` and three reset and Q-Channel tests pass, and every control output is known and at its reset value from the first reset edge | `make gl` |
+| Netlist passes one top-level test and leaves reset from X with every control output known | both | both, on the netlist of the release RTL (474,709 cells, `make synth` on commit bc6f95d, `make gl` on commit b33de57): `top_smoke` and three reset and Q-Channel tests pass, and every control output is known and at its reset value from the first reset edge | `make gl` |
 | Line and branch coverage, test plan cover points | >= 90% each, every point | 99.2% of lines (3,777 of 3,806), 99.3% of branches (1,501 of 1,511), 38 of 38 points | `make coverage` |
 | Mutants, 30 one-line faults | every mutant killed or proved equivalent, at most 2 waived | 50 rows, 25 control and 25 datapath. 48 killed, M010 and M011 proved equivalent by eqy, none waived | `make mutants` |
 | Proofs (order, ownership, Q-Channel, pass bound, field tables) | each proved | 5 of 5 pass. The pass bound is proved unbounded by abc pdr at d-1 = 4, 8 steps and 11 cycles | `make formal` |
-| CI run time once every unit runs at the top level | about half an hour | 654 s on a clean clone of commit 43344fa with the machine to itself, 99 tests passed (661 s for commit 0017e0b, whose RTL and testbench are the same) | `.ci/run` |
+| CI run time once every unit runs at the top level | about half an hour | 579 s on a clean clone of commit ed5a853 with an empty HOME, 104 tests passed, on a machine shared with `make gl`. Earlier, 654 s for commit 43344fa with the machine to itself, 99 tests (661 s for commit 0017e0b, whose RTL and testbench are the same) | `.ci/run` |
 
 ## Layout
 
