@@ -93,6 +93,13 @@ export MAX_ROUTING_LAYER = TopMetal1
 export LAYER_PARASITICS_FILE = $(BETHEL_ROOT)/syn/layer_rc.tcl
 endif
 
+# Six bank RAMs of the reduced size in two columns of three at x = 151.2 and 1,134 um, with
+# their pins facing down, for an instance prefix and the y of the three rows
+bank_ram = $(1)u_ram.g_macro.u_macro.g_bank[0].g_column[$(2)].g_512x64.u_macro $(3) $(4) R0
+bank_rams = $(call bank_ram,$(1),0,151.2,$(word 1,$(2))) $(call bank_ram,$(1),1,151.2,$(word 2,$(2))) \
+  $(call bank_ram,$(1),2,151.2,$(word 3,$(2))) $(call bank_ram,$(1),3,1134,$(word 1,$(2))) \
+  $(call bank_ram,$(1),4,1134,$(word 2,$(2))) $(call bank_ram,$(1),5,1134,$(word 3,$(2)))
+
 # At the reduced size the bank has six macros of 784 by 191 um, 4,302 cells and 1,558 ports.
 # The macro placer stacked five of them 60 um apart with their pins at mixed ends, and global
 # route overflowed in 179 places in the channels at the pin ends. syn/sram_place.tcl fixes
@@ -104,13 +111,7 @@ export DIE_AREA = 0 0 2070.5 1380.5
 export CORE_AREA = 18.5 18.5 2052 1362
 export MACRO_PLACE_HALO = 60 60
 export MACRO_PLACEMENT_TCL = $(BETHEL_ROOT)/syn/sram_place.tcl
-export BTH_SRAM_PLACEMENT = \
-  u_ram.g_macro.u_macro.g_bank[0].g_column[0].g_512x64.u_macro 151.2 302.4 R0 \
-  u_ram.g_macro.u_macro.g_bank[0].g_column[1].g_512x64.u_macro 151.2 612.36 R0 \
-  u_ram.g_macro.u_macro.g_bank[0].g_column[2].g_512x64.u_macro 151.2 922.32 R0 \
-  u_ram.g_macro.u_macro.g_bank[0].g_column[3].g_512x64.u_macro 1134 302.4 R0 \
-  u_ram.g_macro.u_macro.g_bank[0].g_column[4].g_512x64.u_macro 1134 612.36 R0 \
-  u_ram.g_macro.u_macro.g_bank[0].g_column[5].g_512x64.u_macro 1134 922.32 R0
+export BTH_SRAM_PLACEMENT = $(call bank_rams,,302.4 612.36 922.32)
 endif
 
 # bth_ctx_resume has 3,043 ports and a record RAM of 596 by 119 um, which the macro placer
@@ -250,13 +251,7 @@ export DIE_AREA = 0 0 2070.5 2080.5
 export CORE_AREA = 18.5 18.5 2052 2062
 export MACRO_PLACE_HALO = 60 60
 export MACRO_PLACEMENT_TCL = $(BETHEL_ROOT)/syn/sram_place.tcl
-export BTH_SRAM_PLACEMENT = \
-  u_bank.u_ram.g_macro.u_macro.g_bank[0].g_column[0].g_512x64.u_macro 151.2 1171.8 R0 \
-  u_bank.u_ram.g_macro.u_macro.g_bank[0].g_column[1].g_512x64.u_macro 151.2 1481.76 R0 \
-  u_bank.u_ram.g_macro.u_macro.g_bank[0].g_column[2].g_512x64.u_macro 151.2 1791.72 R0 \
-  u_bank.u_ram.g_macro.u_macro.g_bank[0].g_column[3].g_512x64.u_macro 1134 1171.8 R0 \
-  u_bank.u_ram.g_macro.u_macro.g_bank[0].g_column[4].g_512x64.u_macro 1134 1481.76 R0 \
-  u_bank.u_ram.g_macro.u_macro.g_bank[0].g_column[5].g_512x64.u_macro 1134 1791.72 R0
+export BTH_SRAM_PLACEMENT = $(call bank_rams,u_bank.,1171.8 1481.76 1791.72)
 endif
 
 # bth_gmd at the reduced size takes its body, of 2,353.5 by 2,183.5 um, and its tail, whose
