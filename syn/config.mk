@@ -254,11 +254,11 @@ export MACRO_PLACEMENT_TCL = $(BETHEL_ROOT)/syn/sram_place.tcl
 export BTH_SRAM_PLACEMENT = $(call bank_rams,u_bank.,1171.8 1481.76 1791.72)
 endif
 
-# bth_gmd at the reduced size takes its body, of 2,353.5 by 2,183.5 um, and its tail, whose
+# bth_gmd at the reduced size takes its body, of 2,070.5 by 2,080.5 um, and its tail, whose
 # floorplan at 35% utilization is about 1,214 um square, as blocks side by side along the
 # bottom edge. The glue (the pass control and the script) gets the area above the tail and the
-# channel of 217 um between the blocks. The core still holds a tail layout up to 1,300 um
-# square.
+# channel between the blocks. The core was sized for an earlier body of 2,353.5 by 2,183.5 um
+# and still holds a tail layout up to 1,300 um square. No run of bth_gmd has been made.
 ifeq ($(DESIGN_NAME),bth_gmd)
 export CORE_UTILIZATION =
 export DIE_AREA = 0 0 4100.5 2450.5
