@@ -65,6 +65,14 @@ package bth_pkg;
   // Minimum reset length in clock cycles
   localparam int unsigned RESET_CYCLES_MIN = 8;
 
+  // Soft engines of the build. Context c belongs to engine c mod SOFT_ENGINES.
+`ifndef BTH_SOFT_ENGINES
+`define BTH_SOFT_ENGINES 1
+`endif
+  localparam int unsigned SOFT_ENGINES = `BTH_SOFT_ENGINES;
+  localparam int unsigned ENGINE_W = (SOFT_ENGINES > 1) ? $clog2(SOFT_ENGINES) : 1;
+  localparam int unsigned PASS_COUNT_W = $clog2(WS_SLOTS + 1);
+
   typedef logic [SYM_W-1:0] sym_t;
   typedef logic [REL_W-1:0] rel_t;
   typedef logic [N_W-1:0] len_t;
@@ -80,6 +88,21 @@ package bth_pkg;
   typedef logic [GD_W-1:0] gd_t;
   typedef logic [AXI_ADDR_W-1:0] addr_t;
   typedef logic [RING_IDX_W-1:0] ring_idx_t;
+  typedef logic [ENGINE_W-1:0] engine_t;
+  typedef logic [PASS_COUNT_W-1:0] pass_count_t;
+
+  // Engine of a context, and of a word store slot. Stream slots are pinned to no engine.
+  function automatic engine_t ctx_engine(ctx_t ctx);
+    return engine_t'(32'(ctx) % SOFT_ENGINES);
+  endfunction
+
+  function automatic logic slot_pinned(ws_slot_t slot);
+    return 32'(slot) >= STREAM_SLOTS;
+  endfunction
+
+  function automatic engine_t slot_engine(ws_slot_t slot);
+    return slot_pinned(slot) ? engine_t'((32'(slot) - STREAM_SLOTS) % SOFT_ENGINES) : '0;
+  endfunction
 
   // Descriptor opcodes
   typedef enum logic [3:0] {
