@@ -82,13 +82,21 @@ SIZE_SUFFIX :=
 else
 $(error SIZE must be full or reduced, not $(SIZE))
 endif
-DEFINE_ARGS := $(addprefix -D,$(SIZE_DEFINES))
+SIZE_DEFINE_ARGS := $(addprefix -D,$(SIZE_DEFINES))
+
+# Build with ENGINES soft engines. A build with other than one engine has its own folders.
+ENGINES ?= 1
+ENGINES_SUFFIX := $(if $(filter-out 1,$(ENGINES)),-e$(ENGINES))
+DEFINE_ARGS := $(SIZE_DEFINE_ARGS) -DBTH_SOFT_ENGINES=$(ENGINES)
+
+# Lint and elaboration check every engine count
+CHECK_ENGINES := 1 2
 SIZE_UNITS := $(if $(filter reduced,$(SIZE)),$(REDUCED_UNITS),$(TOP) $(SYNTH_UNITS))
 
 UNITS := $(notdir $(patsubst %/,%,$(wildcard dv/unit/*/)))
 FORMAL_JOBS := $(basename $(notdir $(wildcard formal/*.sby)))
 
-VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP) $(DEFINE_ARGS) lint/verilator.vlt
+VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP) $(SIZE_DEFINE_ARGS) lint/verilator.vlt
 VERILATOR_SIM := verilator --binary --assert --timing $(SIM_WARNINGS) --timescale 1ns/1ps \
 	--x-assign unique --x-initial unique -j $(JOBS) -CFLAGS -I$(CURDIR)/sw/include $(DEFINE_ARGS) \
 	lint/verilator.vlt
@@ -106,13 +114,13 @@ VERILATOR_SIM += -MAKEFLAGS OPT_FAST=$(SIM_OPT) $(addprefix -MAKEFLAGS ,$(SIM_MA
 # Coverage builds go to their own folders
 ifeq ($(COVERAGE),1)
 VERILATOR_SIM += --coverage-line --coverage-user dv/coverage.vlt
-OBJ := obj-coverage$(SIZE_SUFFIX)
+OBJ := obj-coverage$(SIZE_SUFFIX)$(ENGINES_SUFFIX)
 else ifeq ($(COVERAGE),toggle)
 VERILATOR_SIM += --coverage-toggle --coverage-max-width $(TOGGLE_MAX_WIDTH) \
 	-MAKEFLAGS VERILATOR_ROOT=$(abspath $(BUILD)/verilator-root)
-OBJ := obj-toggle$(SIZE_SUFFIX)
+OBJ := obj-toggle$(SIZE_SUFFIX)$(ENGINES_SUFFIX)
 else
-OBJ := obj$(SIZE_SUFFIX)
+OBJ := obj$(SIZE_SUFFIX)$(ENGINES_SUFFIX)
 endif
 
 # IHP SG13G2 views, from the installed PDK unless PDK_ROOT names another
@@ -153,10 +161,12 @@ lint:
 
 lint-rtl:
 	@status=0; \
-	echo "lint: verilator -Wall on $(TOP)"; \
-	$(VERILATOR_LINT) -f $(RTL_LIST) || status=1; \
-	echo "lint: slang on $(TOP)"; \
-	slang --top $(TOP) $(DEFINE_ARGS) -f $(RTL_LIST) || status=1; \
+	for engines in $(CHECK_ENGINES); do \
+		echo "lint: verilator -Wall on $(TOP) with $$engines soft engines"; \
+		$(VERILATOR_LINT) -DBTH_SOFT_ENGINES=$$engines -f $(RTL_LIST) || status=1; \
+		echo "lint: slang on $(TOP) with $$engines soft engines"; \
+		slang --top $(TOP) $(SIZE_DEFINE_ARGS) -DBTH_SOFT_ENGINES=$$engines -f $(RTL_LIST) || status=1; \
+	done; \
 	exit $$status
 
 # Lint the silicon build against cell and macro stubs written from the Liberty views
@@ -167,12 +177,14 @@ lint-macros:
 	@yosys -q -p "$(foreach lib,$(SRAM_SLOW_LIBS) $(STDCELL_SLOW_LIB),read_liberty -lib $(lib);) write_verilog -blackboxes $(BUILD)/lint/cells.v"
 	@printf '`verilator_config\nlint_off -file "*/lint/cells.v"\n' > $(BUILD)/lint/cells.vlt
 	@status=0; \
-	echo "lint: verilator -Wall on $(TOP) with SRAM macros and clock gate cells"; \
-	$(VERILATOR_LINT) $(BUILD)/lint/cells.vlt -DBTH_SRAM_MACROS -DBTH_IHP_CELLS -f $(RTL_LIST) \
-		-v $(BUILD)/lint/cells.v || status=1; \
-	echo "lint: slang on $(TOP) with SRAM macros and clock gate cells"; \
-	slang --top $(TOP) -DBTH_SRAM_MACROS -DBTH_IHP_CELLS $(DEFINE_ARGS) -f $(RTL_LIST) -v $(BUILD)/lint/cells.v \
-		|| status=1; \
+	for engines in $(CHECK_ENGINES); do \
+		echo "lint: verilator -Wall on $(TOP) with SRAM macros, clock gate cells and $$engines soft engines"; \
+		$(VERILATOR_LINT) $(BUILD)/lint/cells.vlt -DBTH_SRAM_MACROS -DBTH_IHP_CELLS -DBTH_SOFT_ENGINES=$$engines \
+			-f $(RTL_LIST) -v $(BUILD)/lint/cells.v || status=1; \
+		echo "lint: slang on $(TOP) with SRAM macros, clock gate cells and $$engines soft engines"; \
+		slang --top $(TOP) -DBTH_SRAM_MACROS -DBTH_IHP_CELLS $(SIZE_DEFINE_ARGS) -DBTH_SOFT_ENGINES=$$engines \
+			-f $(RTL_LIST) -v $(BUILD)/lint/cells.v || status=1; \
+	done; \
 	exit $$status
 
 # Include the header twice to check its guard as well
@@ -186,9 +198,15 @@ lint-header:
 ELAB_DIR = $(BUILD)/elab$(SIZE_SUFFIX)
 
 elab:
-	@mkdir -p $(ELAB_DIR)
-	@ELAB_TOP=$(TOP) ELAB_FILELIST=$(RTL_LIST) ELAB_DIR=$(ELAB_DIR) ELAB_DEFINES="$(SIZE_DEFINES)" \
-		yosys -q -l $(ELAB_DIR)/yosys.log -c scripts/elab.tcl
+	@status=0; \
+	for engines in $(CHECK_ENGINES); do \
+		dir=$(ELAB_DIR)$$(test $$engines -eq 1 || echo -e$$engines); \
+		mkdir -p $$dir; \
+		ELAB_TOP=$(TOP) ELAB_FILELIST=$(RTL_LIST) ELAB_DIR=$$dir \
+			ELAB_DEFINES="$(SIZE_DEFINES) BTH_SOFT_ENGINES=$$engines" \
+			yosys -q -l $$dir/yosys.log -c scripts/elab.tcl || status=1; \
+	done; \
+	exit $$status
 
 # Tests, on TEST_JOBS cores with the longest started first. The model checks and the toggle
 # count run beside the tests.
@@ -286,7 +304,7 @@ test-%:
 # the vector generator is told so with --size reduced, which a generator without that option
 # refuses.
 GEN_SIZE_ARGS := $(if $(filter reduced,$(SIZE)),--size reduced)
-UNIT_DIR = $(BUILD)/unit/$(UNIT)$(SIZE_SUFFIX)
+UNIT_DIR = $(BUILD)/unit/$(UNIT)$(SIZE_SUFFIX)$(ENGINES_SUFFIX)
 UNIT_RTL = $(PKG_FILES) -f rtl/common/common.f $(if $(wildcard rtl/$(UNIT)/bth_$(UNIT).f),-f rtl/$(UNIT)/bth_$(UNIT).f)
 
 unit-test: unit-gen unit-build unit-run
@@ -314,14 +332,15 @@ unit-run:
 	@! grep -q -E '%(Error|Fatal)' $(UNIT_DIR)/sim.log || { echo "test-$(UNIT): errors in $(UNIT_DIR)/sim.log"; exit 1; }
 	@echo "test-$(UNIT): PASS"
 
-TEST_DIR = $(BUILD)/top/$(TEST)
+TOP_DIR = $(BUILD)/top$(ENGINES_SUFFIX)
+TEST_DIR = $(TOP_DIR)/$(TEST)
 
 top-build:
 	@test -f $(TOP_TB_LIST) || { echo "test-top: $(TOP_TB_LIST) not found"; exit 1; }
-	@mkdir -p $(BUILD)/top
-	@echo "test-top: building tb_top"
-	@$(VERILATOR_SIM) --top-module tb_top --Mdir $(BUILD)/top/$(OBJ) -f $(RTL_LIST) -f $(TOP_TB_LIST) \
-		> $(BUILD)/top/build.log 2>&1 || { tail -n 40 $(BUILD)/top/build.log; echo "test-top: build failed, see $(BUILD)/top/build.log"; exit 1; }
+	@mkdir -p $(TOP_DIR)
+	@echo "test-top: building tb_top$(if $(ENGINES_SUFFIX), with $(ENGINES) soft engines)"
+	@$(VERILATOR_SIM) --top-module tb_top --Mdir $(TOP_DIR)/$(OBJ) -f $(RTL_LIST) -f $(TOP_TB_LIST) \
+		> $(TOP_DIR)/build.log 2>&1 || { tail -n 40 $(TOP_DIR)/build.log; echo "test-top: build failed, see $(TOP_DIR)/build.log"; exit 1; }
 
 # Generate before running, also under make -j
 top-test:
@@ -336,7 +355,7 @@ top-gen:
 
 top-run:
 	@echo "test-top: running $(TEST) (seed $(SEED))"
-	@timeout $(TEST_TIMEOUT) $(BUILD)/top/$(OBJ)/Vtb_top +SCENARIO=$(TEST_DIR) $(SIM_ARGS) $(RUN_ARGS) \
+	@timeout $(TEST_TIMEOUT) $(TOP_DIR)/$(OBJ)/Vtb_top +SCENARIO=$(TEST_DIR) $(SIM_ARGS) $(RUN_ARGS) \
 		$(if $(COVERAGE),+verilator+coverage+file+$(TEST_DIR)/coverage.dat) 2>&1 | tee $(TEST_DIR)/sim.log
 	@grep -q -E '^(PASS|XFAIL) $(TEST)$$' $(TEST_DIR)/sim.log || { echo "test-top: no PASS or XFAIL line in $(TEST_DIR)/sim.log"; exit 1; }
 	@! grep -q -E '%(Error|Fatal)' $(TEST_DIR)/sim.log || { echo "test-top: errors in $(TEST_DIR)/sim.log"; exit 1; }

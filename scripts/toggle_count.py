@@ -166,6 +166,14 @@ def read_points(path, dut):
     return points, scopes
 
 
+def unit_of(scope):
+    """First-level instance of a scope, or the unit inside a soft engine (g_soft[0].u_soft.u_gmd)."""
+    parts = scope.split(".")
+    if parts[0].startswith("g_soft[") and len(parts) >= 3:
+        return ".".join(parts[:3])
+    return parts[0] or "(top)"
+
+
 def scope_pattern(scope):
     """Verilator writes one scope for every instance of a module, with '*' where they differ."""
     return re.compile(".*".join(re.escape(part) for part in scope.split("*")) + "$")
@@ -247,7 +255,7 @@ def count(path, dut, flops, types):
                 toggles = sum(toggle_count for suffix, toggle_count in by_bit.items() if flat[suffix] in held)
             for instance in matches:
                 counted[instance].add(flop)
-            unit = scope.split(".", 1)[0] or "(top)"
+            unit = unit_of(scope)
             by_unit[unit] += toggles
 
     # Every flop must be counted
@@ -292,7 +300,8 @@ def main():
     parser.add_argument("--soft-clean", type=pathlib.Path, help="folder of the policy 2 run on error-free words")
     parser.add_argument("--top", default="bth_top", help="module of the design")
     parser.add_argument("--dut", default="tb_top.u_dut", help="hierarchy of the design")
-    parser.add_argument("--soft-unit", default="u_sel", help="instance that shows the soft engine is present")
+    parser.add_argument("--soft-unit", default="g_soft[0].u_soft.u_sel",
+                        help="instance that shows the soft engine is present")
     parser.add_argument("--limit", type=float, default=0.20, help="largest passing ratio")
     args = parser.parse_args()
 

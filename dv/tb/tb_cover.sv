@@ -56,87 +56,104 @@ module tb_cover
   cover property (@(posedge clk) disable iff (!rst_n)
       tb_top.u_dut.u_syn.fire && !tb_top.u_dut.u_syn.cyclic && tb_top.u_dut.u_syn.held);
 
-  // Soft decision, taken in the rank stage. Candidate 0 is the attempt with d-1 erasures.
-  logic ranking;
+  // Soft engines, every cover point summed over the engines
+  logic [SOFT_ENGINES-1:0] sel_in_pass;
+  logic [SOFT_ENGINES-1:0] sel_abort_now;
+  logic [SOFT_ENGINES-1:0] gmd_abort;
+  logic [SOFT_ENGINES-1:0] gmd_running;
 
-  assign ranking = tb_top.u_dut.u_sel.state_r == tb_top.u_dut.u_sel.ST_RANK;
+  for (genvar e = 0; e < int'(SOFT_ENGINES); e++) begin : g_engine
+    // Soft decision, taken in the rank stage. Candidate 0 is the attempt with d-1 erasures.
+    logic ranking;
 
-  cov_soft_d1_accept :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      ranking && tb_top.u_dut.u_sel.u_choose.valid_r[0] &&
-      tb_top.u_dut.u_sel.u_choose.accepted_r[0] && !tb_top.u_dut.u_sel.u_choose.always_r);
+    assign ranking = tb_top.u_dut.g_soft[e].u_soft.u_sel.state_r == tb_top.u_dut.g_soft[e].u_soft.u_sel.ST_RANK;
 
-  cov_soft_d1_reject :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      ranking && tb_top.u_dut.u_sel.u_choose.valid_r[0] &&
-      !tb_top.u_dut.u_sel.u_choose.accepted_r[0]);
+    cov_soft_d1_accept :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        ranking && tb_top.u_dut.g_soft[e].u_soft.u_sel.u_choose.valid_r[0] &&
+        tb_top.u_dut.g_soft[e].u_soft.u_sel.u_choose.accepted_r[0] && !tb_top.u_dut.g_soft[e].u_soft.u_sel.u_choose.always_r);
 
-  cov_soft_gd_tie :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      ranking && distance_tie(tb_top.u_dut.u_sel.u_choose.accepted_r,
-                              tb_top.u_dut.u_sel.u_choose.dist_r));
+    cov_soft_d1_reject :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        ranking && tb_top.u_dut.g_soft[e].u_soft.u_sel.u_choose.valid_r[0] &&
+        !tb_top.u_dut.g_soft[e].u_soft.u_sel.u_choose.accepted_r[0]);
 
-  // Arm on a failed syndrome check, fire when the next candidate goes to the check
-  logic retry_armed_r;
+    cov_soft_gd_tie :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        ranking && distance_tie(tb_top.u_dut.g_soft[e].u_soft.u_sel.u_choose.accepted_r,
+                                tb_top.u_dut.g_soft[e].u_soft.u_sel.u_choose.dist_r));
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || tb_top.u_dut.u_sel.take_hdr) begin
-      retry_armed_r <= 1'b0;
-    end else if (tb_top.u_dut.u_sel.state_r == tb_top.u_dut.u_sel.ST_FIX &&
-                 tb_top.u_dut.u_sel.fix_done && !tb_top.u_dut.u_sel.fix_pass) begin
-      retry_armed_r <= 1'b1;
+    // Arm on a failed syndrome check, fire when the next candidate goes to the check
+    logic retry_armed_r;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || tb_top.u_dut.g_soft[e].u_soft.u_sel.take_hdr) begin
+        retry_armed_r <= 1'b0;
+      end else if (tb_top.u_dut.g_soft[e].u_soft.u_sel.state_r == tb_top.u_dut.g_soft[e].u_soft.u_sel.ST_FIX &&
+                   tb_top.u_dut.g_soft[e].u_soft.u_sel.fix_done && !tb_top.u_dut.g_soft[e].u_soft.u_sel.fix_pass) begin
+        retry_armed_r <= 1'b1;
+      end
     end
-  end
 
-  cov_soft_retry :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      retry_armed_r && tb_top.u_dut.u_sel.fix_start);
+    cov_soft_retry :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        retry_armed_r && tb_top.u_dut.g_soft[e].u_soft.u_sel.fix_start);
 
-  // Open lanes of the low set ahead of its first nonzero discrepancy
-  int zero_run;
+    // Open lanes of the low set ahead of its first nonzero discrepancy
+    int zero_run;
 
-  always_comb begin
-    zero_run = (tb_top.u_dut.u_gmd.u_tail.u_ctrl.found ?
-        int'(tb_top.u_dut.u_gmd.u_tail.u_ctrl.first_index) :
-        int'(tb_top.u_dut.u_gmd.u_tail.u_ctrl.limit_r)) -
-        int'(tb_top.u_dut.u_gmd.u_tail.u_ctrl.high_point_r);
-  end
+    always_comb begin
+      zero_run = (tb_top.u_dut.g_soft[e].u_soft.u_gmd.u_tail.u_ctrl.found ?
+          int'(tb_top.u_dut.g_soft[e].u_soft.u_gmd.u_tail.u_ctrl.first_index) :
+          int'(tb_top.u_dut.g_soft[e].u_soft.u_gmd.u_tail.u_ctrl.limit_r)) -
+          int'(tb_top.u_dut.g_soft[e].u_soft.u_gmd.u_tail.u_ctrl.high_point_r);
+    end
 
-  cov_soft_zero_disc_run :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      tb_top.u_dut.u_gmd.u_tail.u_ctrl.running_r && tb_top.u_dut.u_gmd.u_tail.u_ctrl.step &&
-      zero_run >= 8);
+    cov_soft_zero_disc_run :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        tb_top.u_dut.g_soft[e].u_soft.u_gmd.u_tail.u_ctrl.running_r && tb_top.u_dut.g_soft[e].u_soft.u_gmd.u_tail.u_ctrl.step &&
+        zero_run >= 8);
 
-  cov_soft_odd_attempt :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      tb_top.u_dut.u_sel.state_r == tb_top.u_dut.u_sel.ST_FIX && tb_top.u_dut.u_sel.fix_done &&
-      tb_top.u_dut.u_sel.fix_pass && tb_top.u_dut.u_sel.hdr_r.hdr.profile.check[0]);
+    cov_soft_odd_attempt :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        tb_top.u_dut.g_soft[e].u_soft.u_sel.state_r == tb_top.u_dut.g_soft[e].u_soft.u_sel.ST_FIX && tb_top.u_dut.g_soft[e].u_soft.u_sel.fix_done &&
+        tb_top.u_dut.g_soft[e].u_soft.u_sel.fix_pass && tb_top.u_dut.g_soft[e].u_soft.u_sel.hdr_r.hdr.profile.check[0]);
 
-  // Reliability bins seen on each side of the tail boundary during the second sort pass
-  logic [REL_MAX:0] head_bins_r;
-  logic [REL_MAX:0] tail_bins_r;
+    // Reliability bins seen on each side of the tail boundary during the second sort pass
+    logic [REL_MAX:0] head_bins_r;
+    logic [REL_MAX:0] tail_bins_r;
 
-  always_ff @(posedge clk) begin
-    if (tb_top.u_dut.u_sort.state_r == tb_top.u_dut.u_sort.ST_SETUP) begin
-      head_bins_r <= '0;
-      tail_bins_r <= '0;
-    end else if (tb_top.u_dut.u_sort.s0_valid_r && tb_top.u_dut.u_sort.s0_second_r) begin
-      for (int lane = 0; lane < WS_ROW_SYMS; lane++) begin
-        if (tb_top.u_dut.u_sort.s0_received_r[lane]) begin
-          if (tb_top.u_dut.u_sort.lane_tail[lane]) begin
-            tail_bins_r[tb_top.u_dut.u_sort.s0_rel_r[lane]] <= 1'b1;
-          end else begin
-            head_bins_r[tb_top.u_dut.u_sort.s0_rel_r[lane]] <= 1'b1;
+    always_ff @(posedge clk) begin
+      if (tb_top.u_dut.g_soft[e].u_soft.u_sort.state_r == tb_top.u_dut.g_soft[e].u_soft.u_sort.ST_SETUP) begin
+        head_bins_r <= '0;
+        tail_bins_r <= '0;
+      end else if (tb_top.u_dut.g_soft[e].u_soft.u_sort.s0_valid_r && tb_top.u_dut.g_soft[e].u_soft.u_sort.s0_second_r) begin
+        for (int lane = 0; lane < WS_ROW_SYMS; lane++) begin
+          if (tb_top.u_dut.g_soft[e].u_soft.u_sort.s0_received_r[lane]) begin
+            if (tb_top.u_dut.g_soft[e].u_soft.u_sort.lane_tail[lane]) begin
+              tail_bins_r[tb_top.u_dut.g_soft[e].u_soft.u_sort.s0_rel_r[lane]] <= 1'b1;
+            end else begin
+              head_bins_r[tb_top.u_dut.g_soft[e].u_soft.u_sort.s0_rel_r[lane]] <= 1'b1;
+            end
           end
         end
       end
     end
-  end
 
-  cov_rel_tie_tail :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      tb_top.u_dut.u_sort.o_tail_valid && tb_top.u_dut.u_sort.i_tail_ready &&
-      |(head_bins_r & tail_bins_r));
+    cov_rel_tie_tail :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        tb_top.u_dut.g_soft[e].u_soft.u_sort.o_tail_valid && tb_top.u_dut.g_soft[e].u_soft.u_sort.i_tail_ready &&
+        |(head_bins_r & tail_bins_r));
+
+    // Aborts and reset in a pass
+    assign sel_in_pass[e] = tb_top.u_dut.g_soft[e].u_soft.u_sel.state_r !=
+        tb_top.u_dut.g_soft[e].u_soft.u_sel.ST_IDLE &&
+        tb_top.u_dut.g_soft[e].u_soft.u_sel.state_r != tb_top.u_dut.g_soft[e].u_soft.u_sel.ST_DRAIN;
+    assign sel_abort_now[e] = tb_top.u_dut.g_soft[e].u_soft.u_sel.abort_now;
+    assign gmd_abort[e] = tb_top.u_dut.g_soft[e].u_soft.u_gmd.abort_r;
+    assign gmd_running[e] = tb_top.u_dut.g_soft[e].u_soft.u_gmd.state_r !=
+        tb_top.u_dut.g_soft[e].u_soft.u_gmd.ST_IDLE;
+  end
 
   // Tags and prefetch
   logic [NUM_QUEUES-1:0] queue_full;
@@ -225,14 +242,9 @@ module tb_cover
       tb_top.u_dut.u_syn.o_alloc_valid && !tb_top.u_dut.u_syn.i_alloc_ready);
 
   // Aborts and queue errors
-  logic sel_in_pass;
-
-  assign sel_in_pass = tb_top.u_dut.u_sel.state_r != tb_top.u_dut.u_sel.ST_IDLE &&
-      tb_top.u_dut.u_sel.state_r != tb_top.u_dut.u_sel.ST_DRAIN;
-
   cov_abort_in_soft :
   cover property (@(posedge clk) disable iff (!rst_n)
-      (sel_in_pass && tb_top.u_dut.u_sel.abort_now) || tb_top.u_dut.u_gmd.abort_r);
+      ((sel_in_pass & sel_abort_now) != '0) || (gmd_abort != '0));
 
   logic [NUM_TAGS-1:0] tags_done;
   logic [NUM_TAGS-1:0] abort_tags_r;
@@ -346,8 +358,7 @@ module tb_cover
 
   cov_reset_soft_pass :
   cover property (@(posedge clk)
-      reset_released && $fell(rst_n) &&
-      (tb_top.u_dut.u_gmd.state_r != tb_top.u_dut.u_gmd.ST_IDLE || sel_in_pass));
+      reset_released && $fell(rst_n) && ((gmd_running != '0) || (sel_in_pass != '0)));
 
   cov_apb_after_reset :
   cover property (@(posedge clk) $rose(rst_n) && tb_top.psel);

@@ -455,10 +455,17 @@ module tb_gmd_link_mon
 
   // Publish what is still open or unclaimed, which must be nothing once the scenario has drained.
   // Sample on the free-running clock, because the soft clock stops right after a pass that
-  // bth_sel drops and would leave the count of the edge before it.
+  // bth_sel drops and would leave the count of the edge before it. Every engine has its own
+  // monitor, so each one adds only the change of its own counts to the totals.
+  int unsigned published_open;
+  int unsigned published_unclaimed;
+
   always @(posedge tb_top.clk) begin
-    tb_top.link_left_open = open.size();
-    tb_top.link_left_unclaimed = early_tails.size() + early_bodies.size() + early_ends.size();
+    automatic int unsigned unclaimed = early_tails.size() + early_bodies.size() + early_ends.size();
+    tb_top.link_left_open = tb_top.link_left_open - published_open + open.size();
+    tb_top.link_left_unclaimed = tb_top.link_left_unclaimed - published_unclaimed + unclaimed;
+    published_open <= open.size();
+    published_unclaimed <= unclaimed;
   end
 
 endmodule

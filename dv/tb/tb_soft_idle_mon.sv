@@ -5,6 +5,8 @@
 package tb_soft_idle_pkg;
 
   localparam int unsigned UNITS = 5;
+  localparam int unsigned ENGINES = bth_pkg::SOFT_ENGINES;
+  localparam int unsigned PROBES = UNITS * ENGINES;
 
   // Levels by the hierarchical name of the instance that drives them
   logic level[string];
@@ -29,13 +31,18 @@ package tb_soft_idle_pkg;
     endcase
   endfunction
 
-  // Soft clock enable or any soft unit busy: 1, all low: 0, a unit not found or unknown: -1
+  // Path below bth_top of one unit of one engine, probes numbered engine by engine
+  function automatic string probe_name(int unsigned probe);
+    return $sformatf("g_soft[%0d].u_soft.%s", probe / UNITS, unit_name(probe % UNITS));
+  endfunction
+
+  // Any engine's clock enable or soft unit busy: 1, all low: 0, a unit not found or unknown: -1
   function automatic int activity();
     int result = 0;
     string path;
     if (top_scope == "") return -1;
-    for (int unsigned unit = 0; unit < UNITS; unit++) begin
-      path = {top_scope, ".", unit_name(unit)};
+    for (int unsigned probe = 0; probe < PROBES; probe++) begin
+      path = {top_scope, ".", probe_name(probe)};
       if (!level.exists(path) || $isunknown(level[path])) return -1;
       if (level[path]) result = 1;
     end
@@ -60,22 +67,23 @@ module tb_soft_idle_probe (
   end
 endmodule
 
-// With +SOFT_IDLE_CHECK, fail when the soft clock enable or a soft unit's busy is ever high
-// out of reset. The units are found by instance name, so a bth_top without them fails the
+// With +SOFT_IDLE_CHECK, fail when the clock enable or a soft unit's busy of any engine is ever
+// high out of reset. The units are found by instance name, so a bth_top without them fails the
 // check instead of passing it.
 module tb_soft_idle_mon (
     input logic i_clk,
     input logic i_rst_n
 );
   import tb_soft_idle_pkg::UNITS;
-  import tb_soft_idle_pkg::unit_name;
+  import tb_soft_idle_pkg::PROBES;
+  import tb_soft_idle_pkg::probe_name;
 
   string scope;
   string missing;
   string path;
-  bit    reported[UNITS];
+  bit    reported[PROBES];
 
-  // Check once that every soft unit exists, then watch them out of reset
+  // Check once that every soft unit of every engine exists, then watch them out of reset
   initial begin
     scope = tb_soft_idle_pkg::parent_of($sformatf("%m"));
     tb_soft_idle_pkg::top_scope = scope;
@@ -84,23 +92,24 @@ module tb_soft_idle_mon (
     if ($test$plusargs("SOFT_IDLE_CHECK")) begin
       $display("soft idle check: armed on %s", scope);
       do @(posedge i_clk); while (!i_rst_n);
-      for (int unsigned unit = 0; unit < UNITS; unit++) begin
-        if (!tb_soft_idle_pkg::level.exists({scope, ".", unit_name(unit)})) begin
-          missing = {missing, " ", unit_name(unit)};
-          reported[unit] = 1'b1;
+      for (int unsigned probe = 0; probe < PROBES; probe++) begin
+        if (!tb_soft_idle_pkg::level.exists({scope, ".", probe_name(probe)})) begin
+          missing = {missing, " ", probe_name(probe)};
+          reported[probe] = 1'b1;
         end
       end
       if (missing != "") begin
-        $error("soft idle check cannot run, %s has no%s, so the soft engine is not wired in",
+        $error("soft idle check cannot run, %s has no%s, so the soft engines are not wired in",
                scope, missing);
       end
       forever begin
         @(posedge i_clk);
-        for (int unsigned unit = 0; unit < UNITS; unit++) begin
-          path = {scope, ".", unit_name(unit)};
-          if (i_rst_n && !reported[unit] && tb_soft_idle_pkg::level[path] !== 1'b0) begin
-            reported[unit] = 1'b1;
-            $error("soft idle check: %s %s is high", path, unit == 0 ? "i_enable" : "o_busy");
+        for (int unsigned probe = 0; probe < PROBES; probe++) begin
+          path = {scope, ".", probe_name(probe)};
+          if (i_rst_n && !reported[probe] && tb_soft_idle_pkg::level[path] !== 1'b0) begin
+            reported[probe] = 1'b1;
+            $error("soft idle check: %s %s is high", path,
+                   (probe % UNITS) == 0 ? "i_enable" : "o_busy");
           end
         end
       end

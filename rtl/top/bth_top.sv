@@ -77,16 +77,16 @@ module bth_top
     output logic o_qactive
 );
 
-  // Word store readers and free ports
-  localparam int unsigned READERS = 5;
+  // Word store readers: the two hard readers, served first, then three of each engine
   localparam int unsigned READER_HDD = 0;
-  localparam int unsigned READER_SORT = 1;
-  localparam int unsigned READER_SEL = 2;
-  localparam int unsigned READER_RESUME = 3;
-  localparam int unsigned READER_HARD = 4;
-  localparam int unsigned FREES = 2;
+  localparam int unsigned READER_HARD = 1;
+  localparam int unsigned PRIORITY_READERS = 2;
+  localparam int unsigned ENGINE_READERS = 3;
+  localparam int unsigned READERS = PRIORITY_READERS + ENGINE_READERS * SOFT_ENGINES;
+
+  // Word store frees: bth_hdd, then one for each engine
   localparam int unsigned FREE_HDD = 0;
-  localparam int unsigned FREE_SEL = 1;
+  localparam int unsigned FREES = 1 + SOFT_ENGINES;
 
   // Clock gating of the core
   logic core_clk_enable;
@@ -97,17 +97,6 @@ module bth_top
       .i_enable    (core_clk_enable),
       .i_force_open(i_test_mode || !i_rst_n),
       .o_gclk      (core_clk)
-  );
-
-  // Clock gating of the soft engine, fed by the core clock
-  logic soft_clk_enable;
-  logic soft_clk;
-
-  bth_clock_gate u_soft_gate (
-      .i_clk       (core_clk),
-      .i_enable    (soft_clk_enable),
-      .i_force_open(i_test_mode || !i_rst_n),
-      .o_gclk      (soft_clk)
   );
 
   // Registers to queues
@@ -185,6 +174,12 @@ module bth_top
   logic                              res_out_valid;
   logic                              res_out_ready;
   out_beat_t                         res_out;
+  logic           [SOFT_ENGINES-1:0] engine_sel_out_valid;
+  logic           [SOFT_ENGINES-1:0] engine_sel_out_ready;
+  out_beat_t      [SOFT_ENGINES-1:0] engine_sel_out;
+  logic           [SOFT_ENGINES-1:0] engine_res_out_valid;
+  logic           [SOFT_ENGINES-1:0] engine_res_out_ready;
+  out_beat_t      [SOFT_ENGINES-1:0] engine_res_out;
   logic                              dma_busy;
   logic                              enc_busy;
 
@@ -210,15 +205,15 @@ module bth_top
   logic                              syn_busy;
   logic                              hdd_busy;
 
-  // Hard decision of a RESUME and its verdict
-  logic                              resume_hard_valid;
-  logic                              resume_hard_ready;
-  resume_hard_t                      resume_hard;
-  logic                              verdict_valid;
-  logic                              verdict_ready;
-  hard_verdict_t                     verdict;
+  // Hard decision of a RESUME and its verdict, for each engine
+  logic           [SOFT_ENGINES-1:0] resume_hard_valid;
+  logic           [SOFT_ENGINES-1:0] resume_hard_ready;
+  resume_hard_t   [SOFT_ENGINES-1:0] resume_hard;
+  logic           [SOFT_ENGINES-1:0] verdict_valid;
+  logic           [SOFT_ENGINES-1:0] verdict_ready;
+  hard_verdict_t  [SOFT_ENGINES-1:0] verdict;
 
-  // Soft queue and soft engine
+  // Soft queue and soft engines
   logic                              payload_write;
   logic                              payload_free;
   soft_req_t                         payload;
@@ -229,60 +224,18 @@ module bth_top
   logic                              syn_res_ready;
   soft_req_t                         syn_res;
   logic           [     NUM_CTX-1:0] syn_res_err;
-  logic                              sort_req_valid;
-  logic                              sort_req_ready;
-  logic                              resume_req_valid;
-  logic                              resume_req_ready;
-  soft_req_t                         queue_head;
-  logic                              sort_tail_valid;
-  logic                              sort_tail_ready;
-  soft_req_t                         sort_tail_req;
-  pos_t           [     CHK_MAX-1:0] sort_tail;
-  rel_t           [     CHK_MAX-1:0] sort_tail_rel;
-  chk_t                              sort_tail_count;
-  rel_sum_t                          sort_rel_sum;
-  logic                              newt_req_valid;
-  logic                              newt_req_ready;
-  soft_req_t                         newt_req;
-  pos_t           [     CHK_MAX-1:0] newt_tail;
-  rel_t           [     CHK_MAX-1:0] newt_tail_rel;
-  chk_t                              newt_tail_count;
-  rel_sum_t                          newt_rel_sum;
-  resume_lanes_t                     newt_resume;
-  logic                              tail_rec_valid;
-  logic                              tail_rec_ready;
-  tail_rec_t                         tail_rec;
-  logic                              gmd_hdr_valid;
-  logic                              gmd_hdr_ready;
-  gmd_hdr_t                          gmd_hdr;
-  logic                              gmd_tail_valid;
-  logic                              gmd_tail_ready;
-  gmd_tail_cp_t                      gmd_tail;
-  logic                              gmd_body_valid;
-  logic                              gmd_body_ready;
-  gmd_body_cp_t                      gmd_body;
-  logic                              gmd_end_valid;
-  logic                              gmd_end_ready;
-  gmd_end_t                          gmd_end;
-  gmd_start_t                        gmd_start_row;
+  logic           [SOFT_ENGINES-1:0] sort_req_valid;
+  logic           [SOFT_ENGINES-1:0] sort_req_ready;
+  logic           [SOFT_ENGINES-1:0] resume_req_valid;
+  logic           [SOFT_ENGINES-1:0] resume_req_ready;
+  soft_req_t      [SOFT_ENGINES-1:0] queue_head;
+  pass_count_t    [SOFT_ENGINES-1:0] engine_passes;
+  logic           [SOFT_ENGINES-1:0] engine_busy;
   logic                              soft_queue_busy;
-  logic                              sort_busy;
-  logic                              newt_busy;
-  logic                              gmd_busy;
-  logic                              sel_busy;
-  logic                              resume_busy;
 
+  // Every engine must be idle with no pass left before the core may stop
   assign core_busy = cmdq_busy || dma_busy || enc_busy || syn_busy || hdd_busy ||
-      soft_queue_busy || sort_busy || newt_busy || gmd_busy || sel_busy || resume_busy;
-
-  // Run the soft engine while a word waits or any unit of it works. The engine's own outputs
-  // toward the core clock and its read responses also hold the clock open, so that a stopped
-  // engine never holds a valid, a free pulse or an unanswered read.
-  assign soft_clk_enable = soft_queue_busy || resume_busy || sort_busy || newt_busy || gmd_busy ||
-      sel_busy || sel_out_valid || res_out_valid || ws_free_valid[FREE_SEL] ||
-      ws_rd_valid[READER_SORT] || ws_rd_valid[READER_SEL] || ws_rd_valid[READER_RESUME] ||
-      ws_rd_rsp_valid[READER_SORT] || ws_rd_rsp_valid[READER_SEL] ||
-      ws_rd_rsp_valid[READER_RESUME];
+      soft_queue_busy || (engine_busy != '0);
 
   // Registers and Q-Channel
   bth_regs u_regs (
@@ -468,8 +421,9 @@ module bth_top
 
   // Word store and contexts
   bth_ctx #(
-      .NUM_READERS(READERS),
-      .NUM_FREES  (FREES)
+      .NUM_READERS         (READERS),
+      .NUM_PRIORITY_READERS(PRIORITY_READERS),
+      .NUM_FREES           (FREES)
   ) u_ctx (
       .i_clk            (core_clk),
       .i_rst_n          (i_rst_n),
@@ -529,7 +483,9 @@ module bth_top
   );
 
   // Hard decoder
-  bth_hdd u_hdd (
+  bth_hdd #(
+      .ENGINES(SOFT_ENGINES)
+  ) u_hdd (
       .i_clk              (core_clk),
       .i_rst_n            (i_rst_n),
       .i_rec_valid        (synd_valid),
@@ -565,8 +521,10 @@ module bth_top
       .o_busy             (hdd_busy)
   );
 
-  // Soft queue, on the core clock because it starts the soft engine
-  bth_sort_queue u_soft_queue (
+  // Soft queue, on the core clock because it starts the soft engines
+  bth_sort_queue #(
+      .ENGINES(SOFT_ENGINES)
+  ) u_soft_queue (
       .i_clk          (core_clk),
       .i_rst_n        (i_rst_n),
       .i_payload_write(payload_write),
@@ -583,186 +541,74 @@ module bth_top
       .o_resume_valid (resume_req_valid),
       .i_resume_ready (resume_req_ready),
       .o_out          (queue_head),
+      .i_passes       (engine_passes),
       .o_busy         (soft_queue_busy)
   );
 
-  // Reliability sort
-  bth_sort u_sort (
-      .i_clk         (soft_clk),
-      .i_rst_n       (i_rst_n),
-      .i_req_valid   (sort_req_valid),
-      .o_req_ready   (sort_req_ready),
-      .i_req         (queue_head),
-      .o_rd_valid    (ws_rd_valid[READER_SORT]),
-      .i_rd_ready    (ws_rd_ready[READER_SORT]),
-      .o_rd          (ws_rd[READER_SORT]),
-      .i_rd_rsp_valid(ws_rd_rsp_valid[READER_SORT]),
-      .i_rd_rsp_data (ws_rd_rsp_data),
-      .o_tail_valid  (sort_tail_valid),
-      .i_tail_ready  (sort_tail_ready),
-      .o_tail_req    (sort_tail_req),
-      .o_tail        (sort_tail),
-      .o_tail_rel    (sort_tail_rel),
-      .o_tail_count  (sort_tail_count),
-      .o_rel_sum     (sort_rel_sum),
-      .o_busy        (sort_busy)
-  );
+  // Soft engines, each on its own gated clock
+  for (genvar e = 0; e < int'(SOFT_ENGINES); e++) begin : g_soft
+    localparam int unsigned READER_BASE = PRIORITY_READERS + ENGINE_READERS * e;
 
-  // Resume requests, and the record of every pass that may park, on the way to bth_newt
-  bth_ctx_resume u_ctx_resume (
-      .i_clk            (soft_clk),
-      .i_rst_n          (i_rst_n),
-      .i_req_valid      (resume_req_valid),
-      .o_req_ready      (resume_req_ready),
-      .i_req            (queue_head),
-      .i_req_err        (syn_res_err),
-      .o_rd_valid       (ws_rd_valid[READER_RESUME]),
-      .i_rd_ready       (ws_rd_ready[READER_RESUME]),
-      .o_rd             (ws_rd[READER_RESUME]),
-      .i_rd_rsp_valid   (ws_rd_rsp_valid[READER_RESUME]),
-      .i_rd_rsp_data    (ws_rd_rsp_data),
-      .i_sort_valid     (sort_tail_valid),
-      .o_sort_ready     (sort_tail_ready),
-      .i_sort_req       (sort_tail_req),
-      .i_sort_tail      (sort_tail),
-      .i_sort_tail_rel  (sort_tail_rel),
-      .i_sort_tail_count(sort_tail_count),
-      .i_sort_rel_sum   (sort_rel_sum),
-      .o_tail_valid     (newt_req_valid),
-      .i_tail_ready     (newt_req_ready),
-      .o_tail_req       (newt_req),
-      .o_tail           (newt_tail),
-      .o_tail_rel       (newt_tail_rel),
-      .o_tail_count     (newt_tail_count),
-      .o_rel_sum        (newt_rel_sum),
-      .o_resume         (newt_resume),
-      .o_hard_valid     (resume_hard_valid),
-      .i_hard_ready     (resume_hard_ready),
-      .o_hard           (resume_hard),
-      .o_out_valid      (res_out_valid),
-      .i_out_ready      (res_out_ready),
-      .o_out            (res_out),
-      .i_abort_tags     (abort_tags),
-      .o_busy           (resume_busy)
-  );
-
-  // Erasure decoder
-  bth_newt u_newt (
-      .i_clk       (soft_clk),
-      .i_rst_n     (i_rst_n),
-      .i_req_valid (newt_req_valid),
-      .o_req_ready (newt_req_ready),
-      .i_req       (newt_req),
-      .i_tail      (newt_tail),
-      .i_tail_rel  (newt_tail_rel),
-      .i_tail_count(newt_tail_count),
-      .i_rel_sum   (newt_rel_sum),
-      .i_resume    (newt_resume),
-      .o_rec_valid (tail_rec_valid),
-      .i_rec_ready (tail_rec_ready),
-      .o_rec       (tail_rec),
-      .o_busy      (newt_busy)
-  );
-
-  // Modified Berlekamp-Massey passes
-  bth_gmd u_gmd (
-      .i_clk       (soft_clk),
-      .i_rst_n     (i_rst_n),
-      .i_rec_valid (tail_rec_valid),
-      .o_rec_ready (tail_rec_ready),
-      .i_rec       (tail_rec),
-      .o_hdr_valid (gmd_hdr_valid),
-      .i_hdr_ready (gmd_hdr_ready),
-      .o_hdr       (gmd_hdr),
-      .o_tail_valid(gmd_tail_valid),
-      .i_tail_ready(gmd_tail_ready),
-      .o_tail      (gmd_tail),
-      .o_body_valid(gmd_body_valid),
-      .i_body_ready(gmd_body_ready),
-      .o_body      (gmd_body),
-      .o_end_valid (gmd_end_valid),
-      .i_end_ready (gmd_end_ready),
-      .o_end       (gmd_end),
-      .o_start_row (gmd_start_row),
-      .i_abort_tags(abort_tags),
-      .o_busy      (gmd_busy)
-  );
-
-  // Soft decision and write-out
-  bth_sel u_sel (
-      .i_clk          (soft_clk),
-      .i_rst_n        (i_rst_n),
-      .i_hdr_valid    (gmd_hdr_valid),
-      .o_hdr_ready    (gmd_hdr_ready),
-      .i_hdr          (gmd_hdr),
-      .i_tail_valid   (gmd_tail_valid),
-      .o_tail_ready   (gmd_tail_ready),
-      .i_tail         (gmd_tail),
-      .i_body_valid   (gmd_body_valid),
-      .o_body_ready   (gmd_body_ready),
-      .i_body         (gmd_body),
-      .i_end_valid    (gmd_end_valid),
-      .o_end_ready    (gmd_end_ready),
-      .i_end          (gmd_end),
-      .i_start_row    (gmd_start_row),
-      .o_rd_valid     (ws_rd_valid[READER_SEL]),
-      .i_rd_ready     (ws_rd_ready[READER_SEL]),
-      .o_rd           (ws_rd[READER_SEL]),
-      .i_rd_rsp_valid (ws_rd_rsp_valid[READER_SEL]),
-      .i_rd_rsp_data  (ws_rd_rsp_data),
-      .o_free_valid   (ws_free_valid[FREE_SEL]),
-      .o_free_slot    (ws_free_slot[FREE_SEL]),
-      .o_out_valid    (sel_out_valid),
-      .i_out_ready    (sel_out_ready),
-      .o_out          (sel_out),
-      .i_verdict_valid(verdict_valid),
-      .o_verdict_ready(verdict_ready),
-      .i_verdict      (verdict),
-      .i_abort_tags   (abort_tags),
-      .o_busy         (sel_busy)
-  );
-
-`ifndef SYNTHESIS
-  logic soft_stopped_r;
-
-  // The soft engine's handshakes toward the core clock hold while its clock is stopped
-  always_ff @(posedge core_clk) begin
-    if (!i_rst_n) begin
-      soft_stopped_r <= 1'b0;
-    end else begin
-      soft_stopped_r <= !soft_clk_enable && !i_test_mode;
-    end
+    bth_soft u_soft (
+        .i_clk          (core_clk),
+        .i_rst_n        (i_rst_n),
+        .i_test_mode    (i_test_mode),
+        .i_sort_valid   (sort_req_valid[e]),
+        .o_sort_ready   (sort_req_ready[e]),
+        .i_resume_valid (resume_req_valid[e]),
+        .o_resume_ready (resume_req_ready[e]),
+        .i_req          (queue_head[e]),
+        .i_req_err      (syn_res_err),
+        .o_rd_valid     (ws_rd_valid[READER_BASE+:ENGINE_READERS]),
+        .i_rd_ready     (ws_rd_ready[READER_BASE+:ENGINE_READERS]),
+        .o_rd           (ws_rd[READER_BASE+:ENGINE_READERS]),
+        .i_rd_rsp_valid (ws_rd_rsp_valid[READER_BASE+:ENGINE_READERS]),
+        .i_rd_rsp_data  (ws_rd_rsp_data),
+        .o_free_valid   (ws_free_valid[FREE_HDD+1+e]),
+        .o_free_slot    (ws_free_slot[FREE_HDD+1+e]),
+        .o_hard_valid   (resume_hard_valid[e]),
+        .i_hard_ready   (resume_hard_ready[e]),
+        .o_hard         (resume_hard[e]),
+        .i_verdict_valid(verdict_valid[e]),
+        .o_verdict_ready(verdict_ready[e]),
+        .i_verdict      (verdict[e]),
+        .o_sel_out_valid(engine_sel_out_valid[e]),
+        .i_sel_out_ready(engine_sel_out_ready[e]),
+        .o_sel_out      (engine_sel_out[e]),
+        .o_res_out_valid(engine_res_out_valid[e]),
+        .i_res_out_ready(engine_res_out_ready[e]),
+        .o_res_out      (engine_res_out[e]),
+        .i_abort_tags   (abort_tags),
+        .o_passes       (engine_passes[e]),
+        .o_busy         (engine_busy[e])
+    );
   end
 
-  property p_soft_stopped_stable;
-    @(posedge core_clk) disable iff (!i_rst_n) soft_stopped_r |-> $stable(
-        {
-          sort_req_ready,
-          resume_req_ready,
-          resume_hard_valid,
-          resume_hard,
-          ws_rd_valid[READER_RESUME],
-          ws_rd[READER_RESUME],
-          res_out_valid,
-          res_out,
-          ws_rd_valid[READER_SORT],
-          ws_rd[READER_SORT],
-          ws_rd_valid[READER_SEL],
-          ws_rd[READER_SEL],
-          ws_free_valid[FREE_SEL],
-          sel_out_valid,
-          sel_out,
-          verdict_ready,
-          sort_busy,
-          newt_busy,
-          gmd_busy,
-          sel_busy,
-          resume_busy
-        }
-    );
-  endproperty
-  a_soft_stopped_stable :
-  assert property (p_soft_stopped_stable);
-`endif
+  // Outputs of the engines toward bth_dma, one job at a time
+  bth_soft_out #(
+      .ENGINES(SOFT_ENGINES)
+  ) u_sel_out (
+      .i_clk  (core_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(engine_sel_out_valid),
+      .o_ready(engine_sel_out_ready),
+      .i_beat (engine_sel_out),
+      .o_valid(sel_out_valid),
+      .i_ready(sel_out_ready),
+      .o_beat (sel_out)
+  );
+
+  bth_soft_out #(
+      .ENGINES(SOFT_ENGINES)
+  ) u_res_out (
+      .i_clk  (core_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(engine_res_out_valid),
+      .o_ready(engine_res_out_ready),
+      .i_beat (engine_res_out),
+      .o_valid(res_out_valid),
+      .i_ready(res_out_ready),
+      .o_beat (res_out)
+  );
 
 endmodule
