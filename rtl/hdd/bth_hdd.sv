@@ -3,15 +3,17 @@
 module bth_hdd
   import bth_pkg::*;
   import bth_hdd_pkg::*;
-(
+#(
+    parameter int unsigned ENGINES = SOFT_ENGINES
+) (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
     input  logic                         i_rec_valid,
     output logic                         o_rec_ready,
     input  synd_rec_t                    i_rec,
-    input  logic                         i_hard_valid,
-    output logic                         o_hard_ready,
-    input  resume_hard_t                 i_hard,
+    input  logic          [ ENGINES-1:0] i_hard_valid,
+    output logic          [ ENGINES-1:0] o_hard_ready,
+    input  resume_hard_t  [ ENGINES-1:0] i_hard,
     output logic                         o_hard_rd_valid,
     input  logic                         i_hard_rd_ready,
     output ws_rd_req_t                   o_hard_rd,
@@ -32,47 +34,92 @@ module bth_hdd
     output logic                         o_out_valid,
     input  logic                         i_out_ready,
     output out_beat_t                    o_out,
-    output logic                         o_verdict_valid,
-    input  logic                         i_verdict_ready,
-    output hard_verdict_t                o_verdict,
+    output logic          [ ENGINES-1:0] o_verdict_valid,
+    input  logic          [ ENGINES-1:0] i_verdict_ready,
+    output hard_verdict_t [ ENGINES-1:0] o_verdict,
     input  logic          [NUM_TAGS-1:0] i_abort_tags,
     output logic                         o_busy
 );
 
-  logic                                res_rec_valid;
-  logic                                res_rec_ready;
-  synd_rec_t                           res_rec;
-  logic                                res_busy;
-  logic                                rec_valid;
-  logic                                rec_ready;
-  synd_rec_t                           rec;
-  logic                                pick_resume;
-  logic                                resume_last_r;
-  logic                                verdict_valid;
-  logic                                verdict_ready;
-  hard_verdict_t                       verdict;
-  logic          [VERDICT_COUNT_W-1:0] verdict_count;
-  logic                                verdict_pop_valid;
-  logic                                loc_valid;
-  logic                                loc_ready;
-  loc_job_t                            loc_job;
-  logic                                read_valid;
-  logic                                read_ready;
-  read_job_t                           read_job;
-  logic                                fix_valid;
-  logic                                fix_ready;
-  fix_job_t                            fix_job;
-  logic                                bm_busy;
-  logic                                chien_busy;
-  logic                                out_busy;
+  localparam int unsigned INDEX_W = (ENGINES > 1) ? $clog2(ENGINES) : 1;
+
+  typedef logic [INDEX_W-1:0] index_t;
+
+  // Engine of a context slot. This is slot_engine() of the package whenever ENGINES equals
+  // SOFT_ENGINES, and it also serves a unit test that sets ENGINES alone.
+  function automatic index_t engine_of(ws_slot_t slot);
+    return slot_pinned(slot) ? index_t'((32'(slot) - STREAM_SLOTS) % ENGINES) : '0;
+  endfunction
+
+  logic                        res_rec_valid;
+  logic                        res_rec_ready;
+  synd_rec_t                   res_rec;
+  logic                        res_busy;
+  logic                        rec_valid;
+  logic                        rec_ready;
+  synd_rec_t                   rec;
+  logic                        pick_resume;
+  logic                        resume_last_r;
+  logic                        hard_valid;
+  logic                        hard_ready;
+  resume_hard_t                hard;
+  index_t                      hard_pick;
+  index_t                      hard_last_r;
+  logic                        verdict_valid;
+  logic                        verdict_ready;
+  hard_verdict_t               verdict;
+  ws_slot_t                    verdict_slot;
+  index_t                      verdict_engine;
+  logic          [ENGINES-1:0] verdict_push_ready;
+  logic          [ENGINES-1:0] verdict_pop_valid;
+  logic          [ENGINES-1:0] verdict_left;
+  logic                        loc_valid;
+  logic                        loc_ready;
+  loc_job_t                    loc_job;
+  logic                        read_valid;
+  logic                        read_ready;
+  read_job_t                   read_job;
+  logic                        fix_valid;
+  logic                        fix_ready;
+  fix_job_t                    fix_job;
+  logic                        bm_busy;
+  logic                        chien_busy;
+  logic                        out_busy;
+
+  // Pick the next engine after the last one served. A requester holds its request until it is
+  // taken, so the pick may move while the erasure unit is busy.
+  always_comb begin
+    hard_pick = hard_last_r;
+    for (int step = ENGINES; step >= 1; step--) begin
+      if (i_hard_valid[(32'(hard_last_r)+step)%ENGINES]) begin
+        hard_pick = index_t'((32'(hard_last_r) + step) % ENGINES);
+      end
+    end
+  end
+
+  assign hard_valid = |i_hard_valid;
+  assign hard = i_hard[hard_pick];
+
+  always_comb begin
+    o_hard_ready = '0;
+    o_hard_ready[hard_pick] = hard_ready;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hard_last_r <= index_t'(ENGINES - 1);
+    end else if (hard_valid && hard_ready) begin
+      hard_last_r <= hard_pick;
+    end
+  end
 
   // Erasures of a RESUME's combined word
   bth_hdd_resume u_resume (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_req_valid   (i_hard_valid),
-      .o_req_ready   (o_hard_ready),
-      .i_req         (i_hard),
+      .i_req_valid   (hard_valid),
+      .o_req_ready   (hard_ready),
+      .i_req         (hard),
       .o_rd_valid    (o_hard_rd_valid),
       .i_rd_ready    (i_hard_rd_ready),
       .o_rd          (o_hard_rd),
@@ -157,44 +204,45 @@ module bth_hdd
       .o_verdict_valid(verdict_valid),
       .i_verdict_ready(verdict_ready),
       .o_verdict      (verdict),
+      .o_verdict_slot (verdict_slot),
       .i_abort_tags   (i_abort_tags),
       .o_busy         (out_busy)
   );
 
-  // Keep the verdicts on the core clock until bth_sel takes them. RESUME passes reach bth_sel
-  // in the order of their hard requests, so a queue keeps them apart even when a tag that the
-  // hard path has completed is issued again while its soft pass is still under way.
-  bth_fifo #(
-      .WIDTH($bits(hard_verdict_t)),
-      .DEPTH(VERDICT_DEPTH)
-  ) u_verdict_fifo (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_push_valid(verdict_valid),
-      .o_push_ready(verdict_ready),
-      .i_push_data (verdict),
-      .o_pop_valid (verdict_pop_valid),
-      .i_pop_ready (i_verdict_ready),
-      .o_pop_data  (o_verdict),
-      .o_count     (verdict_count)
-  );
+  // Keep the verdicts on the core clock until bth_sel takes them, one queue per engine. RESUME
+  // passes of an engine reach its bth_sel in the order of their hard requests, so a queue keeps
+  // them apart even when a tag that the hard path has completed is issued again while its soft
+  // pass is still under way.
+  assign verdict_engine = engine_of(verdict_slot);
+  assign verdict_ready  = verdict_push_ready[verdict_engine];
 
-  assign o_verdict_valid = i_rst_n && verdict_pop_valid;
+  for (genvar e = 0; e < ENGINES; e++) begin : g_verdict
+    logic [VERDICT_COUNT_W-1:0] count;
 
-  assign o_busy = res_busy || bm_busy || chien_busy || out_busy || (verdict_count != '0);
+    bth_fifo #(
+        .WIDTH($bits(hard_verdict_t)),
+        .DEPTH(VERDICT_DEPTH)
+    ) u_verdict_fifo (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_push_valid(verdict_valid && (verdict_engine == index_t'(e))),
+        .o_push_ready(verdict_push_ready[e]),
+        .i_push_data (verdict),
+        .o_pop_valid (verdict_pop_valid[e]),
+        .i_pop_ready (i_verdict_ready[e]),
+        .o_pop_data  (o_verdict[e]),
+        .o_count     (count)
+    );
+
+    assign o_verdict_valid[e] = i_rst_n && verdict_pop_valid[e];
+    assign verdict_left[e] = count != '0;
+  end
+
+  assign o_busy = res_busy || bm_busy || chien_busy || out_busy || (verdict_left != '0);
 
 `ifndef SYNTHESIS
   logic [WS_SLOTS-1:0] held_r;
   logic [WS_SLOTS-1:0] stored_r;
-
-  // Slot of each tag's RESUME, for the failed verdict that keeps its slot
-  ws_slot_t [NUM_TAGS-1:0] tag_slot_r;
-
-  always_ff @(posedge i_clk) begin
-    if (res_rec_valid && res_rec_ready) begin
-      tag_slot_r[res_rec.hdr.tag] <= res_rec.slot;
-    end
-  end
 
   // Slots taken with a record and not yet freed or handed on
   always_ff @(posedge i_clk) begin
@@ -211,7 +259,7 @@ module bth_hdd
         held_r[o_soft_slot] <= 1'b0;
       end
       if (verdict_valid && verdict_ready && !verdict.ok) begin
-        held_r[tag_slot_r[verdict.tag]] <= 1'b0;
+        held_r[verdict_slot] <= 1'b0;
       end
     end
   end
@@ -254,20 +302,78 @@ module bth_hdd
   a_payload_with_record :
   assert property (p_payload_with_record);
 
-  property p_verdict_stable;
-    @(posedge i_clk) disable iff (!i_rst_n)
-    (o_verdict_valid && !i_verdict_ready) |=> (o_verdict_valid && $stable(
-        o_verdict
-    ));
+  // A verdict names the context slot of a RESUME
+  property p_verdict_slot;
+    @(posedge i_clk) disable iff (!i_rst_n) verdict_valid |-> slot_pinned(
+        verdict_slot
+    );
   endproperty
-  a_verdict_stable :
-  assert property (p_verdict_stable);
+  a_verdict_slot :
+  assert property (p_verdict_slot);
 
-  property p_hard_held;
-    @(posedge i_clk) disable iff (!i_rst_n) (i_hard_valid && !o_hard_ready) |=> i_hard_valid;
+  // Each context slot has one engine
+  property p_verdict_engine;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (verdict_valid && (ENGINES == SOFT_ENGINES)) |-> (32'(verdict_engine) == 32'(slot_engine(
+        verdict_slot
+    )));
   endproperty
-  a_hard_held :
-  assert property (p_hard_held);
+  a_verdict_engine :
+  assert property (p_verdict_engine);
+
+  for (genvar e = 0; e < ENGINES; e++) begin : g_engine_sva
+    property p_verdict_stable;
+      @(posedge i_clk) disable iff (!i_rst_n)
+      (o_verdict_valid[e] && !i_verdict_ready[e]) |=> (o_verdict_valid[e] && $stable(
+          o_verdict[e]
+      ));
+    endproperty
+    a_verdict_stable :
+    assert property (p_verdict_stable);
+
+    property p_hard_held;
+      @(posedge i_clk) disable iff (!i_rst_n)
+      (i_hard_valid[e] && !o_hard_ready[e]) |=> (i_hard_valid[e] && $stable(
+          i_hard[e]
+      ));
+    endproperty
+    a_hard_held :
+    assert property (p_hard_held);
+
+  end
+
+  // Takes of other engines while a request waits, at most one per other engine
+  logic [ENGINES-1:0][INDEX_W:0] passed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      passed_r <= '0;
+    end else begin
+      for (int e = 0; e < int'(ENGINES); e++) begin
+        if (!i_hard_valid[e] || o_hard_ready[e]) begin
+          passed_r[e] <= '0;
+        end else if (hard_valid && hard_ready) begin
+          passed_r[e] <= passed_r[e] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar e = 0; e < ENGINES; e++) begin : g_fair_sva
+    property p_hard_fair;
+      @(posedge i_clk) disable iff (!i_rst_n) 32'(passed_r[e]) < ENGINES;
+    endproperty
+    a_hard_fair :
+    assert property (p_hard_fair);
+  end
+
+  property p_hard_ready_picked;
+    @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        o_hard_ready
+    );
+  endproperty
+  a_hard_ready_picked :
+  assert property (p_hard_ready_picked);
 
   property p_rec_held;
     @(posedge i_clk) disable iff (!i_rst_n) (i_rec_valid && !o_rec_ready) |=> i_rec_valid;

@@ -28,6 +28,7 @@ module bth_hdd_out
     output logic                         o_verdict_valid,
     input  logic                         i_verdict_ready,
     output hard_verdict_t                o_verdict,
+    output ws_slot_t                     o_verdict_slot,
     input  logic          [NUM_TAGS-1:0] i_abort_tags,
     output logic                         o_busy
 );
@@ -276,6 +277,7 @@ module bth_hdd_out
 
   assign o_verdict_valid = verdict_accept;
   assign o_verdict = '{tag: i_fix.tag, ok: i_fix.has_data};
+  assign o_verdict_slot = i_fix.slot;
 
   // Output beats through a two-entry buffer
   bth_fifo #(

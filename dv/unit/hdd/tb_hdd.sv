@@ -1,6 +1,8 @@
 // Hard-path unit testbench
 
-module tb_hdd;
+module tb_hdd #(
+    parameter int ENGINES = 2
+);
   import bth_pkg::*;
 
   localparam int RESET_CYCLES = int'(RESET_CYCLES_MIN) + 2;
@@ -11,6 +13,7 @@ module tb_hdd;
   localparam int SWEEP_LAST = 47;
   localparam real STREAM_RATE_MIN = 0.95;
   localparam int PAIRED_TAGS = 12;
+  localparam int DRAIN_CYCLES = 1000;
   `include "build_size.svh"
 
   // Fields that DECODE words and RESUME records share, and the outcome they must give
@@ -61,6 +64,8 @@ module tb_hdd;
     int ext_erased;
     byte unsigned locator[$];
     bit sent;
+    int engine;
+    bit offered;
     int sent_cycle;
     bit verdict_taken;
     bit outcome_seen;
@@ -102,16 +107,16 @@ module tb_hdd;
   logic out_ready;
   out_beat_t out_beat;
   logic [NUM_TAGS-1:0] abort_tags;
-  logic hard_valid;
-  logic hard_ready;
-  resume_hard_t hard_req;
+  logic [ENGINES-1:0] hard_valid;
+  logic [ENGINES-1:0] hard_ready;
+  resume_hard_t [ENGINES-1:0] hard_req;
   logic hard_rd_valid;
   logic hard_rd_ready;
   ws_rd_req_t hard_rd;
   logic hard_rsp_valid;
-  logic verdict_valid;
-  logic verdict_ready;
-  hard_verdict_t verdict;
+  logic [ENGINES-1:0] verdict_valid;
+  logic [ENGINES-1:0] verdict_ready;
+  hard_verdict_t [ENGINES-1:0] verdict;
   logic syn_busy;
   logic hdd_busy;
 
@@ -166,10 +171,14 @@ module tb_hdd;
   // RESUME records sent beside the DECODE stream
   resume_s resumes[$];
   bit resume_mode;
-  int resume_send;
+  int resume_next[ENGINES];
+  int resume_taken[ENGINES];
+  int passed[ENGINES];
+  int contended_takes;
   int resume_finished;
   int checked_resumes;
   int checked_verdicts;
+  int engine_verdicts[ENGINES];
 `ifndef BTH_GATE_LEVEL
   int checked_records;
   int record_cycles_max;
@@ -208,7 +217,9 @@ module tb_hdd;
     end
   end
 
-  bth_hdd u_hdd (
+  bth_hdd #(
+      .ENGINES(ENGINES)
+  ) u_hdd (
       .i_clk              (clk),
       .i_rst_n            (rst_n),
       .i_rec_valid        (rec_valid),
@@ -402,6 +413,7 @@ module tb_hdd;
       word.slot_sym.delete();
       word.slot_rel.delete();
       word.sent = 1'b0;
+      word.offered = 1'b0;
       word.verdict_taken = 1'b0;
       word.outcome_seen = 1'b0;
       word.data_seen = 0;
@@ -422,6 +434,7 @@ module tb_hdd;
       read_bytes(fd, int'(CHK_MAX) + 1, {"locator in ", what}, word.locator);
       read_keyword(fd, "expect", what);
       read_outcome(fd, what, word.job);
+      word.engine = word.job.ctx % ENGINES;
       resumes.push_back(word);
     end
     $fclose(fd);
@@ -916,8 +929,8 @@ module tb_hdd;
 
   // Pending RESUME of a tag, -1 when none
   function automatic int resume_of_tag(int tag);
-    for (int i = 0; i < resume_send; i++) begin
-      if (resumes[i].job.tag == tag && !resume_finished_at(i)) begin
+    foreach (resumes[i]) begin
+      if (resumes[i].sent && resumes[i].job.tag == tag && !resume_finished_at(i)) begin
         return i;
       end
     end
@@ -933,54 +946,103 @@ module tb_hdd;
     return resumes[index].verdict_taken && (resumes[index].outcome_seen || !resume_outputs(index));
   endfunction
 
-  // Load the context slot and offer the record, one pending RESUME a tag
+  // Next RESUME of an engine in file order, or the end of the list
+  function automatic int next_of_engine(int engine, int from);
+    int index;
+    index = from;
+    while (index < resumes.size() && resumes[index].engine != engine) begin
+      index++;
+    end
+    return index;
+  endfunction
+
+  // A tag that is offered, or taken and not finished, has a RESUME pending
+  function automatic bit tag_pending(int tag);
+    foreach (resumes[i]) begin
+      if (resumes[i].offered && resumes[i].job.tag == tag && !resume_finished_at(i)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Requests of every engine, each held until it is taken. Only one request is taken a cycle,
+  // and no engine may be passed twice by another while it waits.
   task automatic drive_hard();
-    if (hard_valid && hard_ready) begin
-      resumes[resume_send].sent = 1'b1;
-      resumes[resume_send].sent_cycle = cycle;
-      resume_send++;
-    end
-    if (hard_valid && !hard_ready) begin
-      return;
-    end
-    hard_valid <= 1'b0;
-    hard_req   <= '0;
-    if (!resume_mode || running == 0 || resume_send >= resumes.size() || chance(gap_pct)) begin
-      return;
-    end
-    if (resume_of_tag(
-            resumes[resume_send].job.tag
-        ) >= 0 || slot_release[SLOT_COUNT+resumes[resume_send].job.ctx]) begin
-      return;
-    end
-    begin
-      int slot;
-      resume_hard_t request;
-      resume_s word;
-      word = resumes[resume_send];
-      slot = SLOT_COUNT + word.job.ctx;
-      if (slot_used[slot]) begin
-        fail($sformatf("%s: context slot %0d still held", word.job.name, slot));
+    int takes;
+    takes = 0;
+    for (int e = 0; e < ENGINES; e++) begin
+      if (hard_valid[e] && hard_ready[e]) begin
+        int index;
+        index = resume_next[e];
+        resumes[index].sent = 1'b1;
+        resumes[index].sent_cycle = cycle;
+        resume_next[e] = next_of_engine(e, index + 1);
+        resume_taken[e]++;
+        takes++;
+        for (int other = 0; other < ENGINES; other++) begin
+          if (other != e && hard_valid[other]) begin
+            passed[other]++;
+            contended_takes++;
+            if (passed[other] >= ENGINES) begin
+              fail(
+                  $sformatf(
+                  "engine %0d passed %0d times while its RESUME request waits", other, passed[other]
+                  ));
+            end
+          end
+        end
+        passed[e] = 0;
       end
-      slot_used[slot] = 1'b1;
-      slot_done[slot] = 1'b1;
-      slot_word[slot] = -1;
-      stored_valid[slot] = 1'b0;
-      for (int t = 0; t < int'(N_MAX); t++) begin
-        slot_sym[slot][t] = (t < word.job.n) ? word.slot_sym[t] : 8'($urandom);
-        slot_rel[slot][t] = (t < word.job.n) ? word.slot_rel[t] : 8'($urandom % 16);
+    end
+    if (takes > 1) begin
+      fail($sformatf("%0d RESUME requests taken in one cycle", takes));
+    end
+    for (int e = 0; e < ENGINES; e++) begin
+      if (hard_valid[e] && !hard_ready[e]) begin
+        continue;
       end
-      request = '0;
-      request.hdr = job_hdr(OP_RESUME, word.job);
-      request.slot = ws_slot_t'(slot);
-      request.held = word.job.held;
-      for (int j = 0; j < int'(CHK_MAX); j++) begin
-        request.synd[j] = (j < word.job.check) ? word.job.synd[j] : 8'($urandom);
+      hard_valid[e] <= 1'b0;
+      hard_req[e]   <= '0;
+      passed[e] = 0;
+      if (!resume_mode || running == 0 || resume_next[e] >= resumes.size() || chance(gap_pct)) begin
+        continue;
       end
-      hard_valid <= 1'b1;
-      hard_req   <= request;
-      if (word.job.abort == 1) begin
-        abort_tags[word.job.tag] <= 1'b1;
+      if (tag_pending(
+              resumes[resume_next[e]].job.tag
+          ) || slot_release[SLOT_COUNT+resumes[resume_next[e]].job.ctx]) begin
+        continue;
+      end
+      begin
+        int slot;
+        resume_hard_t request;
+        resume_s word;
+        resumes[resume_next[e]].offered = 1'b1;
+        word = resumes[resume_next[e]];
+        slot = SLOT_COUNT + word.job.ctx;
+        if (slot_used[slot]) begin
+          fail($sformatf("%s: context slot %0d still held", word.job.name, slot));
+        end
+        slot_used[slot] = 1'b1;
+        slot_done[slot] = 1'b1;
+        slot_word[slot] = -1;
+        stored_valid[slot] = 1'b0;
+        for (int t = 0; t < int'(N_MAX); t++) begin
+          slot_sym[slot][t] = (t < word.job.n) ? word.slot_sym[t] : 8'($urandom);
+          slot_rel[slot][t] = (t < word.job.n) ? word.slot_rel[t] : 8'($urandom % 16);
+        end
+        request = '0;
+        request.hdr = job_hdr(OP_RESUME, word.job);
+        request.slot = ws_slot_t'(slot);
+        request.held = word.job.held;
+        for (int j = 0; j < int'(CHK_MAX); j++) begin
+          request.synd[j] = (j < word.job.check) ? word.job.synd[j] : 8'($urandom);
+        end
+        hard_valid[e] <= 1'b1;
+        hard_req[e]   <= request;
+        if (word.job.abort == 1) begin
+          abort_tags[word.job.tag] <= 1'b1;
+        end
       end
     end
   endtask
@@ -1096,67 +1158,74 @@ module tb_hdd;
     end
   endtask
 
-  // Take verdicts at random. They must come in the order the records were sent.
+  // Take verdicts at random. Each engine must get the verdicts of its own RESUME requests, in
+  // the order they were taken.
   task automatic take_verdicts();
-    if (verdict_valid && verdict_ready) begin
-      int index;
-      int tag;
-      tag   = int'(verdict.tag);
-      index = -1;
-      for (int i = 0; i < resume_send; i++) begin
-        if (index < 0 && !resumes[i].verdict_taken) begin
-          index = i;
-        end
-      end
-      if (!resume_mode || index < 0) begin
-        fail($sformatf("verdict for tag %0d with no RESUME waiting for one", tag));
-      end else if (resumes[index].job.tag != tag) begin
-        fail($sformatf(
-             "verdict for tag %0d, expected %s on tag %0d first",
-             tag,
-             resumes[index].job.name,
-             resumes[index].job.tag
-             ));
-      end else begin
-        ws_slot_t slot;
-        slot = ws_slot_t'(SLOT_COUNT + resumes[index].job.ctx);
-        if (verdict.ok != resume_outputs(index)) begin
-          fail($sformatf(
-               "%s: verdict ok %0d, expected %0d (result %02x)",
-               resumes[index].job.name,
-               verdict.ok,
-               resume_outputs(
-                   index
-               ),
-               resumes[index].job.result
-               ));
-        end
-        if (!verdict.ok) begin
-          if (!slot_used[slot]) begin
-            fail($sformatf("%s: failed RESUME freed its slot", resumes[index].job.name));
+    for (int e = 0; e < ENGINES; e++) begin
+      if (verdict_valid[e] && verdict_ready[e]) begin
+        int index;
+        int tag;
+        tag   = int'(verdict[e].tag);
+        index = -1;
+        foreach (resumes[i]) begin
+          if (index < 0 && resumes[i].engine == e && resumes[i].sent && !resumes[i].verdict_taken)
+          begin
+            index = i;
           end
-          slot_release[slot] = 1'b1;
-`ifdef BTH_GATE_LEVEL
-          out_left[slot] = 1'b0;
-`endif
-          abort_tags[tag] <= 1'b0;
-        end else begin
-          resume_hard_done++;
         end
-        resumes[index].verdict_taken = 1'b1;
-        checked_verdicts++;
-        if (resume_finished_at(index)) begin
-          resume_finished++;
+        if (!resume_mode || index < 0) begin
+          fail($sformatf("engine %0d: verdict for tag %0d with no RESUME waiting for one", e, tag));
+        end else if (resumes[index].job.tag != tag) begin
+          fail($sformatf(
+               "engine %0d: verdict for tag %0d, expected %s on tag %0d first",
+               e,
+               tag,
+               resumes[index].job.name,
+               resumes[index].job.tag
+               ));
+        end else begin
+          ws_slot_t slot;
+          slot = ws_slot_t'(SLOT_COUNT + resumes[index].job.ctx);
+          if (verdict[e].ok != resume_outputs(index)) begin
+            fail($sformatf(
+                 "%s: verdict ok %0d, expected %0d (result %02x)",
+                 resumes[index].job.name,
+                 verdict[e].ok,
+                 resume_outputs(
+                     index
+                 ),
+                 resumes[index].job.result
+                 ));
+          end
+          if (!verdict[e].ok) begin
+            if (!slot_used[slot]) begin
+              fail($sformatf("%s: failed RESUME freed its slot", resumes[index].job.name));
+            end
+            slot_release[slot] = 1'b1;
+`ifdef BTH_GATE_LEVEL
+            out_left[slot] = 1'b0;
+`endif
+            abort_tags[tag] <= 1'b0;
+          end else begin
+            resume_hard_done++;
+          end
+          resumes[index].verdict_taken = 1'b1;
+          checked_verdicts++;
+          engine_verdicts[e]++;
+          if (resume_finished_at(index)) begin
+            resume_finished++;
+          end
         end
       end
+      verdict_ready[e] <= resume_mode && chance(soft_pct);
     end
-    verdict_ready <= resume_mode && chance(soft_pct);
   endtask
 
   // Clear the models while reset is held, and check that nothing moves
   task automatic hold_reset();
     if (in_ready || alloc_valid || wr_valid || rec_valid || rec_ready || rd_valid || free_valid ||
-        out_valid || soft_valid || payload_write || hard_ready || hard_rd_valid || verdict_valid) begin
+        out_valid || soft_valid || payload_write || hard_ready != '0 || hard_rd_valid ||
+        verdict_valid != '0) begin
       fail("a port is active during reset");
     end
     in_valid <= 1'b0;
@@ -1170,11 +1239,11 @@ module tb_hdd;
     soft_ready <= 1'b0;
     payload_free <= 1'b1;
     abort_tags <= '0;
-    hard_valid <= 1'b0;
+    hard_valid <= '0;
     hard_req <= '0;
     hard_rd_ready <= 1'b0;
     hard_rsp_valid <= 1'b0;
-    verdict_ready <= 1'b0;
+    verdict_ready <= '0;
     reads.delete();
     last_due = 0;
     for (int s = 0; s < STORE_SLOTS; s++) begin
@@ -1197,11 +1266,11 @@ module tb_hdd;
     soft_ready = 1'b0;
     payload_free = 1'b1;
     abort_tags = '0;
-    hard_valid = 1'b0;
+    hard_valid = '0;
     hard_req = '0;
     hard_rd_ready = 1'b0;
     hard_rsp_valid = 1'b0;
-    verdict_ready = 1'b0;
+    verdict_ready = '0;
     resume_mode = 1'b0;
     running = 0;
     cycle = 0;
@@ -1261,10 +1330,16 @@ module tb_hdd;
   task automatic finish_set();
     running = 0;
     repeat (40) @(negedge clk);
+
+    // Wait out the rows of a failed RESUME, which drain after its verdict
+    for (int wait_cycles = 0; wait_cycles < DRAIN_CYCLES && hdd_busy; wait_cycles++) begin
+      @(negedge clk);
+    end
+    repeat (2) @(negedge clk);
     if (syn_busy || hdd_busy) begin
       fail("busy after the last outcome");
     end
-    if (verdict_valid) begin
+    if (verdict_valid != '0) begin
       fail("a verdict is left after the set");
     end
     for (int s = 0; s < STORE_SLOTS; s++) begin
@@ -1312,7 +1387,10 @@ module tb_hdd;
     load_resumes(name);
     load_set({name, "_paired"});
     resume_mode = 1'b1;
-    resume_send = 0;
+    for (int e = 0; e < ENGINES; e++) begin
+      resume_next[e] = next_of_engine(e, 0);
+      passed[e] = 0;
+    end
     resume_finished = 0;
     hard_before = resume_hard_done;
     start_set();
@@ -1395,6 +1473,11 @@ module tb_hdd;
     record_cycles_max = 0;
 `endif
     resume_hard_done = 0;
+    contended_takes  = 0;
+    for (int e = 0; e < ENGINES; e++) begin
+      engine_verdicts[e] = 0;
+      resume_taken[e] = 0;
+    end
     park_headers = 0;
     park_headers_unoffered = 0;
     last_due = 0;
@@ -1450,6 +1533,18 @@ module tb_hdd;
         payload_writes, payload_held);
     if (checked_soft == 0 || payload_held == 0) begin
       $fatal(1, "FAIL: no soft request checked or no record held off by the payload port");
+    end
+    for (int e = 0; e < ENGINES; e++) begin
+      $display("tb_hdd: engine %0d: %0d RESUME requests taken, %0d verdicts checked in its queue",
+               e, resume_taken[e], engine_verdicts[e]);
+      if (engine_verdicts[e] == 0) begin
+        $fatal(1, "FAIL: no verdict checked for engine %0d", e);
+      end
+    end
+    $display("tb_hdd: %0d RESUME requests taken while another engine's request waited",
+             contended_takes);
+    if (ENGINES > 1 && contended_takes == 0) begin
+      $fatal(1, "FAIL: no two engines ever asked for a hard decision together");
     end
 `ifndef BTH_GATE_LEVEL
     $display("tb_hdd: %0d RESUME records, %0d verdicts and %0d outcomes checked", checked_records,
