@@ -3,9 +3,10 @@
 module bth_ctx
   import bth_pkg::*;
 #(
-    parameter int unsigned NUM_READERS  = WS_READERS,
-    parameter int unsigned NUM_FREES    = 2,
-    parameter int unsigned NUM_CONTEXTS = NUM_CTX
+    parameter int unsigned NUM_READERS          = WS_READERS,
+    parameter int unsigned NUM_PRIORITY_READERS = 0,
+    parameter int unsigned NUM_FREES            = 2,
+    parameter int unsigned NUM_CONTEXTS         = NUM_CTX
 ) (
     input  logic                              i_clk,
     input  logic                              i_rst_n,
@@ -41,9 +42,10 @@ module bth_ctx
 );
 
   bth_ctx_store #(
-      .NUM_READERS (NUM_READERS),
-      .NUM_FREES   (NUM_FREES),
-      .NUM_CONTEXTS(NUM_CONTEXTS)
+      .NUM_READERS         (NUM_READERS),
+      .NUM_PRIORITY_READERS(NUM_PRIORITY_READERS),
+      .NUM_FREES           (NUM_FREES),
+      .NUM_CONTEXTS        (NUM_CONTEXTS)
   ) u_store (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),

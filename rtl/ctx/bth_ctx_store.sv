@@ -3,9 +3,10 @@
 module bth_ctx_store
   import bth_pkg::*;
 #(
-    parameter int unsigned NUM_READERS  = WS_READERS,
-    parameter int unsigned NUM_FREES    = 2,
-    parameter int unsigned NUM_CONTEXTS = NUM_CTX
+    parameter int unsigned NUM_READERS          = WS_READERS,
+    parameter int unsigned NUM_PRIORITY_READERS = 0,
+    parameter int unsigned NUM_FREES            = 2,
+    parameter int unsigned NUM_CONTEXTS         = NUM_CTX
 ) (
     input  logic                           i_clk,
     input  logic                           i_rst_n,
@@ -55,7 +56,22 @@ module bth_ctx_store
   logic row_write_r;
 
   // Read arbitration
+  typedef logic [NUM_READERS-1:0] reader_mask_t;
+
+  // Readers below an index
+  function automatic reader_mask_t readers_below(int unsigned index);
+    reader_mask_t mask;
+    for (int reader = 0; reader < NUM_READERS; reader++) begin
+      mask[reader] = 32'(reader) < index;
+    end
+    return mask;
+  endfunction
+
+  localparam reader_mask_t PRIORITY_MASK = readers_below(NUM_PRIORITY_READERS);
+
   logic [NUM_READERS-1:0] rd_eligible;
+  logic [NUM_READERS-1:0] rd_priority;
+  logic [NUM_READERS-1:0] rd_shared;
   logic [NUM_READERS-1:0] rd_masked;
   logic [NUM_READERS-1:0] rd_grant;
   logic [NUM_READERS-1:0] rr_mask_r;
@@ -179,13 +195,16 @@ module bth_ctx_store
     end
   end
 
-  // Serve readers round robin
-  assign rd_masked = rd_eligible & rr_mask_r;
+  // Serve the priority readers first, lowest index first, then the others round robin
+  assign rd_priority = rd_eligible & PRIORITY_MASK;
+  assign rd_shared   = rd_eligible & ~PRIORITY_MASK;
+  assign rd_masked   = rd_shared & rr_mask_r;
 
   always_comb begin
     rd_grant = '0;
     for (int r = NUM_READERS - 1; r >= 0; r--) begin
-      if ((rd_masked != '0) ? rd_masked[r] : rd_eligible[r]) begin
+      if ((rd_priority != '0) ? rd_priority[r] :
+          ((rd_masked != '0) ? rd_masked[r] : rd_shared[r])) begin
         rd_grant = '0;
         rd_grant[r] = 1'b1;
       end
@@ -202,10 +221,11 @@ module bth_ctx_store
     end
   end
 
+  // Move the round robin only on a grant to a shared reader
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rr_mask_r <= '0;
-    end else if (rd_grant != '0) begin
+    end else if ((rd_grant & ~PRIORITY_MASK) != '0) begin
       rr_mask_r <= rr_mask_nxt;
     end
   end
@@ -379,6 +399,18 @@ module bth_ctx_store
     assert property (p_read_latency);
   end
 
+  // A priority reader never waits for a shared one, nor for a priority reader of higher index
+  for (genvar r = 0; r < NUM_PRIORITY_READERS; r++) begin : g_priority_sva
+    property p_priority_first;
+      @(posedge i_clk) disable iff (!i_rst_n)
+      rd_eligible[r] |-> (rd_grant[r] || ((rd_grant & readers_below(
+          r
+      )) != '0));
+    endproperty
+    a_priority_first :
+    assert property (p_priority_first);
+  end
+
   property p_one_grant;
     @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
         rd_grant
@@ -401,5 +433,10 @@ module bth_ctx_store
   a_no_ready_in_reset :
   assert property (p_no_ready_in_reset);
 `endif
+
+  // Stop the build when the priority readers do not fit
+  if (NUM_PRIORITY_READERS > NUM_READERS) begin : g_readers_check
+    $error("bth_ctx_store needs NUM_PRIORITY_READERS at most NUM_READERS");
+  end
 
 endmodule

@@ -3,14 +3,15 @@
 // Helpers take int arguments and use only their low bits
 /* verilator lint_off UNUSEDSIGNAL */
 module tb_ctx #(
-    parameter int unsigned READERS = 3,
-    parameter int unsigned FREES   = 2
+    parameter int unsigned READERS          = 8,
+    parameter int unsigned PRIORITY_READERS = (READERS > 2) ? 2 : 0,
+    parameter int unsigned FREES            = 3
 );
   import bth_pkg::*;
 
   localparam int unsigned RESET_CYCLES = RESET_CYCLES_MIN;
   localparam int unsigned ROW_SYMS = WS_ROW_SYMS;
-  localparam int unsigned READ_WAIT_MAX = 7;
+  localparam int unsigned READ_WAIT_MAX = READERS - PRIORITY_READERS + 4;
   localparam int unsigned RSP_LATENCY = 2;
 
   // Context model state, one per device under test
@@ -114,6 +115,13 @@ module tb_ctx #(
   int rows_checked;
   int full_rate_cycles;
 
+  // Row collection of the store as the bench sees it, for the priority check
+  bit row_write_seen;
+  bit row_open_seen;
+  int row_slot_seen;
+  int priority_ahead;
+  int priority_both;
+
   // Context bookkeeping
   ctx_model_s model_dut;
   ctx_model_s model_table;
@@ -127,8 +135,9 @@ module tb_ctx #(
   int held_claims;
 
   bth_ctx #(
-      .NUM_READERS(READERS),
-      .NUM_FREES  (FREES)
+      .NUM_READERS         (READERS),
+      .NUM_PRIORITY_READERS(PRIORITY_READERS),
+      .NUM_FREES           (FREES)
   ) u_dut (
       .i_clk            (clk),
       .i_rst_n          (rst_n),
@@ -908,6 +917,9 @@ module tb_ctx #(
           fail("word store accepted a transfer during reset");
         end
         store_forget();
+        row_write_seen = 1'b0;
+        row_open_seen  = 1'b0;
+        row_slot_seen  = -1;
       end else begin
         if (alloc_ready != (lowest_free_slot() >= 0)) begin
           fail("alloc ready does not match the free slots");
@@ -928,27 +940,66 @@ module tb_ctx #(
           fail("write not ready");
         end
 
-        // Take the row as it stands before this cycle's write
-        for (int r = 0; r < READERS; r++) begin
-          if (rd_valid[r] && rd_ready[r]) begin
-            slot = int'(rd[r].slot);
-            base = int'(rd[r].row) * ROW_SYMS;
-            expect_row.due = cycle + RSP_LATENCY;
-            for (int lane = 0; lane < ROW_SYMS; lane++) begin
-              expect_row.row.sym[lane] = mem_sym[slot][base+lane];
-              expect_row.row.rel[lane] = mem_rel[slot][base+lane];
-              expect_row.known[lane]   = mem_known[slot][base+lane];
+        // A priority reader waits only for a row write, for a row of its slot still being
+        // collected, or for a priority reader of lower index. A shared reader counts only the
+        // cycles that another shared reader takes.
+        begin
+          bit priority_granted;
+          bit shared_waiting;
+          int priority_valid;
+          priority_granted = 1'b0;
+          shared_waiting   = 1'b0;
+          priority_valid   = 0;
+          for (int r = 0; r < READERS; r++) begin
+            if (r < int'(PRIORITY_READERS)) begin
+              if (rd_valid[r]) begin
+                priority_valid++;
+              end
+              if (rd_valid[r] && !rd_ready[r] && !row_write_seen &&
+                  !(row_open_seen && int'(rd[r].slot) == row_slot_seen) && !priority_granted) begin
+                fail($sformatf("priority reader %0d kept waiting", r));
+              end
+              priority_granted = priority_granted || (rd_valid[r] && rd_ready[r]);
+            end else begin
+              shared_waiting = shared_waiting || rd_valid[r];
             end
-            rd_expect[r].push_back(expect_row);
-            read_wait[r] = 0;
-          end else if (rd_valid[r] && !(writer_active && int'(rd[r].slot) == writer_slot)) begin
-            read_wait[r]++;
-            if (read_wait[r] > READ_WAIT_MAX) begin
-              fail($sformatf("reader %0d waited %0d cycles", r, read_wait[r]));
-            end
-          end else begin
-            read_wait[r] = 0;
           end
+          if (priority_granted && shared_waiting) begin
+            priority_ahead++;
+          end
+          if (priority_valid > 1) begin
+            priority_both++;
+          end
+
+          // Take the row as it stands before this cycle's write
+          for (int r = 0; r < READERS; r++) begin
+            if (rd_valid[r] && rd_ready[r]) begin
+              slot = int'(rd[r].slot);
+              base = int'(rd[r].row) * ROW_SYMS;
+              expect_row.due = cycle + RSP_LATENCY;
+              for (int lane = 0; lane < ROW_SYMS; lane++) begin
+                expect_row.row.sym[lane] = mem_sym[slot][base+lane];
+                expect_row.row.rel[lane] = mem_rel[slot][base+lane];
+                expect_row.known[lane]   = mem_known[slot][base+lane];
+              end
+              rd_expect[r].push_back(expect_row);
+              read_wait[r] = 0;
+            end else if (!rd_valid[r] || (writer_active && int'(rd[r].slot) == writer_slot)) begin
+              read_wait[r] = 0;
+            end else if (!priority_granted && !row_write_seen) begin
+              read_wait[r]++;
+              if (read_wait[r] > READ_WAIT_MAX) begin
+                fail($sformatf("reader %0d waited %0d cycles", r, read_wait[r]));
+              end
+            end
+          end
+        end
+
+        // Follow the row buffer of the store
+        row_write_seen = wr_valid && wr_ready && wr.row_last;
+        if (wr_valid && wr_ready) begin
+          row_open_seen = !wr.row_last;
+          row_slot_seen = int'(wr.slot);
         end
 
         // Apply the write, zeroing the rest of a short last row of a full word
@@ -1340,6 +1391,11 @@ module tb_ctx #(
     partial_symbols = 0;
     rows_checked = 0;
     full_rate_cycles = 0;
+    priority_ahead = 0;
+    priority_both = 0;
+    row_write_seen = 1'b0;
+    row_open_seen = 1'b0;
+    row_slot_seen = -1;
     expiries = 0;
     releases = 0;
     parks = 0;
@@ -1369,7 +1425,7 @@ module tb_ctx #(
     writer_slot   = -1;
     repeat (RESET_CYCLES) @(negedge clk);
     rst_n = 1'b1;
-    $display("tb_ctx: %0d readers", READERS);
+    $display("tb_ctx: %0d readers, the first %0d served first", READERS, PRIORITY_READERS);
 
     store_directed();
     $display("tb_ctx: word store at full rate");
@@ -1390,6 +1446,9 @@ module tb_ctx #(
 
     $display("tb_ctx: %0d words, %0d rows, %0d full-rate cycles", words_written, rows_checked,
              full_rate_cycles);
+    $display(
+        "tb_ctx: %0d cycles with a priority read granted while a shared reader waits, %0d with two priority readers",
+        priority_ahead, priority_both);
     $display("tb_ctx: %0d partial writes of %0d symbols over context words", partial_words,
              partial_symbols);
     $display("tb_ctx: responses OK %0d, NOT_FREE %0d, EXPIRED %0d, MALFORMED %0d",
@@ -1402,7 +1461,8 @@ module tb_ctx #(
     if (rows_checked == 0 || full_rate_cycles == 0 || rsp_count[RES_OK] == 0 ||
         rsp_count[RES_CTX_NOT_FREE] == 0 || rsp_count[RES_CTX_EXPIRED] == 0 ||
         rsp_count[RES_MALFORMED] == 0 || parks == 0 || expiries == 0 || releases == 0 || ctx_frees == 0 ||
-        partial_words == 0 || held_claims == 0 || held_cycles <= 300) begin
+        partial_words == 0 || held_claims == 0 || held_cycles <= 300 ||
+        (PRIORITY_READERS > 0 && priority_ahead == 0) || (PRIORITY_READERS > 1 && priority_both == 0)) begin
       fail("a test category did not run");
     end
     if (errors != 0) begin
