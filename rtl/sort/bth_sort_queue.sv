@@ -2,31 +2,37 @@
 
 module bth_sort_queue
   import bth_pkg::*;
-(
-    input  logic      i_clk,
-    input  logic      i_rst_n,
-    input  logic      i_payload_write,
-    output logic      o_payload_free,
-    input  soft_req_t i_payload,
-    input  logic      i_word_valid,
-    output logic      o_word_ready,
-    input  ws_slot_t  i_word_slot,
-    input  logic      i_res_valid,
-    output logic      o_res_ready,
-    input  soft_req_t i_res,
-    output logic      o_sort_valid,
-    input  logic      i_sort_ready,
-    output logic      o_resume_valid,
-    input  logic      i_resume_ready,
-    output soft_req_t o_out,
-    output logic      o_busy
+#(
+    parameter int unsigned ENGINES = SOFT_ENGINES
+) (
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_payload_write,
+    output logic                      o_payload_free,
+    input  soft_req_t                 i_payload,
+    input  logic                      i_word_valid,
+    output logic                      o_word_ready,
+    input  ws_slot_t                  i_word_slot,
+    input  logic                      i_res_valid,
+    output logic                      o_res_ready,
+    input  soft_req_t                 i_res,
+    output logic        [ENGINES-1:0] o_sort_valid,
+    input  logic        [ENGINES-1:0] i_sort_ready,
+    output logic        [ENGINES-1:0] o_resume_valid,
+    input  logic        [ENGINES-1:0] i_resume_ready,
+    output soft_req_t   [ENGINES-1:0] o_out,
+    input  pass_count_t [ENGINES-1:0] i_passes,
+    output logic                      o_busy
 );
 
   localparam int unsigned DEPTH = WS_SLOTS;
   localparam int unsigned PAIRS = DEPTH * (DEPTH - 1) / 2;
+  localparam int unsigned HELD_W = PASS_COUNT_W + 1;
 
   typedef logic [DEPTH-1:0] entry_mask_t;
   typedef logic [PAIRS-1:0] order_t;
+  typedef queue_t [DEPTH-1:0] entry_queues_t;
+  typedef logic [HELD_W-1:0] held_t;
 
   // Header and syndromes of a word, kept in the RAM at its slot
   typedef struct packed {
@@ -39,43 +45,104 @@ module bth_sort_queue
     return first * (2 * DEPTH - first - 1) / 2 + second - first - 1;
   endfunction
 
-  // Per-slot fields of the choice
-  entry_mask_t valid_r;
-  entry_mask_t valid_nxt;
-  queue_t      queue_r        [DEPTH];
-  queue_t      queue_nxt      [DEPTH];
-  order_t      order_r;
-  order_t      order_nxt;
+  // Oldest entry of the highest-priority queue among the masked entries, one-hot
+  function automatic entry_mask_t first_of(entry_mask_t mask, entry_queues_t queues, order_t order);
+    logic [NUM_QUEUES-1:0] waiting;
+    queue_t best_queue;
+    entry_mask_t candidate;
+    entry_mask_t winner;
+    waiting = '0;
+    for (int s = 0; s < int'(DEPTH); s++) begin
+      if (mask[s]) begin
+        waiting[queues[s]] = 1'b1;
+      end
+    end
+    best_queue = queue_t'(NUM_QUEUES - 1);
+    for (int q = int'(NUM_QUEUES) - 1; q >= 0; q--) begin
+      if (waiting[q]) begin
+        best_queue = queue_t'(q);
+      end
+    end
+    for (int s = 0; s < int'(DEPTH); s++) begin
+      candidate[s] = mask[s] && (queues[s] == best_queue);
+    end
+    for (int s = 0; s < int'(DEPTH); s++) begin
+      winner[s] = candidate[s];
+      for (int other = 0; other < s; other++) begin
+        if (candidate[other] && order[pair(other, s)]) begin
+          winner[s] = 1'b0;
+        end
+      end
+      for (int other = s + 1; other < int'(DEPTH); other++) begin
+        if (candidate[other] && !order[pair(s, other)]) begin
+          winner[s] = 1'b0;
+        end
+      end
+    end
+    return winner;
+  endfunction
 
-  // Winner of the entries after this edge, and the RAM word read for it
-  ws_slot_t    winner_r;
-  ws_slot_t    winner_nxt;
-  logic        fresh_r;
-  logic        bypass_r;
-  job_hdr_t    res_hdr_r;
-  logic        want_read;
-  logic        collide;
-  logic        read;
-  payload_t    read_data;
+  function automatic ws_slot_t slot_of(entry_mask_t onehot);
+    ws_slot_t slot;
+    slot = '0;
+    for (int s = 0; s < int'(DEPTH); s++) begin
+      if (onehot[s]) begin
+        slot = slot | ws_slot_t'(s);
+      end
+    end
+    return slot;
+  endfunction
 
-  // Offered word
-  logic        head_valid_r;
-  soft_req_t   head_r;
-  logic        load;
+  // Context slots of an engine, counted with this instance's engine count
+  function automatic logic pinned_to(ws_slot_t slot, int unsigned engine);
+    return slot_pinned(slot) && ((32'(slot) - STREAM_SLOTS) % ENGINES == engine);
+  endfunction
 
-  logic        push_word;
-  logic        push_res;
-  logic        payload_write;
-  entry_mask_t word_hit;
-  entry_mask_t res_hit;
-  entry_mask_t push_hit;
-  entry_mask_t payload_hit;
-  logic        out_resume;
-  logic        out_ready;
-  logic        pop;
-  logic        ram_write;
-  ws_slot_t    ram_write_slot;
-  payload_t    ram_write_data;
+  // Array of entries
+  entry_mask_t   valid_r;
+  entry_mask_t   valid_nxt;
+  entry_queues_t queue_r;
+  order_t        order_r;
+  order_t        order_nxt;
+
+  // Head registers, loading for one cycle while the RAM reads their payload
+  logic          [ENGINES-1:0] head_valid_r;
+  logic          [ENGINES-1:0] head_loading_r;
+  soft_req_t     [ENGINES-1:0] head_r;
+  logic          [ENGINES-1:0] offered;
+  logic          [ENGINES-1:0] out_resume;
+  logic          [ENGINES-1:0] taken;
+  logic          [ENGINES-1:0] head_free;
+  held_t         [ENGINES-1:0] held;
+
+  // Choice of this cycle
+  entry_mask_t                 stream_mask;
+  entry_mask_t   [ENGINES-1:0] engine_mask;
+  entry_mask_t   [ENGINES-1:0] candidate;
+  logic          [ENGINES-1:0] better_waiting;
+  logic          [ENGINES-1:0] move_ok;
+  logic          [ENGINES-1:0] move_in;
+  logic          [ENGINES-1:0] give_way;
+  logic          [ENGINES-1:0] strand;
+  logic          [ENGINES-1:0] give_back;
+  entry_mask_t                 movable;
+  entry_mask_t                 chosen;
+  entry_mask_t                 returned;
+  ws_slot_t                    chosen_slot;
+  logic                        move;
+  int unsigned                 target;
+  payload_t                    read_data;
+
+  logic          push_word;
+  logic          push_res;
+  logic          payload_write;
+  entry_mask_t   word_hit;
+  entry_mask_t   res_hit;
+  entry_mask_t   push_hit;
+  entry_mask_t   payload_hit;
+  logic          ram_write;
+  ws_slot_t      ram_write_slot;
+  payload_t      ram_write_data;
 
   // Every slot has its own entry, so neither input is ever refused. A RESUME takes the RAM write
   // port first, and bth_hdd holds back its record in that cycle.
@@ -85,13 +152,13 @@ module bth_sort_queue
   assign push_word = i_word_valid && o_word_ready;
   assign push_res = i_res_valid && o_res_ready;
   assign payload_write = i_payload_write && o_payload_free;
-  assign o_busy = (valid_r != '0) || head_valid_r;
+  assign o_busy = (valid_r != '0) || (head_valid_r != '0);
 
   always_comb begin
-    for (int e = 0; e < int'(DEPTH); e++) begin
-      word_hit[e] = push_word && (i_word_slot == ws_slot_t'(e));
-      res_hit[e] = push_res && (i_res.slot == ws_slot_t'(e));
-      payload_hit[e] = payload_write && (i_payload.slot == ws_slot_t'(e));
+    for (int s = 0; s < int'(DEPTH); s++) begin
+      word_hit[s] = push_word && (i_word_slot == ws_slot_t'(s));
+      res_hit[s] = push_res && (i_res.slot == ws_slot_t'(s));
+      payload_hit[s] = payload_write && (i_payload.slot == ws_slot_t'(s));
     end
   end
 
@@ -100,11 +167,11 @@ module bth_sort_queue
   // Write the payload of a word as bth_hdd takes its record, and a RESUME's header as it arrives
   assign ram_write = payload_write || push_res;
   assign ram_write_slot = push_res ? i_res.slot : i_payload.slot;
-  assign ram_write_data = push_res ? payload_t
-'{hdr: i_res.hdr, synd: '0}
-      : payload_t
-'{hdr: i_payload.hdr, synd: i_payload.synd};
+  assign ram_write_data = push_res ? payload_t'{hdr: i_res.hdr, synd: '0}
+      : payload_t'{hdr: i_payload.hdr, synd: i_payload.synd};
 
+  // Read the payload of the entry moved in this cycle. An entry is in the array only after its
+  // write, so a read never meets a write to the same slot.
   bth_ram_tp #(
       .DEPTH(DEPTH),
       .WIDTH($bits(payload_t))
@@ -113,30 +180,97 @@ module bth_sort_queue
       .i_wr_enable(ram_write),
       .i_wr_addr  (ram_write_slot),
       .i_wr_data  (ram_write_data),
-      .i_rd_enable(read),
-      .i_rd_addr  (winner_nxt),
+      .i_rd_enable(move),
+      .i_rd_addr  (chosen_slot),
       .o_rd_data  (read_data)
   );
 
-  // Update the valid bits, queues and arrival order. Both inputs can push in one cycle, and the
-  // hard path's word then counts as the older one.
+  // Offer each head register to its engine's bth_sort, or to its bth_ctx_resume for a RESUME
   always_comb begin
-    valid_nxt = valid_r;
-    if (load) begin
-      valid_nxt[winner_r] = 1'b0;
+    for (int e = 0; e < int'(ENGINES); e++) begin
+      offered[e] = i_rst_n && head_valid_r[e] && !head_loading_r[e];
+      out_resume[e] = head_r[e].hdr.op == OP_RESUME;
+      o_sort_valid[e] = offered[e] && !out_resume[e];
+      o_resume_valid[e] = offered[e] && out_resume[e];
+      taken[e] = out_resume[e] ? (o_resume_valid[e] && i_resume_ready[e])
+          : (o_sort_valid[e] && i_sort_ready[e]);
+      head_free[e] = !head_valid_r[e] || taken[e];
+      held[e] = held_t'(i_passes[e]) + held_t'(head_valid_r[e]);
     end
-    valid_nxt = valid_nxt | push_hit;
   end
 
+  assign o_out = head_r;
+
+  // Send the unpinned entries to the engine holding the fewest passes, the lowest on a tie
   always_comb begin
-    for (int e = 0; e < int'(DEPTH); e++) begin
-      queue_nxt[e] = queue_r[e];
-      if (res_hit[e]) begin
-        queue_nxt[e] = i_res.hdr.queue_id;
-      end else if (payload_hit[e]) begin
-        queue_nxt[e] = i_payload.hdr.queue_id;
+    target = 0;
+    for (int e = 1; e < int'(ENGINES); e++) begin
+      if (held[e] < held[target]) begin
+        target = e;
       end
     end
+  end
+
+  // Entries of each engine, and the one it would be given
+  always_comb begin
+    for (int s = 0; s < int'(DEPTH); s++) begin
+      stream_mask[s] = !slot_pinned(ws_slot_t'(s));
+    end
+    for (int e = 0; e < int'(ENGINES); e++) begin
+      for (int s = 0; s < int'(DEPTH); s++) begin
+        engine_mask[e][s] = valid_r[s] && (pinned_to(ws_slot_t'(s), e) ||
+            (stream_mask[s] && (target == e)));
+      end
+      candidate[e] = first_of(engine_mask[e], queue_r, order_r);
+    end
+  end
+
+  // Fill a free head register, or give way to a strictly more urgent entry. A word in a head
+  // register goes back unpinned when its engine holds two passes more than another.
+  always_comb begin
+    for (int e = 0; e < int'(ENGINES); e++) begin
+      better_waiting[e] = 1'b0;
+      for (int s = 0; s < int'(DEPTH); s++) begin
+        if (engine_mask[e][s] && (queue_r[s] < head_r[e].hdr.queue_id)) begin
+          better_waiting[e] = 1'b1;
+        end
+      end
+      move_ok[e] = (engine_mask[e] != '0) && (head_free[e] || (offered[e] && better_waiting[e]));
+      strand[e] = 1'b0;
+      for (int other = 0; other < int'(ENGINES); other++) begin
+        if (held[e] >= held[other] + held_t'(2)) begin
+          strand[e] = offered[e] && !taken[e] && !slot_pinned(head_r[e].slot);
+        end
+      end
+    end
+  end
+
+  // Move one entry per cycle, the most urgent of the engines' candidates
+  always_comb begin
+    movable = '0;
+    for (int e = 0; e < int'(ENGINES); e++) begin
+      if (move_ok[e]) begin
+        movable = movable | candidate[e];
+      end
+    end
+    chosen = first_of(movable, queue_r, order_r);
+    chosen_slot = slot_of(chosen);
+    move = movable != '0;
+    returned = '0;
+    for (int e = 0; e < int'(ENGINES); e++) begin
+      move_in[e] = move_ok[e] && ((candidate[e] & chosen) != '0);
+      give_way[e] = move_in[e] && !head_free[e];
+      give_back[e] = give_way[e] || strand[e];
+      if (give_back[e]) begin
+        returned[head_r[e].slot] = 1'b1;
+      end
+    end
+  end
+
+  // Update the array. Both inputs can push in one cycle, and the hard path's word then counts as
+  // the older one. A word given back keeps its order bits, so it keeps its age.
+  always_comb begin
+    valid_nxt = (valid_r & ~chosen) | returned | push_hit;
   end
 
   always_comb begin
@@ -162,9 +296,11 @@ module bth_sort_queue
 
   // Queues and order need no reset, each is read only while its entries are valid
   always_ff @(posedge i_clk) begin
-    for (int e = 0; e < int'(DEPTH); e++) begin
-      if (res_hit[e] || payload_hit[e]) begin
-        queue_r[e] <= queue_nxt[e];
+    for (int s = 0; s < int'(DEPTH); s++) begin
+      if (res_hit[s]) begin
+        queue_r[s] <= i_res.hdr.queue_id;
+      end else if (payload_hit[s]) begin
+        queue_r[s] <= i_payload.hdr.queue_id;
       end
     end
   end
@@ -175,111 +311,32 @@ module bth_sort_queue
     end
   end
 
-  // Choose on the entries after this edge: the highest-priority queue that has a word waiting,
-  // then its oldest word, the one no other candidate came before
-  logic        [NUM_QUEUES-1:0] queue_waiting;
-  queue_t                       best_queue;
-  entry_mask_t                  candidate;
-  entry_mask_t                  winner;
-
-  always_comb begin
-    queue_waiting = '0;
-    for (int e = 0; e < int'(DEPTH); e++) begin
-      if (valid_nxt[e]) begin
-        queue_waiting[queue_nxt[e]] = 1'b1;
-      end
-    end
-    best_queue = queue_t'(NUM_QUEUES - 1);
-    for (int q = int'(NUM_QUEUES) - 1; q >= 0; q--) begin
-      if (queue_waiting[q]) begin
-        best_queue = queue_t'(q);
-      end
-    end
-  end
-
-  always_comb begin
-    for (int e = 0; e < int'(DEPTH); e++) begin
-      candidate[e] = valid_nxt[e] && (queue_nxt[e] == best_queue);
-    end
-    for (int e = 0; e < int'(DEPTH); e++) begin
-      winner[e] = candidate[e];
-      for (int other = 0; other < e; other++) begin
-        if (candidate[other] && order_nxt[pair(other, e)]) begin
-          winner[e] = 1'b0;
-        end
-      end
-      for (int other = e + 1; other < int'(DEPTH); other++) begin
-        if (candidate[other] && !order_nxt[pair(e, other)]) begin
-          winner[e] = 1'b0;
-        end
-      end
-    end
-    winner_nxt = '0;
-    for (int e = 0; e < int'(DEPTH); e++) begin
-      if (winner[e]) begin
-        winner_nxt = winner_nxt | ws_slot_t'(e);
-      end
-    end
-  end
-
-  // Read the winner's payload once, so that it waits at the RAM output. A RESUME written in the
-  // same cycle is not read, because the macros define no result for that collision, and its
-  // header is taken from a register on the next cycle instead.
-  assign want_read = (valid_nxt != '0) && (!fresh_r || (winner_nxt != winner_r));
-  assign collide = push_res && (i_res.slot == winner_nxt);
-  assign read = want_read && !collide;
-
+  // Update the head registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fresh_r <= 1'b0;
-    end else if (read) begin
-      fresh_r <= 1'b1;
-    end else if (want_read || load) begin
-      fresh_r <= 1'b0;
-    end
-  end
-
-  // The winner index is used only while an entry is valid or the RAM output is fresh, and the
-  // bypass flag is low through reset because no RESUME is taken then
-  always_ff @(posedge i_clk) begin
-    if (valid_nxt != '0) begin
-      winner_r <= winner_nxt;
-    end
-    bypass_r <= want_read && collide;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (push_res) begin
-      res_hdr_r <= i_res.hdr;
-    end
-  end
-
-  // Move the winner into the head register, so that the consumers start from a register. The
-  // offered word stays there until it is taken, even if a more urgent one arrives. A RESUME
-  // goes to bth_ctx_resume and every other word to bth_sort.
-  assign load = (valid_r != '0) && (!head_valid_r || pop);
-  assign o_out = head_r;
-  assign out_resume = head_r.hdr.op == OP_RESUME;
-  assign o_sort_valid = i_rst_n && head_valid_r && !out_resume;
-  assign o_resume_valid = i_rst_n && head_valid_r && out_resume;
-  assign out_ready = out_resume ? i_resume_ready : i_sort_ready;
-  assign pop = i_rst_n && head_valid_r && out_ready;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      head_valid_r <= 1'b0;
-    end else if (load) begin
-      head_valid_r <= 1'b1;
-    end else if (pop) begin
-      head_valid_r <= 1'b0;
+      head_valid_r   <= '0;
+      head_loading_r <= '0;
+    end else begin
+      for (int e = 0; e < int'(ENGINES); e++) begin
+        if (move_in[e]) begin
+          head_valid_r[e] <= 1'b1;
+        end else if (taken[e] || give_back[e]) begin
+          head_valid_r[e] <= 1'b0;
+        end
+      end
+      head_loading_r <= move_in;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (load) begin
-      head_r.hdr  <= bypass_r ? res_hdr_r : read_data.hdr;
-      head_r.slot <= winner_r;
-      head_r.synd <= bypass_r ? '0 : read_data.synd;
+    for (int e = 0; e < int'(ENGINES); e++) begin
+      if (move_in[e]) begin
+        head_r[e].slot <= chosen_slot;
+      end
+      if (head_loading_r[e]) begin
+        head_r[e].hdr  <= read_data.hdr;
+        head_r[e].synd <= read_data.synd;
+      end
     end
   end
 
@@ -291,12 +348,41 @@ module bth_sort_queue
     if (!i_rst_n) begin
       stored_r <= '0;
     end else begin
-      if (load) begin
-        stored_r[winner_r] <= 1'b0;
+      for (int e = 0; e < int'(ENGINES); e++) begin
+        if (move_in[e]) begin
+          stored_r[chosen_slot] <= 1'b0;
+        end
       end
       if (ram_write) begin
         stored_r[ram_write_slot] <= 1'b1;
       end
+    end
+  end
+
+  // Slots pushed and not yet taken, and where each of them is
+  entry_mask_t pending_r;
+  entry_mask_t taken_mask;
+  logic [ENGINES-1:0] head_hit[DEPTH];
+
+  always_comb begin
+    taken_mask = '0;
+    for (int e = 0; e < int'(ENGINES); e++) begin
+      if (taken[e]) begin
+        taken_mask[head_r[e].slot] = 1'b1;
+      end
+    end
+    for (int s = 0; s < int'(DEPTH); s++) begin
+      for (int e = 0; e < int'(ENGINES); e++) begin
+        head_hit[s][e] = head_valid_r[e] && (head_r[e].slot == ws_slot_t'(s));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r <= '0;
+    end else begin
+      pending_r <= (pending_r & ~taken_mask) | push_hit;
     end
   end
 
@@ -316,8 +402,8 @@ module bth_sort_queue
   assert property (p_payload_free);
 
   property p_payload_slot_idle;
-    @(posedge i_clk) disable iff (!i_rst_n) payload_write |-> !valid_r[i_payload.slot] &&
-        !push_hit[i_payload.slot] && !(head_valid_r && (head_r.slot == i_payload.slot));
+    @(posedge i_clk) disable iff (!i_rst_n) payload_write |-> !pending_r[i_payload.slot] &&
+        !push_hit[i_payload.slot];
   endproperty
   a_payload_slot_idle :
   assert property (p_payload_slot_idle);
@@ -336,15 +422,15 @@ module bth_sort_queue
   a_res_slot :
   assert property (p_res_slot);
 
-  // A slot holds one word at a time
+  // A slot holds one word at a time, from its push until an engine takes it
   property p_word_slot_free;
-    @(posedge i_clk) disable iff (!i_rst_n) push_word |-> !valid_r[i_word_slot];
+    @(posedge i_clk) disable iff (!i_rst_n) push_word |-> !pending_r[i_word_slot];
   endproperty
   a_word_slot_free :
   assert property (p_word_slot_free);
 
   property p_res_slot_free;
-    @(posedge i_clk) disable iff (!i_rst_n) push_res |-> !valid_r[i_res.slot];
+    @(posedge i_clk) disable iff (!i_rst_n) push_res |-> !pending_r[i_res.slot];
   endproperty
   a_res_slot_free :
   assert property (p_res_slot_free);
@@ -355,44 +441,76 @@ module bth_sort_queue
   a_inputs_distinct :
   assert property (p_inputs_distinct);
 
-  property p_one_winner;
-    @(posedge i_clk) disable iff (!i_rst_n) (valid_nxt != '0) |-> $onehot(
-        winner
-    );
+  // One entry moves per cycle, and it is the candidate of exactly one engine
+  property p_one_move;
+    @(posedge i_clk) disable iff (!i_rst_n) 1'b1 |-> $onehot0(move_in) && $onehot0(chosen) &&
+        (move == (move_in != '0)) && ((chosen & ~valid_r) == '0);
   endproperty
-  a_one_winner :
-  assert property (p_one_winner);
-
-  // The winner's payload is at the RAM output or in the RESUME register whenever it may load
-  property p_winner_ready;
-    @(posedge i_clk) disable iff (!i_rst_n) (valid_r != '0) |-> (fresh_r || bypass_r) &&
-        valid_r[winner_r];
-  endproperty
-  a_winner_ready :
-  assert property (p_winner_ready);
+  a_one_move :
+  assert property (p_one_move);
 
   property p_no_collision;
-    @(posedge i_clk) disable iff (!i_rst_n) !(ram_write && read && (ram_write_slot == winner_nxt));
+    @(posedge i_clk) disable iff (!i_rst_n) !(ram_write && move && (ram_write_slot == chosen_slot));
   endproperty
   a_no_collision :
   assert property (p_no_collision);
 
-  property p_out_stable;
-    @(posedge i_clk) disable iff (!i_rst_n) (head_valid_r && !out_ready) |=> (head_valid_r && $stable(
-        o_out
-    ) && $stable(
-        o_sort_valid
-    ));
-  endproperty
-  a_out_stable :
-  assert property (p_out_stable);
+  for (genvar e = 0; e < ENGINES; e++) begin : g_engine_checks
+    property p_passes_range;
+      @(posedge i_clk) disable iff (!i_rst_n) 1'b1 |-> (i_passes[e] <= pass_count_t'(WS_SLOTS));
+    endproperty
+    a_passes_range :
+    assert property (p_passes_range);
 
-  // The offered word has left the array, so its slot cannot be pushed again until it is taken
-  property p_head_slot_empty;
-    @(posedge i_clk) disable iff (!i_rst_n) head_valid_r |-> !valid_r[head_r.slot];
-  endproperty
-  a_head_slot_empty :
-  assert property (p_head_slot_empty);
+    // A take wins over a give-way or a return, and otherwise the offer holds
+    property p_take_wins;
+      @(posedge i_clk) disable iff (!i_rst_n) taken[e] |-> !give_back[e];
+    endproperty
+    a_take_wins :
+    assert property (p_take_wins);
+
+    property p_out_stable;
+      @(posedge i_clk) disable iff (!i_rst_n) (offered[e] && !taken[e] && !give_back[e]) |=>
+          (offered[e] && $stable(o_out[e]) && $stable(o_sort_valid[e]) &&
+          $stable(o_resume_valid[e]));
+    endproperty
+    a_out_stable :
+    assert property (p_out_stable);
+
+    // An engine takes only a pushed word, and a pinned word only on its own engine
+    property p_take_pending;
+      @(posedge i_clk) disable iff (!i_rst_n) taken[e] |-> pending_r[head_r[e].slot];
+    endproperty
+    a_take_pending :
+    assert property (p_take_pending);
+
+    property p_take_pinned;
+      @(posedge i_clk) disable iff (!i_rst_n) taken[e] |-> !slot_pinned(head_r[e].slot) ||
+          pinned_to(head_r[e].slot, e);
+    endproperty
+    a_take_pinned :
+    assert property (p_take_pinned);
+
+    for (genvar other = e + 1; other < ENGINES; other++) begin : g_pair
+      property p_take_once;
+        @(posedge i_clk) disable iff (!i_rst_n) (taken[e] && taken[other]) |->
+            (head_r[e].slot != head_r[other].slot);
+      endproperty
+      a_take_once :
+      assert property (p_take_once);
+    end
+  end
+
+  // Every pending word is in exactly one place, the array or one head register, and nothing else
+  // is anywhere
+  for (genvar s = 0; s < DEPTH; s++) begin : g_slot_checks
+    property p_one_place;
+      @(posedge i_clk) disable iff (!i_rst_n) 1'b1 |->
+          (pending_r[s] ? $onehot({valid_r[s], head_hit[s]}) : ({valid_r[s], head_hit[s]} == '0));
+    endproperty
+    a_one_place :
+    assert property (p_one_place);
+  end
 `endif
 
 endmodule

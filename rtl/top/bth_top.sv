@@ -583,6 +583,7 @@ module bth_top
       .o_resume_valid (resume_req_valid),
       .i_resume_ready (resume_req_ready),
       .o_out          (queue_head),
+      .i_passes       ('0),
       .o_busy         (soft_queue_busy)
   );
 

@@ -93,16 +93,29 @@ module tb_sort;
       .o_busy        (busy)
   );
 
-  // Soft queue ahead of the sort, checked on its own
+  // Soft queue ahead of the sort, checked on its own with one engine and with two
   logic queue_start;
   logic queue_done;
   int queue_mismatches;
+  logic queue_2_done;
+  int queue_2_mismatches;
 
-  tb_sort_queue u_queue_check (
+  tb_sort_queue #(
+      .ENGINES(1)
+  ) u_queue_check (
       .clk       (clk),
       .start     (queue_start),
       .done      (queue_done),
       .mismatches(queue_mismatches)
+  );
+
+  tb_sort_queue #(
+      .ENGINES(2)
+  ) u_queue_check_2 (
+      .clk       (clk),
+      .start     (queue_start),
+      .done      (queue_2_done),
+      .mismatches(queue_2_mismatches)
   );
 
   `include "set_check.svh"
@@ -464,8 +477,8 @@ module tb_sort;
     run_set("timing", 0);
     report_timing();
 
-    wait (queue_done);
-    mismatches += queue_mismatches;
+    wait (queue_done && queue_2_done);
+    mismatches += queue_mismatches + queue_2_mismatches;
     if (mismatches != 0) begin
       $fatal(1, "FAIL: %0d mismatches", mismatches);
     end

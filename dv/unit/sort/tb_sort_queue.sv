@@ -3,6 +3,7 @@
 module tb_sort_queue
   import bth_pkg::*;
 #(
+    parameter int unsigned ENGINES = 1,
     parameter int unsigned WORDS = 4000
 ) (
     input  logic clk,
@@ -13,6 +14,7 @@ module tb_sort_queue
 
   localparam int RESET_CYCLES = int'(RESET_CYCLES_MIN) + 2;
   localparam int WATCHDOG_CYCLES = 2000;
+  localparam int PASSES_MAX = 4;
 
   typedef struct {
     int slot;
@@ -26,6 +28,12 @@ module tb_sort_queue
     SLOT_QUEUED
   } slot_state_e;
 
+  typedef enum int {
+    HEAD_EMPTY,
+    HEAD_LOADING,
+    HEAD_OFFERED
+  } head_state_e;
+
   logic rst_n;
   logic payload_write;
   logic payload_free;
@@ -36,34 +44,52 @@ module tb_sort_queue
   logic res_valid;
   logic res_ready;
   soft_req_t res_in;
-  logic sort_valid;
-  logic sort_ready;
-  logic resume_valid;
-  logic resume_ready;
-  soft_req_t out_word;
+  logic [ENGINES-1:0] sort_valid;
+  logic [ENGINES-1:0] sort_ready;
+  logic [ENGINES-1:0] resume_valid;
+  logic [ENGINES-1:0] resume_ready;
+  soft_req_t [ENGINES-1:0] out_word;
+  pass_count_t [ENGINES-1:0] passes_in;
   logic busy;
 
-  // Reference: words in the array, the word in the head register and the free slots
+  // Reference: words in the array, each engine's head register and pass count, and the slots
   entry_s waiting[$];
-  int offered;
+  head_state_e head_state[ENGINES];
+  entry_s head[ENGINES];
+  int passes[ENGINES];
+  slot_state_e slot_state[WS_SLOTS];
+  bit slot_drop[WS_SLOTS];
+  soft_req_t sent[WS_SLOTS];
+  int pushed[WS_SLOTS];
+  int delivered[WS_SLOTS];
+
+  // Progress and the cases seen
   int arrivals;
   int served;
   int served_resumes;
+  int served_by[ENGINES];
+  int unpinned_by[ENGINES];
   int both_pushed;
+  int both_taken;
   int max_waiting;
   int cycle;
   int last_progress;
   int push_pct;
   int pop_pct;
+  int end_pct;
   int payloads;
   int payloads_dropped;
   int payloads_held;
-  int bypassed;
-  slot_state_e slot_state[WS_SLOTS];
-  bit slot_drop[WS_SLOTS];
-  soft_req_t sent[WS_SLOTS];
+  int give_ways;
+  int give_ways_resume;
+  int strands;
+  int ties;
+  int fewer_moves;
+  int take_with_move;
 
-  bth_sort_queue u_queue (
+  bth_sort_queue #(
+      .ENGINES(ENGINES)
+  ) u_queue (
       .i_clk          (clk),
       .i_rst_n        (rst_n),
       .i_payload_write(payload_write),
@@ -80,28 +106,29 @@ module tb_sort_queue
       .o_resume_valid (resume_valid),
       .i_resume_ready (resume_ready),
       .o_out          (out_word),
+      .i_passes       (passes_in),
       .o_busy         (busy)
   );
 
   function automatic void fail(string message);
-    $display("FAIL: [queue] %s (cycle %0d)", message, cycle);
+    $display("FAIL: [queue %0d] %s (cycle %0d)", ENGINES, message, cycle);
     mismatches++;
     if (mismatches >= 10) begin
       $fatal(1, "FAIL: too many mismatches");
     end
   endfunction
 
-  // Oldest word of the highest-priority queue
-  function automatic int best_entry();
-    int best;
-    best = -1;
-    foreach (waiting[i]) begin
-      if (best < 0 || waiting[i].queue < waiting[best].queue ||
-          (waiting[i].queue == waiting[best].queue && waiting[i].order < waiting[best].order)) begin
-        best = i;
-      end
-    end
-    return best;
+  function automatic bit pinned(int slot);
+    return slot >= int'(STREAM_SLOTS);
+  endfunction
+
+  function automatic int pin_engine(int slot);
+    return (slot - int'(STREAM_SLOTS)) % int'(ENGINES);
+  endfunction
+
+  // Whether entry a goes before entry b: queue priority first, then age
+  function automatic bit goes_first(entry_s a, entry_s b);
+    return a.queue < b.queue || (a.queue == b.queue && a.order < b.order);
   endfunction
 
   // A word of the hard path in a stream slot or a context slot, or a RESUME in a context slot
@@ -129,29 +156,37 @@ module tb_sort_queue
     entry.slot  = slot;
     entry.queue = int'(sent[slot].hdr.queue_id);
     entry.order = arrivals++;
+    if (pushed[slot] != delivered[slot]) begin
+      fail($sformatf("slot %0d pushed again before its word was taken", slot));
+    end
+    pushed[slot]++;
     waiting.push_back(entry);
   endfunction
 
-  // Check the offered word, then move the reference with the handshakes of this edge. The
-  // queue moves its best waiting word into its head register when the head is empty or taken,
-  // so a word is offered from the cycle after that choice until it is taken.
+  // Check each engine's offered word, then move the reference by the rules with the handshakes
+  // and pass counts of this edge. An entry moved into a head register is offered from the
+  // second cycle after the move, once the RAM has read its payload.
   task automatic step();
-    int best;
-    bit taken;
-    taken = 1'b0;
-    if (busy != (waiting.size() != 0 || offered >= 0) ||
-        (sort_valid || resume_valid) != (offered >= 0)) begin
-      fail($sformatf(
-           "valid %0d/%0d busy %0d with %0d words waiting and head %0d",
-           sort_valid,
-           resume_valid,
-           busy,
-           waiting.size(),
-           offered
-           ));
+    bit taken[ENGINES];
+    bit head_free[ENGINES];
+    bit move_ok[ENGINES];
+    bit strand[ENGINES];
+    bit any_taken;
+    int held[ENGINES];
+    int candidate[ENGINES];
+    int target;
+    int mover;
+    int taken_count;
+    int occupied;
+    bit heads_busy;
+
+    // Compare the outputs
+    heads_busy = 1'b0;
+    for (int e = 0; e < int'(ENGINES); e++) begin
+      heads_busy |= head_state[e] != HEAD_EMPTY;
     end
-    if (sort_valid && resume_valid) begin
-      fail("word offered on both outputs");
+    if (busy != (waiting.size() != 0 || heads_busy)) begin
+      fail($sformatf("busy %0d with %0d words waiting", busy, waiting.size()));
     end
     if ((word_valid && !word_ready) || (res_valid && !res_ready)) begin
       fail("a word with its own slot is refused");
@@ -159,45 +194,141 @@ module tb_sort_queue
     if (payload_free != !res_valid) begin
       fail($sformatf("payload port free %0d with RESUME valid %0d", payload_free, res_valid));
     end
-    if (u_queue.load && u_queue.bypass_r) begin
-      bypassed++;
-    end
-    if (sort_valid || resume_valid) begin
-      if (offered < 0) begin
-        fail("no word to compare");
-      end else if (int'(out_word.slot) != offered) begin
-        fail($sformatf(
-             "offers slot %0d (queue %0d), expected slot %0d",
-             out_word.slot,
-             out_word.hdr.queue_id,
-             offered
-             ));
-      end else if (out_word != sent[offered]) begin
-        fail($sformatf("slot %0d payload changed in the queue", out_word.slot));
-      end else if (resume_valid != (out_word.hdr.op == OP_RESUME)) begin
-        fail($sformatf("slot %0d offered on the wrong output", out_word.slot));
+    taken_count = 0;
+    any_taken = 1'b0;
+    for (int e = 0; e < int'(ENGINES); e++) begin
+      taken[e] = 1'b0;
+      if ((sort_valid[e] || resume_valid[e]) != (head_state[e] == HEAD_OFFERED)) begin
+        fail($sformatf("engine %0d valid %0d/%0d, expected head state %s", e, sort_valid[e],
+                       resume_valid[e], head_state[e].name()));
+      end else if (head_state[e] == HEAD_OFFERED) begin
+        if (int'(out_word[e].slot) != head[e].slot) begin
+          fail($sformatf("engine %0d offers slot %0d (queue %0d), expected slot %0d (queue %0d)", e,
+                         out_word[e].slot, out_word[e].hdr.queue_id, head[e].slot,
+                         head[e].queue));
+        end else if (out_word[e] != sent[head[e].slot]) begin
+          fail($sformatf("slot %0d payload changed in the queue", out_word[e].slot));
+        end else if (resume_valid[e] != (out_word[e].hdr.op == OP_RESUME) ||
+                     (sort_valid[e] && resume_valid[e])) begin
+          fail($sformatf("slot %0d offered on the wrong output", out_word[e].slot));
+        end
+        taken[e] = resume_valid[e] ? resume_ready[e] : sort_ready[e];
       end
-      taken = resume_valid ? resume_ready : sort_ready;
-      if (taken) begin
-        if (offered >= 0) begin
-          slot_state[offered] = SLOT_FREE;
+      if (taken[e]) begin
+        taken_count++;
+        any_taken = 1'b1;
+      end
+    end
+    if (taken_count > 1) begin
+      both_taken++;
+    end
+
+    // Choose by the rules on the state before this edge
+    target = 0;
+    for (int e = 0; e < int'(ENGINES); e++) begin
+      held[e] = passes[e] + int'(head_state[e] != HEAD_EMPTY);
+      head_free[e] = head_state[e] == HEAD_EMPTY || taken[e];
+      if (held[e] < held[target]) begin
+        target = e;
+      end
+    end
+    for (int e = 0; e < int'(ENGINES); e++) begin
+      bit better;
+      candidate[e] = -1;
+      better = 1'b0;
+      foreach (waiting[i]) begin
+        if (pinned(waiting[i].slot) ? (pin_engine(waiting[i].slot) == e) : (target == e)) begin
+          if (candidate[e] < 0 || goes_first(waiting[i], waiting[candidate[e]])) begin
+            candidate[e] = i;
+          end
+          if (head_state[e] == HEAD_OFFERED && waiting[i].queue < head[e].queue) begin
+            better = 1'b1;
+          end
         end
-        served++;
-        if (resume_valid) begin
-          served_resumes++;
+      end
+      move_ok[e] = candidate[e] >= 0 && (head_free[e] || (head_state[e] == HEAD_OFFERED && better));
+      strand[e] = 1'b0;
+      for (int other = 0; other < int'(ENGINES); other++) begin
+        if (held[e] >= held[other] + 2 && head_state[e] == HEAD_OFFERED && !taken[e] &&
+            !pinned(head[e].slot)) begin
+          strand[e] = 1'b1;
         end
-        last_progress = cycle;
+      end
+    end
+    mover = -1;
+    for (int e = 0; e < int'(ENGINES); e++) begin
+      if (move_ok[e] && (mover < 0 || goes_first(waiting[candidate[e]], waiting[candidate[mover]]))) begin
+        mover = e;
       end
     end
 
-    // Move the best waiting word into the head, before this edge's arrivals
-    if (offered < 0 || taken) begin
-      offered = -1;
-      best = best_entry();
-      if (best >= 0) begin
-        offered = waiting[best].slot;
-        waiting.delete(best);
+    // Deliver the words taken, exactly once and on the right engine
+    for (int e = 0; e < int'(ENGINES); e++) begin
+      if (taken[e]) begin
+        int slot;
+        slot = head[e].slot;
+        if (pushed[slot] != delivered[slot] + 1) begin
+          fail($sformatf("slot %0d taken with %0d pushes and %0d deliveries", slot, pushed[slot],
+                         delivered[slot]));
+        end
+        if (pinned(slot) && pin_engine(slot) != e) begin
+          fail($sformatf("slot %0d pinned to engine %0d taken by engine %0d", slot,
+                         pin_engine(slot), e));
+        end
+        delivered[slot]++;
+        slot_state[slot] = SLOT_FREE;
+        served++;
+        served_by[e]++;
+        if (!pinned(slot)) begin
+          unpinned_by[e]++;
+        end
+        if (sent[slot].hdr.op == OP_RESUME) begin
+          served_resumes++;
+        end
+        passes[e]++;
+        last_progress = cycle;
+        head_state[e] = HEAD_EMPTY;
       end
+    end
+
+    // Give back the words that give way or are stranded, keeping their age
+    for (int e = 0; e < int'(ENGINES); e++) begin
+      bit give_way;
+      give_way = mover == e && !head_free[e];
+      if (give_way || strand[e]) begin
+        if (give_way) begin
+          give_ways++;
+          if (sent[head[e].slot].hdr.op == OP_RESUME) begin
+            give_ways_resume++;
+          end
+        end else begin
+          strands++;
+        end
+        waiting.push_back(head[e]);
+        head_state[e] = HEAD_EMPTY;
+      end else if (head_state[e] == HEAD_LOADING) begin
+        head_state[e] = HEAD_OFFERED;
+      end
+    end
+
+    // Move one entry. The entry given back above is not a candidate of this cycle.
+    if (mover >= 0) begin
+      entry_s moved;
+      moved = waiting[candidate[mover]];
+      if (!pinned(moved.slot) && ENGINES > 1) begin
+        fewer_moves++;
+        for (int e = 1; e < int'(ENGINES); e++) begin
+          if (held[e] == held[0] && mover == 0) begin
+            ties++;
+          end
+        end
+      end
+      if (any_taken) begin
+        take_with_move++;
+      end
+      waiting.delete(candidate[mover]);
+      head[mover] = moved;
+      head_state[mover] = HEAD_LOADING;
     end
 
     // Both inputs in one cycle take the hard path's word as the older one
@@ -210,8 +341,12 @@ module tb_sort_queue
     if (word_valid && res_valid) begin
       both_pushed++;
     end
-    if (waiting.size() + int'(offered >= 0) > max_waiting) begin
-      max_waiting = waiting.size() + int'(offered >= 0);
+    occupied = waiting.size();
+    for (int e = 0; e < int'(ENGINES); e++) begin
+      occupied += int'(head_state[e] != HEAD_EMPTY);
+    end
+    if (occupied > max_waiting) begin
+      max_waiting = occupied;
     end
   endtask
 
@@ -228,9 +363,10 @@ module tb_sort_queue
     return found[$urandom%found.size()];
   endfunction
 
-  // Drive the hard path's words and the RESUMEs for the next edge, and the readies. A word of
-  // the hard path writes its payload as its record is taken and arrives some cycles later,
-  // unless the hard decision succeeds and its slot is freed instead.
+  // Drive the hard path's words and the RESUMEs for the next edge, the readies and the pass
+  // counts. A word of the hard path writes its payload as its record is taken and arrives some
+  // cycles later, unless the hard decision succeeds and its slot is freed instead. An engine
+  // with its pipeline full takes no word.
   task automatic drive();
     int slot;
     bit res_push;
@@ -288,8 +424,15 @@ module tb_sort_queue
       payload_write <= 1'b0;
       payload <= '0;
     end
-    sort_ready   <= ($urandom % 100) < pop_pct;
-    resume_ready <= ($urandom % 100) < pop_pct;
+
+    for (int e = 0; e < int'(ENGINES); e++) begin
+      if (passes[e] > 0 && ($urandom % 100) < end_pct) begin
+        passes[e]--;
+      end
+      passes_in[e] <= pass_count_t'(passes[e]);
+      sort_ready[e] <= passes[e] < PASSES_MAX && ($urandom % 100) < pop_pct;
+      resume_ready[e] <= passes[e] < PASSES_MAX && ($urandom % 100) < pop_pct;
+    end
   endtask
 
   initial begin
@@ -302,28 +445,43 @@ module tb_sort_queue
     word_slot = '0;
     res_valid = 1'b0;
     res_in = '0;
-    sort_ready = 1'b0;
-    resume_ready = 1'b0;
-    offered = -1;
+    sort_ready = '0;
+    resume_ready = '0;
+    passes_in = '0;
     arrivals = 0;
     served = 0;
     served_resumes = 0;
     both_pushed = 0;
+    both_taken = 0;
     max_waiting = 0;
     payloads = 0;
     payloads_dropped = 0;
     payloads_held = 0;
-    bypassed = 0;
+    give_ways = 0;
+    give_ways_resume = 0;
+    strands = 0;
+    ties = 0;
+    fewer_moves = 0;
+    take_with_move = 0;
     cycle = 0;
+    for (int e = 0; e < int'(ENGINES); e++) begin
+      head_state[e] = HEAD_EMPTY;
+      passes[e] = 0;
+      served_by[e] = 0;
+      unpinned_by[e] = 0;
+    end
     for (int s = 0; s < int'(WS_SLOTS); s++) begin
       slot_state[s] = SLOT_FREE;
-      slot_drop[s]  = 1'b0;
+      slot_drop[s] = 1'b0;
+      pushed[s] = 0;
+      delivered[s] = 0;
     end
     wait (start);
     repeat (RESET_CYCLES) @(posedge clk);
     rst_n = 1'b1;
     last_progress = 0;
-    $display("tb_sort_queue: %0d words through the soft queue in phases of load", WORDS);
+    $display("tb_sort_queue: %0d words through the soft queue of %0d engines in phases of load",
+             WORDS, ENGINES);
     while (served < WORDS) begin
       @(posedge clk);
       cycle++;
@@ -332,30 +490,53 @@ module tb_sort_queue
       // Alternate a filling phase, a draining phase and a balanced phase
       push_pct = (cycle / 500 % 3 == 0) ? 90 : ((cycle / 500 % 3 == 1) ? 20 : 60);
       pop_pct  = (cycle / 500 % 3 == 0) ? 10 : ((cycle / 500 % 3 == 1) ? 90 : 50);
+      end_pct  = (cycle / 500 % 3 == 0) ? 5 : ((cycle / 500 % 3 == 1) ? 40 : 20);
       drive();
       if (cycle - last_progress > WATCHDOG_CYCLES) begin
-        $fatal(1, "FAIL: [queue] no word served for %0d cycles", WATCHDOG_CYCLES);
+        $fatal(1, "FAIL: [queue %0d] no word served for %0d cycles", ENGINES, WATCHDOG_CYCLES);
       end
     end
     payload_write <= 1'b0;
     word_valid <= 1'b0;
     res_valid <= 1'b0;
-    sort_ready <= 1'b0;
-    resume_ready <= 1'b0;
-    $display("tb_sort_queue: %0d words served in %0d cycles, %0d of them RESUMEs", served, cycle,
-             served_resumes);
+    sort_ready <= '0;
+    resume_ready <= '0;
+
+    // Every word pushed was taken exactly once
+    for (int s = 0; s < int'(WS_SLOTS); s++) begin
+      if (pushed[s] != delivered[s]) begin
+        fail($sformatf("slot %0d pushed %0d times and taken %0d times", s, pushed[s],
+                       delivered[s]));
+      end
+    end
+    $display("tb_sort_queue: %0d engines served %0d words in %0d cycles, %0d of them RESUMEs",
+             ENGINES, served, cycle, served_resumes);
+    for (int e = 0; e < int'(ENGINES); e++) begin
+      $display("tb_sort_queue: engine %0d took %0d words, %0d of them unpinned", e, served_by[e],
+               unpinned_by[e]);
+    end
     $display("tb_sort_queue: %0d cycles with both inputs, at most %0d words waiting", both_pushed,
              max_waiting);
     $display(
         "tb_sort_queue: %0d payloads written, %0d of them never queued, %0d held off by a RESUME",
         payloads, payloads_dropped, payloads_held);
-    $display("tb_sort_queue: %0d RESUMEs offered from the header register", bypassed);
+    $display("tb_sort_queue: %0d give-ways (%0d of a RESUME), %0d words stranded, %0d moves on a take",
+             give_ways, give_ways_resume, strands, take_with_move);
+    if (ENGINES > 1) begin
+      $display("tb_sort_queue: %0d unpinned moves, %0d of them on a tie, %0d cycles with two takes",
+               fewer_moves, ties, both_taken);
+    end
     if (served_resumes == 0 || both_pushed == 0 || max_waiting != int'(WS_SLOTS) ||
-        payloads_dropped == 0 || payloads_held == 0 || bypassed == 0) begin
+        payloads_dropped == 0 || payloads_held == 0 || give_ways == 0 || give_ways_resume == 0 ||
+        take_with_move == 0) begin
       fail({
            "a queue case did not run: RESUMEs, both inputs at once, every slot waiting, ",
-           "a payload never queued or held off, or a RESUME from the header register"
+           "a payload never queued or held off, a give-way of a word or a RESUME, or a move on a take"
            });
+    end
+    if (ENGINES > 1 && (strands == 0 || ties == 0 || both_taken == 0 || unpinned_by[0] == 0 ||
+        unpinned_by[1] == 0)) begin
+      fail("a case of two engines did not run: stranding, a tie, two takes, unpinned words on each");
     end
     done = 1'b1;
   end
