@@ -118,7 +118,6 @@ module bth_sort_queue
   // Choice of this cycle
   entry_mask_t                 stream_mask;
   entry_mask_t   [ENGINES-1:0] engine_mask;
-  entry_mask_t   [ENGINES-1:0] candidate;
   logic          [ENGINES-1:0] better_waiting;
   logic          [ENGINES-1:0] move_ok;
   logic          [ENGINES-1:0] move_in;
@@ -201,7 +200,9 @@ module bth_sort_queue
 
   assign o_out = head_r;
 
-  // Send the unpinned entries to the engine holding the fewest passes, the lowest on a tie
+  // Send the unpinned entries to the engine holding the fewest passes, the lowest on a tie. They
+  // belong to that engine alone, also for a give-way, so that no engine is given a word that
+  // stranding would send back in the next cycle.
   always_comb begin
     target = 0;
     for (int e = 1; e < int'(ENGINES); e++) begin
@@ -211,7 +212,7 @@ module bth_sort_queue
     end
   end
 
-  // Entries of each engine, and the one it would be given
+  // Entries of each engine. No entry belongs to two engines.
   always_comb begin
     for (int s = 0; s < int'(DEPTH); s++) begin
       stream_mask[s] = !slot_pinned(ws_slot_t'(s));
@@ -221,7 +222,6 @@ module bth_sort_queue
         engine_mask[e][s] = valid_r[s] && (pinned_to(ws_slot_t'(s), e) ||
             (stream_mask[s] && (target == e)));
       end
-      candidate[e] = first_of(engine_mask[e], queue_r, order_r);
     end
   end
 
@@ -245,12 +245,13 @@ module bth_sort_queue
     end
   end
 
-  // Move one entry per cycle, the most urgent of the engines' candidates
+  // Move one entry per cycle, the most urgent entry of the engines that may take one. Their
+  // entries are disjoint, so one selection over their union picks the first of their own choices.
   always_comb begin
     movable = '0;
     for (int e = 0; e < int'(ENGINES); e++) begin
       if (move_ok[e]) begin
-        movable = movable | candidate[e];
+        movable = movable | engine_mask[e];
       end
     end
     chosen = first_of(movable, queue_r, order_r);
@@ -258,7 +259,7 @@ module bth_sort_queue
     move = movable != '0;
     returned = '0;
     for (int e = 0; e < int'(ENGINES); e++) begin
-      move_in[e] = move_ok[e] && ((candidate[e] & chosen) != '0);
+      move_in[e] = move_ok[e] && ((engine_mask[e] & chosen) != '0);
       give_way[e] = move_in[e] && !head_free[e];
       give_back[e] = give_way[e] || strand[e];
       if (give_back[e]) begin
@@ -441,13 +442,23 @@ module bth_sort_queue
   a_inputs_distinct :
   assert property (p_inputs_distinct);
 
-  // One entry moves per cycle, and it is the candidate of exactly one engine
+  // One entry moves per cycle, and it belongs to exactly one engine
   property p_one_move;
     @(posedge i_clk) disable iff (!i_rst_n) 1'b1 |-> $onehot0(move_in) && $onehot0(chosen) &&
         (move == (move_in != '0)) && ((chosen & ~valid_r) == '0);
   endproperty
   a_one_move :
   assert property (p_one_move);
+
+  for (genvar e = 0; e < ENGINES; e++) begin : g_disjoint
+    for (genvar other = e + 1; other < ENGINES; other++) begin : g_pair
+      property p_engines_disjoint;
+        @(posedge i_clk) disable iff (!i_rst_n) 1'b1 |-> ((engine_mask[e] & engine_mask[other]) == '0);
+      endproperty
+      a_engines_disjoint :
+      assert property (p_engines_disjoint);
+    end
+  end
 
   property p_no_collision;
     @(posedge i_clk) disable iff (!i_rst_n) !(ram_write && move && (ram_write_slot == chosen_slot));

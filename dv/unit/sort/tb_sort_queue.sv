@@ -480,7 +480,7 @@ module tb_sort_queue
     repeat (RESET_CYCLES) @(posedge clk);
     rst_n = 1'b1;
     last_progress = 0;
-    $display("tb_sort_queue: %0d words through the soft queue of %0d engines in phases of load",
+    $display("tb_sort_queue: %0d words through the soft queue in phases of load, engine count %0d",
              WORDS, ENGINES);
     while (served < WORDS) begin
       @(posedge clk);
@@ -509,7 +509,7 @@ module tb_sort_queue
                        delivered[s]));
       end
     end
-    $display("tb_sort_queue: %0d engines served %0d words in %0d cycles, %0d of them RESUMEs",
+    $display("tb_sort_queue: engine count %0d, %0d words served in %0d cycles, %0d of them RESUMEs",
              ENGINES, served, cycle, served_resumes);
     for (int e = 0; e < int'(ENGINES); e++) begin
       $display("tb_sort_queue: engine %0d took %0d words, %0d of them unpinned", e, served_by[e],
