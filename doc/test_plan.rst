@@ -80,8 +80,9 @@ Checks in every top-level test
 * A watchdog fails the test when no queue makes progress for 100,000 cycles.
 
 A scenario can also read the soft path activity, which is high while the
-soft clock enable or the busy output of bth_sort, bth_newt, bth_gmd or
-bth_sel is high, and the number of passes open on the bth_gmd link. The
+clock enable or the busy output of bth_sort, bth_newt, bth_gmd or bth_sel of
+any soft engine is high, and the number of passes open on the bth_gmd links
+of every engine. The
 activity comes from the probes of the soft idle monitor, so a design without
 those units fails such a step. With the soft path guard armed, the test fails
 when ``o_qacceptn`` is low while the activity is high.
@@ -1041,15 +1042,16 @@ same target at seed 1 as one entry of the test stage (``perf-toggle`` in its
 summary), so the stage fails when the ratio is above 20% or when the soft
 path wakes on error-free words. The target also fails when a coverage file
 is missing or unreadable, a count is zero, or the flop list and the toggle
-points do not match, and it gives no ratio while bth_top has no ``u_sel``.
+points do not match, and it gives no ratio while bth_top has no
+``g_soft[0].u_soft.u_sel``.
 
 The error-free run carries ``+SOFT_IDLE_CHECK``. A monitor bound into
 bth_top then fails the test when ``i_enable`` of ``u_soft_gate`` or
-``o_busy`` of ``u_sort``, ``u_newt``, ``u_gmd`` or ``u_sel`` is high out of
-reset. It finds these instances by name through probes bound into their
-modules, and it fails at the first clock after reset when one of them is
-missing. The run goes on past the monitor's errors, so its count is still
-printed, and the target then fails.
+``o_busy`` of ``u_sort``, ``u_newt``, ``u_gmd`` or ``u_sel`` in any engine
+(``g_soft[e].u_soft``) is high out of reset. It finds these instances by
+name through probes bound into their modules, and it fails at the first
+clock after reset when one of them is missing. The run goes on past the
+monitor's errors, so its count is still printed, and the target then fails.
 
 While the toggle build compiles, ``scripts/flop_list.tcl`` reads bth_top
 into Yosys with ``SYNTHESIS`` defined and one module per instance, runs proc,
@@ -1077,9 +1079,8 @@ Each Yosys module name carries its instance path, which is the Verilator
 scope below ``tb_top.u_dut``. Verilator writes the points of every instance
 of one module specialization once, summed, under a scope with ``*`` where
 the instance paths differ. The syndrome lanes ``u_syn.u_synd_lanes`` and
-``u_ctx_resume.u_build.u_synd_lanes``, for example, appear once as
-``u_*.u_synd_lanes``, where ``*`` stands for ``syn`` or
-``ctx_resume.u_build``. The script matches such a scope against the
+``g_soft[0].u_soft.u_ctx_resume.u_build.u_synd_lanes``, for example, appear
+once as a scope with ``*`` in place of the part where the two paths differ. The script matches such a scope against the
 instance paths of that module, and the per-instance table shows it as one
 instance. A point belongs to the flop signal whose name is
 the longest prefix of its own, so struct members (``item_r.ext``), array

@@ -67,6 +67,7 @@ module tb_gmd_link_mon
 
   link_pass_t expected[$];
   open_pass_t open[$];
+  int unsigned passes_here;
 
   // Beats taken before the header of their pass, because each channel has its own ready
   gmd_tail_cp_t early_tails[$];
@@ -225,6 +226,7 @@ module tb_gmd_link_mon
     open.push_back(pass);
     slot = open.size() - 1;
     expected[pass.index].used = 1'b1;
+    passes_here++;
     tb_top.link_passes_seen++;
     if (expected[pass.index].required) tb_top.link_required_seen++;
     begin
@@ -467,6 +469,9 @@ module tb_gmd_link_mon
     published_open <= open.size();
     published_unclaimed <= unclaimed;
   end
+
+  // Show how the passes spread over the engines
+  final $display("link: %0d soft passes matched on %m", passes_here);
 
 endmodule
 
