@@ -333,6 +333,11 @@ registers repeat for p = 0 to 7 at ``0x200 + 0x10*p``. Offsets ``0x118`` and
      - RO
      - 0x00000002
      - Q-Channel state
+   * - 0x02C
+     - ``CONFIG``
+     - RO
+     - Build
+     - Soft engines of the build
    * - 0x100+0x20*q
      - ``QCTRL``
      - RW
@@ -456,6 +461,10 @@ Global registers
      - ``QACTIVE``
      - Current value of ``o_qactive``. A read always returns 1 here, because
        the read is itself an APB access, which raises ``o_qactive``.
+   * - ``CONFIG``
+     - [3:0]
+     - ``ENGINES``
+     - Number of soft engines in the build (1 or 2). The other bits read 0.
 
 A later status write error overwrites ``ERR_ADDR`` and ``ERR_INFO``.
 

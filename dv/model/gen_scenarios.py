@@ -8,6 +8,7 @@ import sys
 import zlib
 
 import contexts
+import engines
 import link
 from link import algo
 import records as rec
@@ -19,6 +20,9 @@ KNOWN_FAILING = pathlib.Path(__file__).resolve().parent.parent / "known_failing.
 
 # Longest wait for a status record that a doorbell waits on
 CYCLES_WAIT_RECORD = 100000
+
+# Soft engines of the build that the scenarios run on, which CONFIG gives
+soft_engines = engines.package_engines()
 
 
 def load_known_failing(path=KNOWN_FAILING):
@@ -70,6 +74,7 @@ def register_checks(scenario):
                  rec.REG_CTX_STATE, rec.REG_CTX_OWNER, rec.REG_ERR_ADDR, rec.REG_ERR_INFO):
         sc.apbr(addr, 0)
     sc.apbr(rec.REG_QCH_STATUS, rec.QCH_QACTIVE)
+    sc.apbr(rec.REG_CONFIG, soft_engines)
     for queue in range(rec.NUM_QUEUES):
         sc.apbr(rec.reg_qctrl(queue), rec.QCTRL_RESET)
         sc.apbr(rec.reg_qstatus(queue), rec.QSTATUS_DRAINED)
@@ -84,12 +89,13 @@ def register_checks(scenario):
     sc.note("registers: read-only and unmapped addresses give PSLVERR and change nothing")
     read_only = [(rec.REG_ID, rec.ID_VALUE), (rec.REG_VERSION, rec.VERSION_VALUE), (rec.REG_CTX_STATE, 0),
                  (rec.REG_CTX_OWNER, 0), (rec.REG_ERR_ADDR, 0), (rec.REG_ERR_INFO, 0),
-                 (rec.reg_qstatus(1), rec.QSTATUS_DRAINED), (rec.reg_pstatus(3), 1)]
+                 (rec.REG_CONFIG, soft_engines), (rec.reg_qstatus(1), rec.QSTATUS_DRAINED),
+                 (rec.reg_pstatus(3), 1)]
     for addr, value in read_only:
         for strb in (0xF, 0x1, 0x0):
             sc.apbw(addr, 0xFFFFFFFF, strb=strb, error=1)
         sc.apbr(addr, value)
-    for addr in (0x02C, 0x0FC, 0x118, 0x11C, 0x178, 0x17C, 0x180, 0x1FC, 0x280, 0x2FC, 0x300, 0x800, 0xFFC):
+    for addr in (0x030, 0x0FC, 0x118, 0x11C, 0x178, 0x17C, 0x180, 0x1FC, 0x280, 0x2FC, 0x300, 0x800, 0xFFC):
         sc.apbw(addr, 0x12345678, error=1)
         sc.apbr(addr, 0, error=1)
 
@@ -613,6 +619,7 @@ def write_case(case, out_dir, seed, records=False):
 
 
 def main():
+    global soft_engines
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", type=pathlib.Path, help="scenario folder, or the parent folder with --all")
     parser.add_argument("--test", help="test name (default: the last part of --out)")
@@ -621,7 +628,11 @@ def main():
     parser.add_argument("--cases", type=pathlib.Path, default=CASES_DIR)
     parser.add_argument("--list", action="store_true", help="print the test names")
     parser.add_argument("--records", action="store_true", help="also write the starting rows of the soft passes")
+    parser.add_argument("--engines", type=int, help="soft engines of the build (default: SOFT_ENGINES of the package, "
+                        "or 1 when the package takes it from a define)")
     args = parser.parse_args()
+    if args.engines is not None:
+        soft_engines = args.engines
 
     cases = load_cases(args.cases)
     if args.list:

@@ -72,6 +72,7 @@ module bth_regs
     SEL_ERR_ADDR,
     SEL_ERR_INFO,
     SEL_QCH_STATUS,
+    SEL_CONFIG,
     SEL_QCTRL,
     SEL_QSTATUS,
     SEL_DESC_BASE,
@@ -193,6 +194,7 @@ module bth_regs
         REG_ERR_ADDR: reg_sel = SEL_ERR_ADDR;
         REG_ERR_INFO: reg_sel = SEL_ERR_INFO;
         REG_QCH_STATUS: reg_sel = SEL_QCH_STATUS;
+        REG_CONFIG: reg_sel = SEL_CONFIG;
         default: reg_sel = SEL_NONE;
       endcase
     end
@@ -202,7 +204,7 @@ module bth_regs
   always_comb begin
     case (reg_sel)
       SEL_ID, SEL_VERSION, SEL_CTX_STATE, SEL_CTX_OWNER, SEL_ERR_ADDR, SEL_ERR_INFO,
-          SEL_QCH_STATUS, SEL_QSTATUS, SEL_PSTATUS:
+          SEL_QCH_STATUS, SEL_CONFIG, SEL_QSTATUS, SEL_PSTATUS:
       read_only = 1'b1;
       default: read_only = 1'b0;
     endcase
@@ -228,6 +230,7 @@ module bth_regs
         read_data[QCH_STOPPED_BIT] = !o_core_clk_enable;
         read_data[QCH_QACTIVE_BIT] = o_qactive;
       end
+      SEL_CONFIG: read_data[CONFIG_ENGINES_LSB+:CONFIG_ENGINES_W] = CONFIG_ENGINES_W'(SOFT_ENGINES);
       SEL_QCTRL: begin
         read_data[QCTRL_ENABLE_BIT] = enable_r[queue_index];
         read_data[QCTRL_SIZE_LOG2_LSB+:QCTRL_SIZE_LOG2_W] = size_log2_r[queue_index];
@@ -642,5 +645,10 @@ module bth_regs
 
   // verilog_format: on
 `endif
+
+  // Stop the build when CONFIG cannot hold the engine count
+  if (SOFT_ENGINES >= (1 << CONFIG_ENGINES_W)) begin : g_config_check
+    $error("bth_regs: CONFIG holds at most %0d soft engines", (1 << CONFIG_ENGINES_W) - 1);
+  end
 
 endmodule

@@ -23,6 +23,7 @@ package bth_regs_pkg;
   localparam reg_addr_t REG_ERR_ADDR = 12'h020;
   localparam reg_addr_t REG_ERR_INFO = 12'h024;
   localparam reg_addr_t REG_QCH_STATUS = 12'h028;
+  localparam reg_addr_t REG_CONFIG = 12'h02C;
 
   // Queue blocks, offsets inside a block
   localparam reg_addr_t QUEUE_BLOCK_BASE = 12'h100;
@@ -64,6 +65,10 @@ package bth_regs_pkg;
   // QCH_STATUS
   localparam int unsigned QCH_STOPPED_BIT = 0;
   localparam int unsigned QCH_QACTIVE_BIT = 1;
+
+  // CONFIG
+  localparam int unsigned CONFIG_ENGINES_LSB = 0;
+  localparam int unsigned CONFIG_ENGINES_W = 4;
 
   // QCTRL
   localparam int unsigned QCTRL_ENABLE_BIT = 0;

@@ -258,6 +258,7 @@ module tb_regs;
         12'h024: value = {m_err_valid, 29'b0, m_err_queue};
         // QACTIVE reads 1 because the read itself is an APB access in progress
         12'h028: value = 32'h0000_0002;
+        12'h02C: value = 32'(SOFT_ENGINES);
         default: err = 1'b1;
       endcase
     end
@@ -565,7 +566,7 @@ module tb_regs;
   logic [11:0] mapped[$];
 
   task automatic build_map();
-    for (int a = 'h000; a <= 'h028; a += 4) mapped.push_back(12'(a));
+    for (int a = 'h000; a <= 'h02C; a += 4) mapped.push_back(12'(a));
     for (int q = 0; q < 4; q++) begin
       for (int r = 0; r <= 'h14; r += 4) mapped.push_back(12'('h100 + 'h20 * q + r));
     end
@@ -645,13 +646,29 @@ module tb_regs;
     end
   endtask
 
+  // Engine count of the build, with every other bit zero, unchanged by any write
+  task automatic test_config();
+    logic [31:0] rdata;
+    logic err;
+    $display("[tb_regs] CONFIG of a build with %0d soft engines", SOFT_ENGINES);
+    for (int strobe = 0; strobe < 16; strobe++) begin
+      apb_transfer(1'b1, 12'h02C, $urandom, 4'(strobe), rdata, err);
+      check_equal($sformatf("PSLVERR of a CONFIG write with strobes %h", strobe), err, 1);
+      apb_transfer(1'b0, 12'h02C, '0, '0, rdata, err);
+      check_equal("PSLVERR of a CONFIG read", err, 0);
+      check_equal("CONFIG engines", rdata[3:0], SOFT_ENGINES);
+      check_equal("CONFIG reserved bits", rdata[31:4], 0);
+    end
+  endtask
+
   task automatic test_slverr();
     logic [11:0] unmapped[$] = '{
         12'h001,
         12'h002,
         12'h003,
-        12'h02C,
+        12'h02D,
         12'h030,
+        12'h034,
         12'h0FC,
         12'h118,
         12'h11C,
@@ -673,6 +690,7 @@ module tb_regs;
         12'h020,
         12'h024,
         12'h028,
+        12'h02C,
         12'h104,
         12'h164,
         12'h20C,
@@ -1188,6 +1206,7 @@ module tb_regs;
     header_check("BTH_REG_ERR_ADDR", REG_ERR_ADDR);
     header_check("BTH_REG_ERR_INFO", REG_ERR_INFO);
     header_check("BTH_REG_QCH_STATUS", REG_QCH_STATUS);
+    header_check("BTH_REG_CONFIG", REG_CONFIG);
     header_check("BTH_QUEUE_BLOCK_BASE", QUEUE_BLOCK_BASE);
     header_check("BTH_QUEUE_BLOCK_STRIDE", QUEUE_BLOCK_STRIDE);
     header_check("BTH_PROFILE_BLOCK_BASE", PROFILE_BLOCK_BASE);
@@ -1234,6 +1253,7 @@ module tb_regs;
     header_field("BTH_ERR_INFO_VALID", ERR_INFO_VALID_BIT, 1);
     header_field("BTH_QCH_STATUS_STOPPED", QCH_STOPPED_BIT, 1);
     header_field("BTH_QCH_STATUS_QACTIVE", QCH_QACTIVE_BIT, 1);
+    header_field("BTH_CONFIG_ENGINES", CONFIG_ENGINES_LSB, CONFIG_ENGINES_W);
     header_field("BTH_QCTRL_ENABLE", QCTRL_ENABLE_BIT, 1);
     header_field("BTH_QCTRL_ABORT", QCTRL_ABORT_BIT, 1);
     header_field("BTH_QCTRL_SIZE_LOG2", QCTRL_SIZE_LOG2_LSB, QCTRL_SIZE_LOG2_W);
@@ -1382,6 +1402,7 @@ module tb_regs;
     test_reset_values();
     test_read_write();
     test_slverr();
+    test_config();
     test_profile_checks();
     test_irq();
     test_queue_control();
