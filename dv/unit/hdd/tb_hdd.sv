@@ -1,7 +1,12 @@
 // Hard-path unit testbench
 
+// Two engines on the RTL. A netlist has the ports of the engine count it was built with.
 module tb_hdd #(
+`ifdef BTH_GATE_LEVEL
+    parameter int ENGINES = int'(bth_pkg::SOFT_ENGINES)
+`else
     parameter int ENGINES = 2
+`endif
 );
   import bth_pkg::*;
 
