@@ -1840,7 +1840,7 @@ are drawn with:
      - unit/hdd
      - killed, erasure count of a RESUME record wrong
    * - M035
-     - ``bth_sort_queue.sv`` 272
+     - ``bth_sort_queue.sv`` 323
      - ``head_valid_r`` never set
      - unit/sort
      - killed, the soft queue offers no word
@@ -1905,19 +1905,24 @@ are drawn with:
      - unit/ctxres
      - killed
    * - M049
-     - ``bth_sort_queue.sv`` 126
-     - the winner's valid bit kept when it moves to the head register
-     - unit/sort
-     - killed
-   * - M050
-     - ``bth_sort_queue.sv`` 248
-     - ``bypass_r`` held at its old value
+     - ``bth_sort_queue.sv`` 274
+     - the moved entry's valid bit kept when it moves to a head register
      - unit/sort
      - killed
    * - M051
      - ``bth_hdd_bm.sv`` 245
      - evaluator coefficient ``omega_r`` never written
      - unit/hdd
+     - killed
+   * - M052
+     - ``bth_sort_queue.sv`` 77
+     - age test of the entry choice inverted for a later slot
+     - unit/sort
+     - killed
+   * - M053
+     - ``bth_sort_queue.sv`` 57
+     - no queue of the entry choice marked as waiting
+     - unit/sort
      - killed
 
 The results of M031 to M036 are those of one ``make mutants MUTANT_JOBS=2``
@@ -1942,6 +1947,18 @@ M047 and M048 were killed by unit/ctxres, M049 and M050 by unit/sort and
 M051 by unit/hdd. The clean ``.ci/run`` of commit 0017e0b then ran the whole
 table of 50 rows in 296 s, with 48 rows killed and M010 and M011 proved
 equivalent by eqy.
+
+The soft queue's rewrite for more than one engine removed the line of M050
+(``bypass_r`` held at its old value), so that row has left the table, and
+M035 and M049 follow their lines into the new queue. Rows M052 and M053 were
+then drawn with seed 5 from the rewritten file:
+
+.. code-block:: sh
+
+   python3 scripts/mutants_draw.py --unit sort --count 2 --seed 5 --since main --limit 52 --files rtl/sort/bth_sort_queue.sv
+
+A run of M035, M049, M052 and M053 with ``scripts/mutants_run.py --ids``,
+``--jobs 2`` and ``--opt=-O0`` passed in 69 s, and unit/sort killed all four.
 
 
 Running the tests
