@@ -351,7 +351,7 @@ top-gen:
 	$(call check_python,test-top)
 	@mkdir -p $(TEST_DIR)
 	@echo "test-top: generating scenario $(TEST) into $(TEST_DIR)"
-	@$(PYTHON) $(TOP_GEN) --test $(TEST) --out $(TEST_DIR) --seed $(SEED)
+	@$(PYTHON) $(TOP_GEN) --test $(TEST) --out $(TEST_DIR) --seed $(SEED) --engines $(ENGINES)
 
 top-run:
 	@echo "test-top: running $(TEST) (seed $(SEED))"

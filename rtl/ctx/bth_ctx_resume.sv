@@ -341,14 +341,8 @@ module bth_ctx_resume
   a_sort_input_stable :
   assert property (p_sort_input_stable);
 
-  property p_req_stable;
-    @(posedge i_clk) disable iff (!i_rst_n)
-    (i_req_valid && !o_req_ready) |=> (i_req_valid && $stable(
-        i_req
-    ));
-  endproperty
-  a_req_stable :
-  assert property (p_req_stable);
+  // No stability check of the request. The soft queue may replace or withdraw a word it offers
+  // before the word is taken (give-way, stranding), and the request is sampled only at the take.
 
   property p_capture_context_only;
     @(posedge i_clk) disable iff (!i_rst_n) (capture_r && (capture_row_r == '0)) |-> $past(
