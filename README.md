@@ -89,6 +89,11 @@ test plan, section Running the tests, describes the schedule. You can also
 run one part on its own, as below. Pass `PYTHON=<python>` to use another
 environment with the same packages.
 
+The design is built with one soft engine unless you pass `ENGINES=2`, which
+sets `BTH_SOFT_ENGINES` and keeps its objects and test folders apart
+(`build/top-e2`, for example), so both builds can exist side by side. `make
+lint` and `make elab` always check both engine counts.
+
 | Make target | Runs | In CI |
 |---|---|---|
 | `make test` | every unit test and top-level test, `make perf-toggle`, and the model checks of `make test-models`, which count as one test | yes |
