@@ -337,7 +337,8 @@ def main():
 
     # The references mean something only once the soft engine is in the design
     references = [name for name in runs if name != "hard"]
-    if not all(f"{args.dut}.{args.soft_unit}" in runs[name][1] for name in references):
+    soft_path = f"{args.dut}.{args.soft_unit}"
+    if not all(any(scope_pattern(scope).match(soft_path) for scope in runs[name][1]) for name in references):
         print(f"toggle_count: the soft-always references are not yet meaningful, {args.dut} has no "
               f"{args.soft_unit} instance, so no ratio is given")
         print("toggle_count: FAIL")
