@@ -66,12 +66,14 @@ module tb_cover
     // Soft decision, taken in the rank stage. Candidate 0 is the attempt with d-1 erasures.
     logic ranking;
 
-    assign ranking = tb_top.u_dut.g_soft[e].u_soft.u_sel.state_r == tb_top.u_dut.g_soft[e].u_soft.u_sel.ST_RANK;
+    assign ranking = tb_top.u_dut.g_soft[e].u_soft.u_sel.state_r ==
+        tb_top.u_dut.g_soft[e].u_soft.u_sel.ST_RANK;
 
     cov_soft_d1_accept :
     cover property (@(posedge clk) disable iff (!rst_n)
         ranking && tb_top.u_dut.g_soft[e].u_soft.u_sel.u_choose.valid_r[0] &&
-        tb_top.u_dut.g_soft[e].u_soft.u_sel.u_choose.accepted_r[0] && !tb_top.u_dut.g_soft[e].u_soft.u_sel.u_choose.always_r);
+        tb_top.u_dut.g_soft[e].u_soft.u_sel.u_choose.accepted_r[0] &&
+        !tb_top.u_dut.g_soft[e].u_soft.u_sel.u_choose.always_r);
 
     cov_soft_d1_reject :
     cover property (@(posedge clk) disable iff (!rst_n)
@@ -89,8 +91,10 @@ module tb_cover
     always_ff @(posedge clk) begin
       if (!rst_n || tb_top.u_dut.g_soft[e].u_soft.u_sel.take_hdr) begin
         retry_armed_r <= 1'b0;
-      end else if (tb_top.u_dut.g_soft[e].u_soft.u_sel.state_r == tb_top.u_dut.g_soft[e].u_soft.u_sel.ST_FIX &&
-                   tb_top.u_dut.g_soft[e].u_soft.u_sel.fix_done && !tb_top.u_dut.g_soft[e].u_soft.u_sel.fix_pass) begin
+      end else if (tb_top.u_dut.g_soft[e].u_soft.u_sel.state_r ==
+                   tb_top.u_dut.g_soft[e].u_soft.u_sel.ST_FIX &&
+                   tb_top.u_dut.g_soft[e].u_soft.u_sel.fix_done &&
+                   !tb_top.u_dut.g_soft[e].u_soft.u_sel.fix_pass) begin
         retry_armed_r <= 1'b1;
       end
     end
@@ -111,23 +115,28 @@ module tb_cover
 
     cov_soft_zero_disc_run :
     cover property (@(posedge clk) disable iff (!rst_n)
-        tb_top.u_dut.g_soft[e].u_soft.u_gmd.u_tail.u_ctrl.running_r && tb_top.u_dut.g_soft[e].u_soft.u_gmd.u_tail.u_ctrl.step &&
+        tb_top.u_dut.g_soft[e].u_soft.u_gmd.u_tail.u_ctrl.running_r &&
+        tb_top.u_dut.g_soft[e].u_soft.u_gmd.u_tail.u_ctrl.step &&
         zero_run >= 8);
 
     cov_soft_odd_attempt :
     cover property (@(posedge clk) disable iff (!rst_n)
-        tb_top.u_dut.g_soft[e].u_soft.u_sel.state_r == tb_top.u_dut.g_soft[e].u_soft.u_sel.ST_FIX && tb_top.u_dut.g_soft[e].u_soft.u_sel.fix_done &&
-        tb_top.u_dut.g_soft[e].u_soft.u_sel.fix_pass && tb_top.u_dut.g_soft[e].u_soft.u_sel.hdr_r.hdr.profile.check[0]);
+        tb_top.u_dut.g_soft[e].u_soft.u_sel.state_r == tb_top.u_dut.g_soft[e].u_soft.u_sel.ST_FIX &&
+        tb_top.u_dut.g_soft[e].u_soft.u_sel.fix_done &&
+        tb_top.u_dut.g_soft[e].u_soft.u_sel.fix_pass &&
+        tb_top.u_dut.g_soft[e].u_soft.u_sel.hdr_r.hdr.profile.check[0]);
 
     // Reliability bins seen on each side of the tail boundary during the second sort pass
     logic [REL_MAX:0] head_bins_r;
     logic [REL_MAX:0] tail_bins_r;
 
     always_ff @(posedge clk) begin
-      if (tb_top.u_dut.g_soft[e].u_soft.u_sort.state_r == tb_top.u_dut.g_soft[e].u_soft.u_sort.ST_SETUP) begin
+      if (tb_top.u_dut.g_soft[e].u_soft.u_sort.state_r ==
+          tb_top.u_dut.g_soft[e].u_soft.u_sort.ST_SETUP) begin
         head_bins_r <= '0;
         tail_bins_r <= '0;
-      end else if (tb_top.u_dut.g_soft[e].u_soft.u_sort.s0_valid_r && tb_top.u_dut.g_soft[e].u_soft.u_sort.s0_second_r) begin
+      end else if (tb_top.u_dut.g_soft[e].u_soft.u_sort.s0_valid_r &&
+                   tb_top.u_dut.g_soft[e].u_soft.u_sort.s0_second_r) begin
         for (int lane = 0; lane < WS_ROW_SYMS; lane++) begin
           if (tb_top.u_dut.g_soft[e].u_soft.u_sort.s0_received_r[lane]) begin
             if (tb_top.u_dut.g_soft[e].u_soft.u_sort.lane_tail[lane]) begin
@@ -142,7 +151,8 @@ module tb_cover
 
     cov_rel_tie_tail :
     cover property (@(posedge clk) disable iff (!rst_n)
-        tb_top.u_dut.g_soft[e].u_soft.u_sort.o_tail_valid && tb_top.u_dut.g_soft[e].u_soft.u_sort.i_tail_ready &&
+        tb_top.u_dut.g_soft[e].u_soft.u_sort.o_tail_valid &&
+        tb_top.u_dut.g_soft[e].u_soft.u_sort.i_tail_ready &&
         |(head_bins_r & tail_bins_r));
 
     // Aborts and reset in a pass

@@ -4,37 +4,37 @@ module bth_soft
   import bth_pkg::*;
   import bth_gmd_pkg::*;
 (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    input  logic                          i_test_mode,
-    input  logic                          i_sort_valid,
-    output logic                          o_sort_ready,
-    input  logic                          i_resume_valid,
-    output logic                          o_resume_ready,
-    input  soft_req_t                     i_req,
-    input  logic          [  NUM_CTX-1:0] i_req_err,
-    output logic          [          2:0] o_rd_valid,
-    input  logic          [          2:0] i_rd_ready,
-    output ws_rd_req_t    [          2:0] o_rd,
-    input  logic          [          2:0] i_rd_rsp_valid,
-    input  ws_row_data_t                  i_rd_rsp_data,
-    output logic                          o_free_valid,
-    output ws_slot_t                      o_free_slot,
-    output logic                          o_hard_valid,
-    input  logic                          i_hard_ready,
-    output resume_hard_t                  o_hard,
-    input  logic                          i_verdict_valid,
-    output logic                          o_verdict_ready,
-    input  hard_verdict_t                 i_verdict,
-    output logic                          o_sel_out_valid,
-    input  logic                          i_sel_out_ready,
-    output out_beat_t                     o_sel_out,
-    output logic                          o_res_out_valid,
-    input  logic                          i_res_out_ready,
-    output out_beat_t                     o_res_out,
-    input  logic          [ NUM_TAGS-1:0] i_abort_tags,
-    output pass_count_t                   o_passes,
-    output logic                          o_busy
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_test_mode,
+    input  logic                         i_sort_valid,
+    output logic                         o_sort_ready,
+    input  logic                         i_resume_valid,
+    output logic                         o_resume_ready,
+    input  soft_req_t                    i_req,
+    input  logic          [ NUM_CTX-1:0] i_req_err,
+    output logic          [         2:0] o_rd_valid,
+    input  logic          [         2:0] i_rd_ready,
+    output ws_rd_req_t    [         2:0] o_rd,
+    input  logic          [         2:0] i_rd_rsp_valid,
+    input  ws_row_data_t                 i_rd_rsp_data,
+    output logic                         o_free_valid,
+    output ws_slot_t                     o_free_slot,
+    output logic                         o_hard_valid,
+    input  logic                         i_hard_ready,
+    output resume_hard_t                 o_hard,
+    input  logic                         i_verdict_valid,
+    output logic                         o_verdict_ready,
+    input  hard_verdict_t                i_verdict,
+    output logic                         o_sel_out_valid,
+    input  logic                         i_sel_out_ready,
+    output out_beat_t                    o_sel_out,
+    output logic                         o_res_out_valid,
+    input  logic                         i_res_out_ready,
+    output out_beat_t                    o_res_out,
+    input  logic          [NUM_TAGS-1:0] i_abort_tags,
+    output pass_count_t                  o_passes,
+    output logic                         o_busy
 );
 
   // Word store readers of the engine
@@ -43,47 +43,47 @@ module bth_soft
   localparam int unsigned READ_RESUME = 2;
 
   // Links between the units
-  logic                            sort_tail_valid;
-  logic                            sort_tail_ready;
-  soft_req_t                       sort_tail_req;
-  pos_t             [CHK_MAX-1:0]  sort_tail;
-  rel_t             [CHK_MAX-1:0]  sort_tail_rel;
-  chk_t                            sort_tail_count;
-  rel_sum_t                        sort_rel_sum;
-  logic                            newt_req_valid;
-  logic                            newt_req_ready;
-  soft_req_t                       newt_req;
-  pos_t             [CHK_MAX-1:0]  newt_tail;
-  rel_t             [CHK_MAX-1:0]  newt_tail_rel;
-  chk_t                            newt_tail_count;
-  rel_sum_t                        newt_rel_sum;
-  resume_lanes_t                   newt_resume;
-  logic                            tail_rec_valid;
-  logic                            tail_rec_ready;
-  tail_rec_t                       tail_rec;
-  logic                            gmd_hdr_valid;
-  logic                            gmd_hdr_ready;
-  gmd_hdr_t                        gmd_hdr;
-  logic                            gmd_tail_valid;
-  logic                            gmd_tail_ready;
-  gmd_tail_cp_t                    gmd_tail;
-  logic                            gmd_body_valid;
-  logic                            gmd_body_ready;
-  gmd_body_cp_t                    gmd_body;
-  logic                            gmd_end_valid;
-  logic                            gmd_end_ready;
-  gmd_end_t                        gmd_end;
-  gmd_start_t                      gmd_start_row;
-  logic                            sort_busy;
-  logic                            resume_busy;
-  logic                            newt_busy;
-  logic                            gmd_busy;
-  logic                            sel_busy;
-  logic                            units_busy;
+  logic                        sort_tail_valid;
+  logic                        sort_tail_ready;
+  soft_req_t                   sort_tail_req;
+  pos_t          [CHK_MAX-1:0] sort_tail;
+  rel_t          [CHK_MAX-1:0] sort_tail_rel;
+  chk_t                        sort_tail_count;
+  rel_sum_t                    sort_rel_sum;
+  logic                        newt_req_valid;
+  logic                        newt_req_ready;
+  soft_req_t                   newt_req;
+  pos_t          [CHK_MAX-1:0] newt_tail;
+  rel_t          [CHK_MAX-1:0] newt_tail_rel;
+  chk_t                        newt_tail_count;
+  rel_sum_t                    newt_rel_sum;
+  resume_lanes_t               newt_resume;
+  logic                        tail_rec_valid;
+  logic                        tail_rec_ready;
+  tail_rec_t                   tail_rec;
+  logic                        gmd_hdr_valid;
+  logic                        gmd_hdr_ready;
+  gmd_hdr_t                    gmd_hdr;
+  logic                        gmd_tail_valid;
+  logic                        gmd_tail_ready;
+  gmd_tail_cp_t                gmd_tail;
+  logic                        gmd_body_valid;
+  logic                        gmd_body_ready;
+  gmd_body_cp_t                gmd_body;
+  logic                        gmd_end_valid;
+  logic                        gmd_end_ready;
+  gmd_end_t                    gmd_end;
+  gmd_start_t                  gmd_start_row;
+  logic                        sort_busy;
+  logic                        resume_busy;
+  logic                        newt_busy;
+  logic                        gmd_busy;
+  logic                        sel_busy;
+  logic                        units_busy;
 
   // Clock gate of the engine, fed by the core clock
-  logic clk_enable;
-  logic soft_clk;
+  logic                        clk_enable;
+  logic                        soft_clk;
 
   assign units_busy = sort_busy || resume_busy || newt_busy || gmd_busy || sel_busy;
 
@@ -246,7 +246,7 @@ module bth_soft
   logic        resume_end;
   pass_count_t passes_r;
 
-  assign pass_take = (i_sort_valid && o_sort_ready) || (i_resume_valid && o_resume_ready);
+  assign pass_take  = (i_sort_valid && o_sort_ready) || (i_resume_valid && o_resume_ready);
   assign resume_end = o_res_out_valid && i_res_out_ready;
 
   // Find bth_sel's return to idle one core cycle late, from its header ready
@@ -270,7 +270,7 @@ module bth_soft
   end
 
   assign o_passes = passes_r;
-  assign o_busy = units_busy || (passes_r != '0);
+  assign o_busy   = units_busy || (passes_r != '0);
 
 `ifndef SYNTHESIS
   logic [PASS_COUNT_W+1:0] passes_wide;

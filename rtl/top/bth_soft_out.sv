@@ -93,7 +93,9 @@ module bth_soft_out
 
   // Every beat taken at the output is exactly one beat taken from one engine
   property p_one_beat;
-    @(posedge i_clk) disable iff (!i_rst_n) $countones(i_valid & o_ready) == 32'(take);
+    @(posedge i_clk) disable iff (!i_rst_n) $countones(
+        i_valid & o_ready
+    ) == 32'(take);
   endproperty
   a_one_beat :
   assert property (p_one_beat);
@@ -102,14 +104,18 @@ module bth_soft_out
   for (genvar engine = 0; engine < int'(ENGINES); engine++) begin : g_held
     property p_input_held;
       @(posedge i_clk) disable iff (!i_rst_n)
-      (i_valid[engine] && !o_ready[engine]) |=> (i_valid[engine] && $stable(i_beat[engine]));
+      (i_valid[engine] && !o_ready[engine]) |=> (i_valid[engine] && $stable(
+          i_beat[engine]
+      ));
     endproperty
     a_input_held :
     assert property (p_input_held);
   end
 
   property p_out_stable;
-    @(posedge i_clk) disable iff (!i_rst_n) (o_valid && !i_ready) |=> (o_valid && $stable(o_beat));
+    @(posedge i_clk) disable iff (!i_rst_n) (o_valid && !i_ready) |=> (o_valid && $stable(
+        o_beat
+    ));
   endproperty
   a_out_stable :
   assert property (p_out_stable);
