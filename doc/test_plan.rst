@@ -1840,7 +1840,7 @@ are drawn with:
      - unit/hdd
      - killed, erasure count of a RESUME record wrong
    * - M035
-     - ``bth_sort_queue.sv`` 323
+     - ``bth_sort_queue.sv`` 317
      - ``head_valid_r`` never set
      - unit/sort
      - killed, the soft queue offers no word
@@ -1905,7 +1905,7 @@ are drawn with:
      - unit/ctxres
      - killed
    * - M049
-     - ``bth_sort_queue.sv`` 274
+     - ``bth_sort_queue.sv`` 268
      - the moved entry's valid bit kept when it moves to a head register
      - unit/sort
      - killed

@@ -166,6 +166,9 @@ module soft_queue_props
         end
       end
       for (int e = 0; e < int'(ENGINES); e++) begin
+        if (u_dut.head_valid_r[e]) begin
+          assert (32'(u_dut.head_r[e].slot) < DEPTH);
+        end
         if (u_dut.head_valid_r[e] && slot_pinned(u_dut.head_r[e].slot)) begin
           assert (pinned_to(u_dut.head_r[e].slot, e));
         end

@@ -116,10 +116,11 @@ module bth_sort_queue
   held_t         [ENGINES-1:0] held;
 
   // Choice of this cycle
+  held_t                       fewest;
   entry_mask_t                 stream_mask;
-  entry_mask_t   [ENGINES-1:0] engine_mask;
-  logic          [ENGINES-1:0] better_waiting;
-  logic          [ENGINES-1:0] move_ok;
+  logic          [ENGINES-1:0] swap;
+  logic          [ENGINES-1:0] unpinned_ok;
+  entry_mask_t   [ENGINES-1:0] receive;
   logic          [ENGINES-1:0] move_in;
   logic          [ENGINES-1:0] give_way;
   logic          [ENGINES-1:0] strand;
@@ -129,7 +130,8 @@ module bth_sort_queue
   entry_mask_t                 returned;
   ws_slot_t                    chosen_slot;
   logic                        move;
-  int unsigned                 target;
+  int unsigned                 mover;
+  logic                        mover_found;
   payload_t                    read_data;
 
   logic          push_word;
@@ -200,66 +202,58 @@ module bth_sort_queue
 
   assign o_out = head_r;
 
-  // Send the unpinned entries to the engine holding the fewest passes, the lowest on a tie. They
-  // belong to that engine alone, also for a give-way, so that no engine is given a word that
-  // stranding would send back in the next cycle.
+  // Fewest passes held by an engine
   always_comb begin
-    target = 0;
+    fewest = held[0];
     for (int e = 1; e < int'(ENGINES); e++) begin
-      if (held[e] < held[target]) begin
-        target = e;
+      if (held[e] < fewest) begin
+        fewest = held[e];
       end
     end
   end
 
-  // Entries of each engine. No entry belongs to two engines.
+  // Entries each engine can receive in this cycle: into a free head register any entry it may
+  // run, in place of an offered word only one of a strictly more urgent queue. An unpinned entry
+  // needs an engine that still holds at most one pass above the fewest after the move, because
+  // stranding would send it back otherwise. An unpinned word offered by an engine that holds two
+  // passes above the fewest is stranded.
   always_comb begin
     for (int s = 0; s < int'(DEPTH); s++) begin
       stream_mask[s] = !slot_pinned(ws_slot_t'(s));
     end
     for (int e = 0; e < int'(ENGINES); e++) begin
+      swap[e] = offered[e] && !taken[e];
+      unpinned_ok[e] = head_free[e] ? (held[e] == fewest) : (held[e] <= fewest + held_t'(1));
       for (int s = 0; s < int'(DEPTH); s++) begin
-        engine_mask[e][s] = valid_r[s] && (pinned_to(ws_slot_t'(s), e) ||
-            (stream_mask[s] && (target == e)));
+        receive[e][s] = valid_r[s] &&
+            (pinned_to(ws_slot_t'(s), e) || (stream_mask[s] && unpinned_ok[e])) &&
+            (head_free[e] || (swap[e] && (queue_r[s] < head_r[e].hdr.queue_id)));
       end
+      strand[e] = swap[e] && !slot_pinned(head_r[e].slot) && (held[e] >= fewest + held_t'(2));
     end
   end
 
-  // Fill a free head register, or give way to a strictly more urgent entry. A word in a head
-  // register goes back unpinned when its engine holds two passes more than another.
-  always_comb begin
-    for (int e = 0; e < int'(ENGINES); e++) begin
-      better_waiting[e] = 1'b0;
-      for (int s = 0; s < int'(DEPTH); s++) begin
-        if (engine_mask[e][s] && (queue_r[s] < head_r[e].hdr.queue_id)) begin
-          better_waiting[e] = 1'b1;
-        end
-      end
-      move_ok[e] = (engine_mask[e] != '0) && (head_free[e] || (offered[e] && better_waiting[e]));
-      strand[e] = 1'b0;
-      for (int other = 0; other < int'(ENGINES); other++) begin
-        if (held[e] >= held[other] + held_t'(2)) begin
-          strand[e] = offered[e] && !taken[e] && !slot_pinned(head_r[e].slot);
-        end
-      end
-    end
-  end
-
-  // Move one entry per cycle, the most urgent entry of the engines that may take one. Their
-  // entries are disjoint, so one selection over their union picks the first of their own choices.
+  // Move the most urgent entry that an engine can receive, and an unpinned one to the engine
+  // holding the fewest passes among those that can receive it, the lowest on a tie
   always_comb begin
     movable = '0;
     for (int e = 0; e < int'(ENGINES); e++) begin
-      if (move_ok[e]) begin
-        movable = movable | engine_mask[e];
-      end
+      movable = movable | receive[e];
     end
     chosen = first_of(movable, queue_r, order_r);
     chosen_slot = slot_of(chosen);
-    move = movable != '0;
+    mover = 0;
+    mover_found = 1'b0;
+    for (int e = 0; e < int'(ENGINES); e++) begin
+      if (((receive[e] & chosen) != '0) && (!mover_found || (held[e] < held[mover]))) begin
+        mover = e;
+        mover_found = 1'b1;
+      end
+    end
+    move = mover_found;
     returned = '0;
     for (int e = 0; e < int'(ENGINES); e++) begin
-      move_in[e] = move_ok[e] && ((engine_mask[e] & chosen) != '0);
+      move_in[e] = move && (mover == e);
       give_way[e] = move_in[e] && !head_free[e];
       give_back[e] = give_way[e] || strand[e];
       if (give_back[e]) begin
@@ -442,23 +436,13 @@ module bth_sort_queue
   a_inputs_distinct :
   assert property (p_inputs_distinct);
 
-  // One entry moves per cycle, and it belongs to exactly one engine
+  // One entry moves per cycle, into one engine
   property p_one_move;
     @(posedge i_clk) disable iff (!i_rst_n) 1'b1 |-> $onehot0(move_in) && $onehot0(chosen) &&
         (move == (move_in != '0)) && ((chosen & ~valid_r) == '0);
   endproperty
   a_one_move :
   assert property (p_one_move);
-
-  for (genvar e = 0; e < ENGINES; e++) begin : g_disjoint
-    for (genvar other = e + 1; other < ENGINES; other++) begin : g_pair
-      property p_engines_disjoint;
-        @(posedge i_clk) disable iff (!i_rst_n) 1'b1 |-> ((engine_mask[e] & engine_mask[other]) == '0);
-      endproperty
-      a_engines_disjoint :
-      assert property (p_engines_disjoint);
-    end
-  end
 
   property p_no_collision;
     @(posedge i_clk) disable iff (!i_rst_n) !(ram_write && move && (ram_write_slot == chosen_slot));

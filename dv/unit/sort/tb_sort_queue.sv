@@ -84,7 +84,9 @@ module tb_sort_queue
   int give_ways_resume;
   int strands;
   int ties;
-  int fewer_moves;
+  int unpinned_moves;
+  int room_moves;
+  int tie_others;
   int take_with_move;
 
   bth_sort_queue #(
@@ -131,6 +133,20 @@ module tb_sort_queue
     return a.queue < b.queue || (a.queue == b.queue && a.order < b.order);
   endfunction
 
+  // Whether an engine can receive an entry in this cycle: into a free head register any entry it
+  // may run, in place of an offered word only one of a more urgent queue, and an unpinned entry
+  // only while the engine would not be stranded after the move
+  function automatic bit can_receive(int engine, entry_s entry, bit head_free, bit swap, int held,
+                                     int fewest);
+    bit allowed;
+    if (pinned(entry.slot)) begin
+      allowed = pin_engine(entry.slot) == engine;
+    end else begin
+      allowed = head_free ? (held == fewest) : (held <= fewest + 1);
+    end
+    return allowed && (head_free || (swap && entry.queue < head[engine].queue));
+  endfunction
+
   // A word of the hard path in a stream slot or a context slot, or a RESUME in a context slot
   function automatic soft_req_t random_word(ws_slot_t slot, bit resume);
     soft_req_t word;
@@ -169,12 +185,13 @@ module tb_sort_queue
   task automatic step();
     bit taken[ENGINES];
     bit head_free[ENGINES];
-    bit move_ok[ENGINES];
+    bit swap[ENGINES];
     bit strand[ENGINES];
     bit any_taken;
     int held[ENGINES];
-    int candidate[ENGINES];
-    int target;
+    int fewest;
+    int best;
+    int receivers;
     int mover;
     int taken_count;
     int occupied;
@@ -224,42 +241,38 @@ module tb_sort_queue
     end
 
     // Choose by the rules on the state before this edge
-    target = 0;
+    fewest = -1;
     for (int e = 0; e < int'(ENGINES); e++) begin
       held[e] = passes[e] + int'(head_state[e] != HEAD_EMPTY);
       head_free[e] = head_state[e] == HEAD_EMPTY || taken[e];
-      if (held[e] < held[target]) begin
-        target = e;
+      swap[e] = head_state[e] == HEAD_OFFERED && !taken[e];
+      if (fewest < 0 || held[e] < fewest) begin
+        fewest = held[e];
       end
     end
-    for (int e = 0; e < int'(ENGINES); e++) begin
-      bit better;
-      candidate[e] = -1;
-      better = 1'b0;
-      foreach (waiting[i]) begin
-        if (pinned(waiting[i].slot) ? (pin_engine(waiting[i].slot) == e) : (target == e)) begin
-          if (candidate[e] < 0 || goes_first(waiting[i], waiting[candidate[e]])) begin
-            candidate[e] = i;
-          end
-          if (head_state[e] == HEAD_OFFERED && waiting[i].queue < head[e].queue) begin
-            better = 1'b1;
-          end
-        end
-      end
-      move_ok[e] = candidate[e] >= 0 && (head_free[e] || (head_state[e] == HEAD_OFFERED && better));
-      strand[e] = 1'b0;
-      for (int other = 0; other < int'(ENGINES); other++) begin
-        if (held[e] >= held[other] + 2 && head_state[e] == HEAD_OFFERED && !taken[e] &&
-            !pinned(head[e].slot)) begin
-          strand[e] = 1'b1;
+    best = -1;
+    foreach (waiting[i]) begin
+      for (int e = 0; e < int'(ENGINES); e++) begin
+        if (can_receive(e, waiting[i], head_free[e], swap[e], held[e], fewest) &&
+            (best < 0 || goes_first(waiting[i], waiting[best]))) begin
+          best = i;
         end
       end
     end
     mover = -1;
-    for (int e = 0; e < int'(ENGINES); e++) begin
-      if (move_ok[e] && (mover < 0 || goes_first(waiting[candidate[e]], waiting[candidate[mover]]))) begin
-        mover = e;
+    receivers = 0;
+    if (best >= 0) begin
+      for (int e = 0; e < int'(ENGINES); e++) begin
+        if (can_receive(e, waiting[best], head_free[e], swap[e], held[e], fewest)) begin
+          receivers++;
+          if (mover < 0 || held[e] < held[mover]) begin
+            mover = e;
+          end
+        end
       end
+    end
+    for (int e = 0; e < int'(ENGINES); e++) begin
+      strand[e] = swap[e] && !pinned(head[e].slot) && held[e] >= fewest + 2;
     end
 
     // Deliver the words taken, exactly once and on the right engine
@@ -314,19 +327,23 @@ module tb_sort_queue
     // Move one entry. The entry given back above is not a candidate of this cycle.
     if (mover >= 0) begin
       entry_s moved;
-      moved = waiting[candidate[mover]];
+      moved = waiting[best];
       if (!pinned(moved.slot) && ENGINES > 1) begin
-        fewer_moves++;
-        for (int e = 1; e < int'(ENGINES); e++) begin
-          if (held[e] == held[0] && mover == 0) begin
-            ties++;
-          end
+        unpinned_moves++;
+        if (receivers > 1 && held[0] == held[1]) begin
+          ties++;
+        end
+        if (receivers == 1 && held[mover] > fewest) begin
+          room_moves++;
+        end
+        if (receivers == 1 && mover != 0 && held[0] == held[mover]) begin
+          tie_others++;
         end
       end
       if (any_taken) begin
         take_with_move++;
       end
-      waiting.delete(candidate[mover]);
+      waiting.delete(best);
       head[mover] = moved;
       head_state[mover] = HEAD_LOADING;
     end
@@ -461,7 +478,9 @@ module tb_sort_queue
     give_ways_resume = 0;
     strands = 0;
     ties = 0;
-    fewer_moves = 0;
+    unpinned_moves = 0;
+    room_moves = 0;
+    tie_others = 0;
     take_with_move = 0;
     cycle = 0;
     for (int e = 0; e < int'(ENGINES); e++) begin
@@ -523,8 +542,9 @@ module tb_sort_queue
     $display("tb_sort_queue: %0d give-ways (%0d of a RESUME), %0d words stranded, %0d moves on a take",
              give_ways, give_ways_resume, strands, take_with_move);
     if (ENGINES > 1) begin
-      $display("tb_sort_queue: %0d unpinned moves, %0d of them on a tie, %0d cycles with two takes",
-               fewer_moves, ties, both_taken);
+      $display("tb_sort_queue: %0d unpinned moves, %0d on a tie, %0d to engine 1 on a tie, %0d above the fewest",
+               unpinned_moves, ties, tie_others, room_moves);
+      $display("tb_sort_queue: %0d cycles with two takes", both_taken);
     end
     if (served_resumes == 0 || both_pushed == 0 || max_waiting != int'(WS_SLOTS) ||
         payloads_dropped == 0 || payloads_held == 0 || give_ways == 0 || give_ways_resume == 0 ||
@@ -534,9 +554,10 @@ module tb_sort_queue
            "a payload never queued or held off, a give-way of a word or a RESUME, or a move on a take"
            });
     end
-    if (ENGINES > 1 && (strands == 0 || ties == 0 || both_taken == 0 || unpinned_by[0] == 0 ||
-        unpinned_by[1] == 0)) begin
-      fail("a case of two engines did not run: stranding, a tie, two takes, unpinned words on each");
+    if (ENGINES > 1 && (strands == 0 || ties == 0 || tie_others == 0 || room_moves == 0 ||
+        both_taken == 0 || unpinned_by[0] == 0 || unpinned_by[1] == 0)) begin
+      fail({"a case of two engines did not run: stranding, a tie, a tie taken by engine 1, ",
+            "a move above the fewest passes, two takes, unpinned words on each"});
     end
     done = 1'b1;
   end
