@@ -80,8 +80,9 @@ Checks in every top-level test
 * A watchdog fails the test when no queue makes progress for 100,000 cycles.
 
 A scenario can also read the soft path activity, which is high while the
-soft clock enable or the busy output of bth_sort, bth_newt, bth_gmd or
-bth_sel is high, and the number of passes open on the bth_gmd link. The
+clock enable or the busy output of bth_sort, bth_newt, bth_gmd or bth_sel of
+any soft engine is high, and the number of passes open on the bth_gmd links
+of every engine. The
 activity comes from the probes of the soft idle monitor, so a design without
 those units fails such a step. With the soft path guard armed, the test fails
 when ``o_qacceptn`` is low while the activity is high.
@@ -1041,15 +1042,16 @@ same target at seed 1 as one entry of the test stage (``perf-toggle`` in its
 summary), so the stage fails when the ratio is above 20% or when the soft
 path wakes on error-free words. The target also fails when a coverage file
 is missing or unreadable, a count is zero, or the flop list and the toggle
-points do not match, and it gives no ratio while bth_top has no ``u_sel``.
+points do not match, and it gives no ratio while bth_top has no
+``g_soft[0].u_soft.u_sel``.
 
 The error-free run carries ``+SOFT_IDLE_CHECK``. A monitor bound into
 bth_top then fails the test when ``i_enable`` of ``u_soft_gate`` or
-``o_busy`` of ``u_sort``, ``u_newt``, ``u_gmd`` or ``u_sel`` is high out of
-reset. It finds these instances by name through probes bound into their
-modules, and it fails at the first clock after reset when one of them is
-missing. The run goes on past the monitor's errors, so its count is still
-printed, and the target then fails.
+``o_busy`` of ``u_sort``, ``u_newt``, ``u_gmd`` or ``u_sel`` in any engine
+(``g_soft[e].u_soft``) is high out of reset. It finds these instances by
+name through probes bound into their modules, and it fails at the first
+clock after reset when one of them is missing. The run goes on past the
+monitor's errors, so its count is still printed, and the target then fails.
 
 While the toggle build compiles, ``scripts/flop_list.tcl`` reads bth_top
 into Yosys with ``SYNTHESIS`` defined and one module per instance, runs proc,
@@ -1077,9 +1079,8 @@ Each Yosys module name carries its instance path, which is the Verilator
 scope below ``tb_top.u_dut``. Verilator writes the points of every instance
 of one module specialization once, summed, under a scope with ``*`` where
 the instance paths differ. The syndrome lanes ``u_syn.u_synd_lanes`` and
-``u_ctx_resume.u_build.u_synd_lanes``, for example, appear once as
-``u_*.u_synd_lanes``, where ``*`` stands for ``syn`` or
-``ctx_resume.u_build``. The script matches such a scope against the
+``g_soft[0].u_soft.u_ctx_resume.u_build.u_synd_lanes``, for example, appear
+once as a scope with ``*`` in place of the part where the two paths differ. The script matches such a scope against the
 instance paths of that module, and the per-instance table shows it as one
 instance. A point belongs to the flop signal whose name is
 the longest prefix of its own, so struct members (``item_r.ext``), array
@@ -1840,7 +1841,7 @@ are drawn with:
      - unit/hdd
      - killed, erasure count of a RESUME record wrong
    * - M035
-     - ``bth_sort_queue.sv`` 272
+     - ``bth_sort_queue.sv`` 317
      - ``head_valid_r`` never set
      - unit/sort
      - killed, the soft queue offers no word
@@ -1905,19 +1906,24 @@ are drawn with:
      - unit/ctxres
      - killed
    * - M049
-     - ``bth_sort_queue.sv`` 126
-     - the winner's valid bit kept when it moves to the head register
-     - unit/sort
-     - killed
-   * - M050
-     - ``bth_sort_queue.sv`` 248
-     - ``bypass_r`` held at its old value
+     - ``bth_sort_queue.sv`` 268
+     - the moved entry's valid bit kept when it moves to a head register
      - unit/sort
      - killed
    * - M051
      - ``bth_hdd_bm.sv`` 245
      - evaluator coefficient ``omega_r`` never written
      - unit/hdd
+     - killed
+   * - M052
+     - ``bth_sort_queue.sv`` 77
+     - age test of the entry choice inverted for a later slot
+     - unit/sort
+     - killed
+   * - M053
+     - ``bth_sort_queue.sv`` 57
+     - no queue of the entry choice marked as waiting
+     - unit/sort
      - killed
 
 The results of M031 to M036 are those of one ``make mutants MUTANT_JOBS=2``
@@ -1942,6 +1948,18 @@ M047 and M048 were killed by unit/ctxres, M049 and M050 by unit/sort and
 M051 by unit/hdd. The clean ``.ci/run`` of commit 0017e0b then ran the whole
 table of 50 rows in 296 s, with 48 rows killed and M010 and M011 proved
 equivalent by eqy.
+
+The soft queue's rewrite for more than one engine removed the line of M050
+(``bypass_r`` held at its old value), so that row has left the table, and
+M035 and M049 follow their lines into the new queue. Rows M052 and M053 were
+then drawn with seed 5 from the rewritten file:
+
+.. code-block:: sh
+
+   python3 scripts/mutants_draw.py --unit sort --count 2 --seed 5 --since main --limit 52 --files rtl/sort/bth_sort_queue.sv
+
+A run of M035, M049, M052 and M053 with ``scripts/mutants_run.py --ids``,
+``--jobs 2`` and ``--opt=-O0`` passed in 69 s, and unit/sort killed all four.
 
 
 Running the tests
