@@ -11,10 +11,16 @@ PACKAGE = pathlib.Path(__file__).resolve().parents[2] / "rtl" / "pkg" / "bth_pkg
 
 
 def package_engines(text=None):
-    """SOFT_ENGINES of the shared package, or 1 while the package has no such constant."""
+    """SOFT_ENGINES of the shared package, or 1 while the package has no such constant.
+
+    The package takes the count from the define BTH_SOFT_ENGINES, so its default is read when the
+    constant is not a number.
+    """
     if text is None:
         text = PACKAGE.read_text()
     values = {int(value) for value in re.findall(r"\bSOFT_ENGINES\s*=\s*(\d+)\s*;", text)}
+    if re.search(r"\bSOFT_ENGINES\s*=\s*`BTH_SOFT_ENGINES\s*;", text):
+        values |= {int(value) for value in re.findall(r"`define\s+BTH_SOFT_ENGINES\s+(\d+)", text)}
     if len(values) > 1:
         raise ValueError(f"SOFT_ENGINES differs between builds ({sorted(values)}), give the engine count")
     return values.pop() if values else 1
@@ -34,18 +40,30 @@ class Word:
     data_beats: int = 0
     context: int = None
     slot: int = None
+    resume: bool = False
 
     def __post_init__(self):
         if not 0 <= self.queue < NUM_QUEUES:
             raise ValueError(f"{self.label}: queue {self.queue} out of range")
         if self.length < 1 or self.data_beats < 0 or self.arrival < 0:
             raise ValueError(f"{self.label}: length, beats or arrival out of range")
+        if self.resume and self.context is None:
+            raise ValueError(f"{self.label}: a RESUME needs its context")
         if self.context is not None:
             if not 0 <= self.context < NUM_CONTEXTS:
                 raise ValueError(f"{self.label}: context {self.context} out of range")
             self.slot = STREAM_SLOTS + self.context
         elif self.slot is not None and not 0 <= self.slot < STREAM_SLOTS:
             raise ValueError(f"{self.label}: stream slot {self.slot} out of range")
+
+    @property
+    def pinned(self):
+        return self.context is not None
+
+    @property
+    def port(self):
+        """Consumer that takes the word from its head register."""
+        return "resume" if self.resume else "sort"
 
 
 @dataclass
@@ -55,6 +73,7 @@ class Pass:
     age: int
     engine: int = None
     loads: list = field(default_factory=list)
+    returns: list = field(default_factory=list)
     taken: int = None
     ready: int = None
     sent: int = 0
@@ -64,6 +83,16 @@ class Pass:
         return self.word.queue, self.age
 
 
+@dataclass
+class Event:
+    """One step of the queue: a load into a head register, a take, or a return into the array."""
+    cycle: int
+    kind: str
+    engine: int
+    label: str
+    held: tuple = ()
+
+
 class Engines:
     """Soft queue choice, one head register per engine and the output arbiter.
 
@@ -71,21 +100,35 @@ class Engines:
     not define it. An engine holds up to depth passes, computes one at a time and takes its head
     word the cycle after it has room. A pass offers its first beat length cycles after its
     computation starts and ends when its outcome beat leaves the arbiter. A word chosen in a cycle
-    sits in the head register from the next cycle. With give_way off, a head word waits until it
-    is taken, as the single-engine soft queue does today.
+    sits in the head register from the next cycle. An engine holds its passes plus its head
+    register. A word returned into the array in a cycle is a candidate again from the next cycle.
+    With give_way off, a head word of one engine waits until it is taken, as the single-engine
+    soft queue does today. With strand off, an unpinned head word stays with its engine however
+    many passes it holds.
     """
 
-    def __init__(self, engines=None, depth=1, give_way=True):
+    def __init__(self, engines=None, depth=1, give_way=True, strand=True):
         self.engines = package_engines() if engines is None else engines
         if self.engines < 1 or depth < 1:
             raise ValueError("engines and depth must be at least 1")
         self.depth = depth
         self.give_way = give_way
+        self.strand = strand
+        self.events = []
 
     def targets(self, word):
-        if word.context is None:
+        if not word.pinned:
             return range(self.engines)
         return [word.context % self.engines]
+
+    def held(self, passes, heads):
+        return tuple(len(passes[engine]) + (heads[engine] is not None) for engine in range(self.engines))
+
+    def stranded(self, engine, head, counts):
+        """Whether an untaken unpinned head word leaves for an engine that holds two passes fewer."""
+        if not self.strand or head is None or head.word.pinned:
+            return False
+        return any(counts[engine] >= counts[other] + 2 for other in range(self.engines) if other != engine)
 
     def run(self, words, limit=1_000_000):
         """Run the words to their last beat and return the passes by label and the beats in order."""
@@ -101,6 +144,7 @@ class Engines:
         beats = []
         owner = None
         last_grant = self.engines - 1
+        self.events = []
         cycle = 0
 
         while any(entry.end is None for entry in passes.values()):
@@ -115,7 +159,7 @@ class Engines:
                     raise ValueError(f"{entry.word.label}: slot {entry.word.slot} already holds a waiting word")
                 waiting.append(entry)
 
-            # Take head words into engines with room
+            # Take head words into engines with room, ahead of any give-way or return
             for engine, head in enumerate(heads):
                 if head is not None and len(held[engine]) < self.depth:
                     start = max([cycle] + [entry.ready for entry in held[engine]])
@@ -123,6 +167,7 @@ class Engines:
                     head.ready = start + head.word.length
                     held[engine].append(head)
                     heads[engine] = None
+                    self.events.append(Event(cycle, "take_" + head.word.port, engine, head.word.label))
 
             # Grant the arbiter to the next engine after the last grant whose oldest pass is ready
             if owner is None:
@@ -142,8 +187,19 @@ class Engines:
                     held[owner].pop(0)
                     owner = None
 
+            # Return stranded head words, judged on the passes held before any return
+            counts = self.held(held, heads)
+            returned = []
+            for engine, head in enumerate(heads):
+                if self.stranded(engine, head, counts):
+                    head.engine = None
+                    head.returns.append((cycle, engine, "strand"))
+                    heads[engine] = None
+                    returned.append(head)
+                    self.events.append(Event(cycle, "strand", engine, head.word.label, counts))
+
             # Choose one entry for a free head register, or for a head whose word gives way
-            counts = [len(held[engine]) + (heads[engine] is not None) for engine in range(self.engines)]
+            counts = self.held(held, heads)
             for entry in sorted(waiting, key=Pass.urgency):
                 room = [engine for engine in self.targets(entry.word)
                         if heads[engine] is None
@@ -152,13 +208,18 @@ class Engines:
                     continue
                 engine = min(room, key=lambda engine: (counts[engine], engine))
                 if heads[engine] is not None:
-                    heads[engine].engine = None
-                    waiting.append(heads[engine])
+                    other = heads[engine]
+                    other.engine = None
+                    other.returns.append((cycle, engine, "give_way"))
+                    waiting.append(other)
+                    self.events.append(Event(cycle, "give_way", engine, other.word.label, counts))
                 waiting.remove(entry)
                 heads[engine] = entry
                 entry.engine = engine
                 entry.loads.append((cycle, engine))
+                self.events.append(Event(cycle, "load", engine, entry.word.label, counts))
                 break
+            waiting += returned
 
             cycle += 1
         return passes, beats
