@@ -237,14 +237,56 @@ test-top:
 perf-hard:
 	@$(MAKE) test-top TESTS=perf_hard
 
+# Check that a run was made on the build of the engine count asked for, because a make without
+# that count would run the default build and pass
+perf_engines_check = grep -q -x "soft engines: $(or $(ENGINES),1)" $(TEST_DIR)/sim.log || \
+	{ echo "$(1): $(TEST_DIR)/sim.log does not report a build of $(or $(ENGINES),1) soft engines"; false; }
+
+# With two or more engines the last pair of perf_soft is also timed against its own limits
+perf-soft: TEST = perf_soft
 perf-soft:
-	@$(MAKE) test-top TESTS=perf_soft
+	@rm -f $(TEST_DIR)/sim.log
+	@$(MAKE) test-top TESTS=$(TEST)
+	@$(call perf_engines_check,perf-soft)
+	@test "$(or $(ENGINES),1)" = 1 || grep -q "soft latency pair, second" $(TEST_DIR)/sim.log || \
+		{ echo "perf-soft: the second word of the pair was not timed"; exit 1; }
 
 perf-resume:
 	@$(MAKE) test-top TESTS=perf_resume
 
+# Run perf_capacity with one and then two soft engines and print both rates. The target of two
+# engines is in the test case, so that run fails by itself when its rate is below it.
+PERF_CAPACITY_ENGINES := 1 2
+PERF_RATES = $(abspath $(BUILD))/perf-capacity
+
 perf-capacity:
-	@$(MAKE) test-top TESTS=perf_capacity
+	@mkdir -p $(PERF_RATES)
+	@status=0; \
+	for engines in $(PERF_CAPACITY_ENGINES); do \
+		rm -f $(PERF_RATES)/engines-$$engines.txt; \
+		echo "perf-capacity: building and running perf_capacity with $$engines soft engines"; \
+		$(MAKE) perf-capacity-run ENGINES=$$engines RATE_FILE=$(PERF_RATES)/engines-$$engines.txt || status=1; \
+	done; \
+	for engines in $(PERF_CAPACITY_ENGINES); do \
+		if [ -s $(PERF_RATES)/engines-$$engines.txt ]; then \
+			echo "perf-capacity: $$engines soft engines, $$(cat $(PERF_RATES)/engines-$$engines.txt)"; \
+		else \
+			echo "perf-capacity: $$engines soft engines, no rate measured"; status=1; \
+		fi; \
+	done; \
+	test $$status -eq 0 || { echo "perf-capacity: FAIL"; exit 1; }; \
+	echo "perf-capacity: PASS"
+
+perf-capacity-run: TEST = perf_capacity
+perf-capacity-run:
+	@test -n "$(RATE_FILE)" || { echo "perf-capacity-run: set RATE_FILE"; exit 1; }
+	@rm -f $(TEST_DIR)/sim.log
+	@status=0; \
+	$(MAKE) test-top TESTS=$(TEST) || status=1; \
+	$(call perf_engines_check,perf-capacity) || status=1; \
+	grep -h -o -E '[0-9]+ symbols in [0-9]+ cycles, [0-9.]+ symbols per cycle \((no target|target [0-9.]+)\)' \
+		$(TEST_DIR)/sim.log > $(RATE_FILE) || status=1; \
+	exit $$status
 
 # Count flop toggles in a build of its own, compiled against a Verilator root whose toggle
 # counter of wide signals is fixed, while Yosys lists the flops. The error-free run also checks

@@ -530,12 +530,15 @@ def run_step(scenario, step, state):
         if values:
             reset_values(sc)
     elif kind == "latency":
-        # A RESUME never passes through bth_syn, so only its outer figure is timed
-        if step.get("from") == "posted":
-            command = "lat_check_posted"
+        # Check a pair against its limits of two engines, or against today's limits in a build of one
+        if "other_engine_limit" in step:
+            sc.emit("lat_check_spread", *sc.hexs(step.get("limit", 1200), step["other_engine_limit"]))
+        elif step.get("from") == "posted":
+            sc.emit("lat_check_posted", *sc.hexs(step.get("limit", 1200)))
         else:
+            # A RESUME never passes through bth_syn, so only its outer figure is timed
             command = "lat_check" if step.get("inner", True) else "lat_check_io"
-        sc.emit(command, *sc.hexs(step.get("limit", 1200)))
+            sc.emit(command, *sc.hexs(step.get("limit", 1200)))
     elif kind == "status_latency":
         sc.emit("stat_lat_check", *sc.hexs(step["limit"]))
     elif kind == "perf":
@@ -545,7 +548,13 @@ def run_step(scenario, step, state):
                           for job in jobs)
         else:
             symbols = sum(job.symbols for job in jobs)
-        sc.emit("perf", *sc.hexs(symbols, int(round(step.get("min_rate", 0.95) * 1000))))
+        target = int(round(step.get("min_rate", 0.95) * 1000))
+        if "engines" in step:
+            # Give the target of the named engine count, and the other target to every other build
+            sc.emit("perf_engines", *sc.hexs(symbols, step["engines"], int(round(step["engines_min_rate"] * 1000)),
+                                             target))
+        else:
+            sc.emit("perf", *sc.hexs(symbols, target))
     elif kind == "soft_gaps":
         # Expect one outcome from bth_sel for every soft word of the window
         jobs = [job for job in state["perf_jobs"] if job.link_pass is not None]

@@ -19,9 +19,16 @@ typedef struct {
   longint unsigned at;
 } tagged_cycle_t;
 
+typedef struct {
+  tag_t            tag;
+  int unsigned     engine;
+  longint unsigned at;
+} engine_take_t;
+
 latency_probe_t latency_probes[$];
 tagged_cycle_t  syn_last_cycles[$];
 tagged_cycle_t  decision_cycles[$];
+engine_take_t   engine_takes[$];
 
 function automatic bit overlaps(runner_addr_t lo, runner_addr_t hi, runner_addr_t range_lo,
                                 runner_addr_t range_hi);
@@ -74,6 +81,28 @@ always @(posedge clk) begin
   end
 end
 
+// Record the engine that takes each word from its head register of the soft queue
+initial $display("soft engines: %0d", SOFT_ENGINES);
+
+for (genvar e = 0; e < SOFT_ENGINES; e++) begin : g_engine_take
+  always @(posedge clk) begin
+    if (rst_n && ((u_dut.sort_req_valid[e] && u_dut.sort_req_ready[e]) ||
+                  (u_dut.resume_req_valid[e] && u_dut.resume_req_ready[e]))) begin
+      engine_takes.push_back('{tag: u_dut.queue_head[e].hdr.tag, engine: e, at: cycle});
+    end
+  end
+end
+
+// Find the engine that took a tag inside a window of cycles, or return -1
+function automatic int find_engine(tag_t tag, longint unsigned opened, longint unsigned closed);
+  foreach (engine_takes[i]) begin
+    if (engine_takes[i].tag == tag && engine_takes[i].at > opened && engine_takes[i].at <= closed) begin
+      return int'(engine_takes[i].engine);
+    end
+  end
+  return -1;
+endfunction
+
 // Find the first decision with a tag from a given entry on and after a given cycle, or return -1
 function automatic int find_decision(tag_t tag, int first, longint unsigned after);
   for (int i = first; i < decision_cycles.size(); i++) begin
@@ -86,6 +115,7 @@ function automatic void latency_arm();
   latency_probes.delete();
   syn_last_cycles.delete();
   decision_cycles.delete();
+  engine_takes.delete();
 endfunction
 
 function automatic void latency_add(string label, runner_addr_t src_lo, runner_addr_t src_hi,
@@ -132,44 +162,105 @@ function automatic void latency_check_posted(longint unsigned target);
   if (latency_probes.size() == 0) fail("latency check with no word timed");
 endfunction
 
-// Word i of a group has i words queued ahead of it and gets (i+1) times the target. The words
-// enter bth_syn in the order they were posted. Each is matched by its tag to a decision after the
-// one of the word ahead, because the soft queue keeps that order.
+// Time word i of a group from its last read beat to its first AWVALID (outer) and from its last
+// symbol into bth_syn to its decision (inner). The words enter bth_syn in the order they were
+// posted. Each is matched by its tag to a decision after the one of the word ahead, because the
+// soft queue of one engine keeps that order. Return -1 when a figure is missing.
+function automatic int latency_measure(int i, string kind, int first_decision,
+                                       output longint unsigned inner, output longint unsigned outer);
+  latency_probe_t probe = latency_probes[i];
+  int             decision;
+  if (probe.last_read == 0 || probe.first_write <= probe.last_read) begin
+    fail($sformatf("%s %s: no input read or no output write seen", kind, probe.label));
+    return -1;
+  end
+  outer = probe.first_write - probe.last_read;
+  if (i >= syn_last_cycles.size()) begin
+    fail($sformatf("%s %s: the word never entered bth_syn", kind, probe.label));
+    return -1;
+  end
+  decision = find_decision(syn_last_cycles[i].tag, first_decision, syn_last_cycles[i].at);
+  if (decision < 0) begin
+    fail($sformatf("%s %s: bth_sel offered no first beat with tag %0d", kind, probe.label,
+                   syn_last_cycles[i].tag));
+    return -1;
+  end
+  inner = decision_cycles[decision].at - syn_last_cycles[i].at;
+  return decision;
+endfunction
+
+function automatic void latency_report(int i, string kind, longint unsigned inner, longint unsigned outer,
+                                       longint unsigned limit);
+  $display("[%0d] %s %s: %0d cycles from the last symbol into bth_syn to the decision (tag %0d), target %0d",
+           cycle, kind, latency_probes[i].label, inner, syn_last_cycles[i].tag, limit);
+  $display("[%0d] %s %s: %0d cycles from the last read beat to the first AWVALID, target %0d",
+           cycle, kind, latency_probes[i].label, outer, limit);
+  if (inner > limit || outer > limit) begin
+    fail($sformatf("%s %s above its target of %0d cycles", kind, latency_probes[i].label, limit));
+  end
+endfunction
+
+// Word i of a group has i words queued ahead of it and gets (i+1) times the target
 function automatic void latency_check(longint unsigned target);
   int next_decision = 0;
   foreach (latency_probes[i]) begin
-    latency_probe_t  probe = latency_probes[i];
     longint unsigned limit = target * longint'(i) + target;
     longint unsigned outer;
     longint unsigned inner;
     int              decision;
     string           kind = (i == 0) ? "soft latency" : $sformatf("queued soft latency (%0d ahead)", i);
-    if (probe.last_read == 0 || probe.first_write <= probe.last_read) begin
-      fail($sformatf("%s %s: no input read or no output write seen", kind, probe.label));
-      continue;
-    end
-    outer = probe.first_write - probe.last_read;
-    if (i >= syn_last_cycles.size()) begin
-      fail($sformatf("%s %s: the word never entered bth_syn", kind, probe.label));
-      continue;
-    end
-    decision = find_decision(syn_last_cycles[i].tag, next_decision, syn_last_cycles[i].at);
-    if (decision < 0) begin
-      fail($sformatf("%s %s: bth_sel offered no first beat with tag %0d", kind, probe.label,
-                     syn_last_cycles[i].tag));
-      continue;
-    end
+    decision = latency_measure(i, kind, next_decision, inner, outer);
+    if (decision < 0) continue;
     next_decision = decision + 1;
-    inner = decision_cycles[decision].at - syn_last_cycles[i].at;
-    $display("[%0d] %s %s: %0d cycles from the last symbol into bth_syn to the decision (tag %0d), target %0d",
-             cycle, kind, probe.label, inner, syn_last_cycles[i].tag, limit);
-    $display("[%0d] %s %s: %0d cycles from the last read beat to the first AWVALID, target %0d",
-             cycle, kind, probe.label, outer, limit);
-    if (inner > limit || outer > limit) begin
-      fail($sformatf("%s %s above its target of %0d cycles", kind, probe.label, limit));
-    end
+    latency_report(i, kind, inner, outer, limit);
   end
   if (latency_probes.size() == 0) fail("latency check with no word timed");
+endfunction
+
+// With two or more engines, the second word of a back-to-back pair must run on another engine than
+// the first and meet its own tighter target. One engine keeps the targets of latency_check. Each
+// word is matched to the first decision with its tag after its last symbol, because two engines
+// may decide out of order.
+function automatic void latency_check_spread(longint unsigned target, longint unsigned other_target);
+  int first_engine = -1;
+  if (SOFT_ENGINES < 2) begin
+    $display("[%0d] soft latency pair: one soft engine, so the second word waits for the first", cycle);
+    latency_check(target);
+    return;
+  end
+  if (latency_probes.size() != 2) begin
+    fail($sformatf("soft latency pair: %0d words timed, expected 2", latency_probes.size()));
+    return;
+  end
+  foreach (latency_probes[i]) begin
+    longint unsigned limit = (i == 0) ? target : other_target;
+    longint unsigned outer;
+    longint unsigned inner;
+    int              decision;
+    int              engine;
+    longint          decided;
+    string           kind = (i == 0) ? "soft latency pair, first" : "soft latency pair, second";
+    decision = latency_measure(i, kind, 0, inner, outer);
+    if (decision < 0) continue;
+    engine = find_engine(syn_last_cycles[i].tag, syn_last_cycles[i].at, decision_cycles[decision].at);
+    decided = longint'(decision_cycles[decision].at) - longint'(latency_probes[i].last_read);
+    $display("[%0d] %s %s: taken by engine %0d of %0d, decided %0d cycles after its last read beat, target %0d",
+             cycle, kind, latency_probes[i].label, engine, SOFT_ENGINES, decided, limit);
+    latency_report(i, kind, inner, outer, limit);
+    if (decided > longint'(limit)) begin
+      fail($sformatf("%s %s decided above its target of %0d cycles from its last read beat", kind,
+                     latency_probes[i].label, limit));
+    end
+    if (engine < 0) begin
+      fail($sformatf("%s %s: no engine took tag %0d before its decision", kind, latency_probes[i].label,
+                     syn_last_cycles[i].tag));
+    end else if (i == 0) begin
+      first_engine = engine;
+    end else if (engine == first_engine) begin
+      fail($sformatf("%s %s: ran on engine %0d, the engine of the first word", kind, latency_probes[i].label,
+                     engine));
+    end
+  end
 endfunction
 
 // A RESUME bypasses bth_syn, so only the figure from the last read beat to the first AWVALID is held

@@ -351,9 +351,7 @@ task automatic run_load();
   end
 endtask
 
-task automatic run_perf();
-  longint unsigned symbols = next_hex();
-  longint unsigned min_milli = next_hex();
+task automatic run_perf(longint unsigned symbols, longint unsigned min_milli);
   longint unsigned span;
   longint unsigned rate_milli;
   if (!u_mem.perf_seen_read || u_mem.perf_last_write <= u_mem.perf_first_read) begin
@@ -706,7 +704,19 @@ task automatic run_command(string command);
       runner_addr_t write_lo = next_addr();
       u_mem.set_perf_window(read_lo, read_hi, write_lo, next_addr());
     end
-    "perf":      run_perf();
+    "perf": begin
+      longint unsigned symbols = next_hex();
+      run_perf(symbols, next_hex());
+    end
+    "perf_engines": begin
+      longint unsigned symbols = next_hex();
+      longint unsigned engines = next_hex();
+      longint unsigned target = next_hex();
+      longint unsigned other_target = next_hex();
+      $display("[%0d] throughput of %0d soft engines, the target of %0d engines is %0d.%03d", cycle,
+               SOFT_ENGINES, engines, target / 1000, target % 1000);
+      run_perf(symbols, (longint'(SOFT_ENGINES) == engines) ? target : other_target);
+    end
     "soft_gaps": soft_gaps(32'(next_hex()));
     "link": begin
       int unsigned required = 32'(next_hex());
@@ -723,6 +733,10 @@ task automatic run_command(string command);
       latency_add(label, bounds[0], bounds[1], bounds[2], bounds[3], bounds[4], bounds[5], bounds[6]);
     end
     "lat_check": latency_check(next_hex());
+    "lat_check_spread": begin
+      longint unsigned target = next_hex();
+      latency_check_spread(target, next_hex());
+    end
     "lat_check_io": latency_check_io(next_hex());
     "lat_posted": latency_posted();
     "lat_check_posted": latency_check_posted(next_hex());
