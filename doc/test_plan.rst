@@ -766,8 +766,9 @@ Performance
 
 Each perf test runs from its make target and prints the figure next to its
 target. The workloads and the way each figure is measured are given in the
-interface specification, section Performance, except for perf_capacity,
-which has no target and is described below.
+interface specification, section Performance, except for perf_capacity
+and the last pair of perf_soft with two soft engines, which are described
+below.
 
 perf_resume parks four RS(255,223) words with the last 8 check symbols held
 back, policy 1 and ``ERASE_THRESH`` = 15, then resumes each with the 8
@@ -849,6 +850,21 @@ hierarchical references into bth_top, which it uses for measurement only. A
 word alone must stay within the target, and the second word of a pair within
 twice the target. The status record and output of every word are checked
 against the model, and the link monitor matches every soft pass.
+
+In a build with two soft engines (``make perf-soft ENGINES=2``) the last
+pair, two worst-case words of profile 0 posted together while both engines
+are idle, has limits of its own. Each word must be decided within 1,200
+cycles and the second word within 900 cycles, by both figures and by the
+cycles from its last read beat to its decision, and the second word's pass
+must run on the other engine. The testbench takes the engine of a word from
+the take of its head register of the soft queue (``queue_head[e]`` while
+``sort_req_valid[e]`` and ``sort_req_ready[e]`` are high in bth_top), matched
+by tag between the word's last symbol into bth_syn and its decision. Each
+word of the pair is matched to the first decision with its tag, because two
+engines can decide out of order. In a build of one engine the pair keeps
+the limits of 1,200 and 2,400 cycles. ``make perf-soft`` fails when the run
+does not report the engine count it was asked for, and with two engines
+also when the second word was not timed.
 
 The table gives the figures of commit 1353334 from ``make perf-soft`` at
 seed 1. With ``SEED=2`` and ``SEED=3`` every figure is within 7 cycles of
@@ -938,8 +954,8 @@ against a later beat of the word ahead and are replaced by these.
      - 902
      - 2,400
 
-perf_capacity gives the rate of the soft path with the one soft engine of
-this release, as the reference for a build with a second engine. It posts
+perf_capacity gives the rate of the soft path with one and with two soft
+engines. It posts
 100 back-to-back RS(255,223) DECODE jobs on one queue at the use-case-1
 channel point, with policy 2 so that every word takes the soft path,
 ``ACCEPT`` at 0x1FFF and a memory latency of 40 cycles. At the reset
@@ -958,9 +974,13 @@ record or ``DST`` byte differs from the model, when the link monitor misses
 a pass, on the poll timeout or the cycle watchdog, and when the window or
 one of the 100 outcome beats is missing.
 
-No requirement gives a figure for the soft path's rate, so no target applies
-to perf_capacity, and it prints "no target" beside its figures. They are the
-rate of one engine. The table gives them for commit d409eeb with the
+The requirements ask for at least 0.95 symbols per cycle with two soft
+engines and give no figure for one. ``make perf-capacity`` builds and runs
+the test with one engine and then with two, prints both rates, and fails
+when the two-engine rate is below 0.95 or when a run does not report the
+engine count it was asked for. The one-engine run prints "no target" beside
+its figures, and ``make test`` runs the test with one engine only. The
+table gives the figures of one engine for commit d409eeb with the
 ``ACCEPT`` of 0x1FFF, from ``make perf-capacity``, with ``SEED=2`` and
 ``SEED=3`` for the other seeds.
 
@@ -1021,7 +1041,8 @@ and 3 s to run), so it is an entry of ``TOP_TESTS`` and runs in
      - findings 7, 11, 15, 16 and 19
    * - perf_capacity
      - ``make perf-capacity``
-     - the rate of one soft engine, with no target
+     - the rate of one soft engine, and of two against 0.95 symbols per
+       cycle
    * - perf_toggle_hard, perf_toggle_soft, perf_toggle_soft_clean
      - ``make perf-toggle``, also run by ``make test``
      - findings 13 (both references) and 19
@@ -1988,15 +2009,28 @@ length and data beats, and the model returns the engine that takes it, the
 cycles of its take and its outcome beat, and the order in which the jobs
 leave the arbiter. An engine holds one pass at a time unless you give it a
 larger depth, and a pass ends when its outcome beat leaves the arbiter. The
-engine count is ``SOFT_ENGINES`` of the shared package, or 1 while the
-package has none. The tests check the pinning of a context's words to
-engine c mod N, queue priority and age, the rule that a word without a
-context goes to the engine holding fewer passes with ties to engine 0,
-one choice per cycle, the give-way of an untaken head word to a more urgent
-one, and an arbiter that holds a job to its outcome beat and alternates.
-With one engine the order is checked against a pass-by-pass derivation,
-both with the give-way and with the head word held until it is taken, as
-bth_sort_queue does today. No RTL has been run against the model.
+engine count is the default of ``BTH_SOFT_ENGINES`` in the shared package.
+In each cycle the model first lets every engine with room take its head
+word, so a word taken in a cycle is never given away or returned in it. It
+then returns every untaken head word without a context whose engine holds
+at least two passes more than another engine, counting the head register,
+and last it moves at most one word into a head register. A returned word
+keeps its age and can be chosen again from the next cycle. A RESUME is
+taken by the engine's bth_ctx_resume and every other word by its bth_sort.
+
+The tests check the pinning of a context's words to engine c mod N, queue
+priority and age, the rule that a word without a context goes to the engine
+holding fewer passes with ties to engine 0, one choice per cycle, the
+give-way of an untaken head word to a word of a strictly more urgent queue,
+the return of a stranded word to an engine that has become idle, the
+precedence of a take over a give-way, the consumer of a RESUME, and an
+arbiter that holds a job to its outcome beat and alternates. A replay of
+the model's events on random traffic at two and three engines, with depths
+of one to three passes, checks every load, take and return against these
+rules. With one engine the order is checked against a pass-by-pass
+derivation, both with the give-way and with the head word held until it is
+taken, as bth_sort_queue did before the give-way. No RTL has been run
+against the model.
 
 Each top-level test generates its scenario while the shared build compiles,
 and runs once both have passed. ``make test-models`` on its own runs its

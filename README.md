@@ -94,7 +94,7 @@ environment with the same packages.
 | `make test` | every unit test and top-level test, `make perf-toggle`, and the model checks of `make test-models`, which count as one test | yes |
 | `make test-<unit>`, `make test-top TESTS=<test>` | one unit test, or the named top-level tests | in `make test` |
 | `make perf-hard`, `perf-soft`, `perf-resume`, `perf-toggle` | one performance test | in `make test` |
-| `make perf-capacity` | the soft path's rate with one soft engine, 100 RS(255,223) words at the use-case-1 channel point under policy 2 with `ACCEPT` at 0x1FFF, with no target | in `make test` |
+| `make perf-capacity` | the soft path's rate with one and then two soft engines, 100 RS(255,223) words at the use-case-1 channel point under policy 2 with `ACCEPT` at 0x1FFF, at least 0.95 symbols per cycle with two and no target for one | in `make test` with one engine |
 | `make lint`, `make elab` | lint and elaboration checks | yes |
 | `make formal` | SymbiYosys proofs, side by side, 637 s in the clean run of commit 43344fa, nearly all of it `cmdq_order` | yes |
 | `make mutants`, `make mutant-eqy` | mutant table with its eqy proofs, the proofs alone | `make mutants` only |
