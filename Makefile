@@ -282,14 +282,14 @@ perf-capacity:
 	@status=0; \
 	for engines in $(PERF_CAPACITY_ENGINES); do \
 		rm -f $(PERF_RATES)/engines-$$engines.txt; \
-		echo "perf-capacity: building and running perf_capacity with $$engines soft engines"; \
+		echo "perf-capacity: building and running perf_capacity with ENGINES=$$engines"; \
 		$(MAKE) perf-capacity-run ENGINES=$$engines RATE_FILE=$(PERF_RATES)/engines-$$engines.txt || status=1; \
 	done; \
 	for engines in $(PERF_CAPACITY_ENGINES); do \
 		if [ -s $(PERF_RATES)/engines-$$engines.txt ]; then \
-			echo "perf-capacity: $$engines soft engines, $$(cat $(PERF_RATES)/engines-$$engines.txt)"; \
+			echo "perf-capacity: ENGINES=$$engines, $$(cat $(PERF_RATES)/engines-$$engines.txt)"; \
 		else \
-			echo "perf-capacity: $$engines soft engines, no rate measured"; status=1; \
+			echo "perf-capacity: ENGINES=$$engines, no rate measured"; status=1; \
 		fi; \
 	done; \
 	test $$status -eq 0 || { echo "perf-capacity: FAIL"; exit 1; }; \
