@@ -954,6 +954,40 @@ against a later beat of the word ahead and are replaced by these.
      - 902
      - 2,400
 
+With two engines the last pair meets its limits. The table gives the
+figures of ``make perf-soft ENGINES=2`` on commit af92cd3 at seed 1, with
+the cycles from the last read beat to the decision beside the two figures
+above. With ``SEED=2`` and ``SEED=3`` every figure is within 3 cycles of
+these, and the words run on the same engines. The second word takes about
+as long as a word alone, because its pass starts on the idle engine 1 as
+soon as its hard decision fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 10 16 16 16 16 16
+
+   * - Word
+     - Engine
+     - Last read beat to first ``o_awvalid`` (cycles)
+     - Last symbol into bth_syn to decision (cycles)
+     - Last read beat to decision (cycles)
+     - Limit (cycles)
+     - Limit with one engine (cycles)
+   * - q0.10
+     - 0
+     - 818
+     - 724
+     - 798
+     - 1,200
+     - 1,200
+   * - q0.11
+     - 1
+     - 814
+     - 718
+     - 794
+     - 900
+     - 2,400
+
 perf_capacity gives the rate of the soft path with one and with two soft
 engines. It posts
 100 back-to-back RS(255,223) DECODE jobs on one queue at the use-case-1
@@ -1021,6 +1055,68 @@ where every word fails, the same run gave 0.772 symbols per cycle and a mean
 gap of 324.5 cycles at seed 1. The test takes about 12 s (9 s to generate
 and 3 s to run), so it is an entry of ``TOP_TESTS`` and runs in
 ``make test``.
+
+With two soft engines the rate meets its target. The table gives both runs
+of ``make perf-capacity`` on commit af92cd3 (the two-engine RTL of commit
+103aacd) at seeds 1, 2 and 3. The one-engine windows on that commit are
+within 5 cycles of those above. With two engines the mean gap is about the
+257 cycles per word of perf_hard, so the hard path now sets the rate, and
+the window is longer than perf_hard's mostly by the soft latency of the
+last word.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 10 16 16 16 16 16
+
+   * - Seed
+     - Engines
+     - Window (cycles)
+     - Symbols per cycle
+     - First outcome (cycles)
+     - Mean gap (cycles)
+     - Largest gap (cycles)
+   * - 1
+     - 1
+     - 42,036
+     - 0.606
+     - 919
+     - 414.3
+     - 456
+   * - 1
+     - 2
+     - 26,364
+     - 0.967
+     - 924
+     - 256.0
+     - 467
+   * - 2
+     - 1
+     - 42,198
+     - 0.604
+     - 919
+     - 416.0
+     - 456
+   * - 2
+     - 2
+     - 26,364
+     - 0.967
+     - 924
+     - 256.0
+     - 441
+   * - 3
+     - 1
+     - 42,195
+     - 0.604
+     - 926
+     - 415.9
+     - 457
+   * - 3
+     - 2
+     - 26,553
+     - 0.960
+     - 931
+     - 257.8
+     - 447
 
 .. list-table::
    :header-rows: 1
