@@ -298,8 +298,9 @@ always @(posedge clk) begin
   end
 end
 
-// Gaps between the outcome beats of the soft words in the throughput window. While the soft queue
-// holds a word, a gap is the time the engine spends on one word.
+// Gaps between the outcome beats of the soft words in the throughput window. With one engine, while
+// the soft queue holds a word, a gap is the time the engine spends on one word. With more engines the
+// outcomes of their passes interleave.
 function automatic void soft_gaps(int unsigned expected);
   longint unsigned first = 0;
   longint unsigned last = 0;
