@@ -956,7 +956,7 @@ against a later beat of the word ahead and are replaced by these.
      - 2,400
 
 With two engines the last pair meets its limits. The table gives the
-figures of ``make perf-soft ENGINES=2`` on commit af92cd3 at seed 1, with
+figures of ``make perf-soft ENGINES=2`` on commit 4abc1a9 at seed 1, with
 the cycles from the last read beat to the decision beside the two figures
 above. With ``SEED=2`` and ``SEED=3`` every figure is within 3 cycles of
 these, and the words run on the same engines. The second word takes about
@@ -1058,8 +1058,8 @@ and 3 s to run), so it is an entry of ``TOP_TESTS`` and runs in
 ``make test``.
 
 With two soft engines the rate meets its target. The table gives both runs
-of ``make perf-capacity`` on commit af92cd3 (the two-engine RTL of commit
-103aacd) at seeds 1, 2 and 3. The one-engine windows on that commit are
+of ``make perf-capacity`` on commit 4abc1a9 (the two-engine RTL of commit
+3b702b5) at seeds 1, 2 and 3. The one-engine windows on that commit are
 within 5 cycles of those above. With two engines the mean gap is about the
 257 cycles per word of perf_hard, so the hard path now sets the rate, and
 the window is longer than perf_hard's mostly by the soft latency of the
