@@ -46,8 +46,9 @@ Clocks and reset
 The block runs on one clock at 64 MHz (15.625 ns) with one synchronous
 active-low reset. bth_regs and the Q-Channel logic sit on the free-running
 clock. Everything else runs on a core clock behind a clock-gate wrapper that
-stops only when the Q-Channel grants quiescence. The soft engine has a second
-gate of its own, open only while a word waits or a pass runs. The Q-Channel
+stops only when the Q-Channel grants quiescence. Each soft engine has a gate
+of its own behind it, open only while a word waits for that engine, a pass
+runs or an output of the engine waits. The Q-Channel
 request is the only asynchronous input and passes through the synchronizer
 wrapper.
 
@@ -95,8 +96,17 @@ Units
      - hard decision record of a RESUME
    * - bth_sort_queue
      - soft queue with one entry for every word store slot, served by queue
-       priority and age, the payload RAM and its head register
-     - words to bth_sort, RESUME requests to bth_ctx_resume
+       priority and age, the payload RAM and one head register per soft
+       engine
+     - words to bth_sort, RESUME requests to bth_ctx_resume, of each engine
+   * - bth_soft
+     - one soft engine, with its clock gate, its pass count and the units
+       from bth_sort to bth_sel
+     - outputs, slot frees, hard decision requests
+   * - bth_soft_out
+     - two instances, each leading one output of every engine to bth_dma a
+       job at a time
+     - soft results
    * - bth_sort
      - histogram and stable counting sort of the reliabilities, eight or more
        per cycle
@@ -125,7 +135,8 @@ Streams and job headers
 -----------------------
 
 Every link between units is a valid/ready stream. A valid, once raised, holds
-with a stable payload until it is taken. Each stream carries a job header
+with a stable payload until it is taken, except at the soft queue's head
+registers (see Soft engine). Each stream carries a job header
 ahead of its data, with the job tag, queue, operation, profile copy, park
 flag, context and mask, so every stage finds the fields it needs without a
 side table. The exception is the hard path inside bth_hdd, whose stages carry
@@ -233,26 +244,28 @@ and its outcome (OK or CORRECTED) from the output stage. A RESUME that fails
 never goes to the soft queue and writes nothing, because its soft pass is
 already under way. In both cases the output stage posts a verdict (the tag
 and an ok bit) as it takes the word, ok when it sends the job's outcome
-itself. The verdicts wait in a queue of eight on the core clock until
-bth_sel takes them, so the soft clock may be stopped when one is posted.
-RESUME passes reach bth_sel in the order of their hard requests, because
-bth_ctx_resume, bth_newt, bth_gmd and bth_sel keep pass order and so do
-bth_hdd_resume and the three stages. A queue rather than a table by tag is
-needed because a RESUME that the hard path completes frees its tag at its
-status write, which can come while its soft pass is still in bth_gmd, and
-the tag can then be issued again. The old pass only carries the tag to its
-verdict, and an abort of the new job only makes it drop sooner. The queue
-never fills, because it holds more verdicts than the soft engine holds
+itself. The verdicts wait on the core clock until bth_sel takes them, in a
+queue of eight for each soft engine, so an engine's clock may be stopped when
+one is posted. A verdict goes to the queue of the engine that owns the
+RESUME's context slot. The RESUME passes of one engine reach its bth_sel in
+the order of their hard requests, because bth_ctx_resume, bth_newt, bth_gmd
+and bth_sel keep pass order, and so do bth_hdd_resume and the three stages,
+which take the requests of the engines one at a time. A queue rather than
+a table by tag is needed because a RESUME that the hard path completes frees
+its tag at its status write, which can come while its soft pass is still in
+bth_gmd, and the tag can then be issued again. The old pass only carries the
+tag to its verdict, and an abort of the new job only makes it drop sooner. A
+queue never fills, because it holds more verdicts than its engine holds
 passes.
 
 
 Soft engine
 -----------
 
-The engine runs one pass at a time. Waiting words keep their word store
-slots, so the input stalls when the store is full and nothing is dropped. The
-soft queue serves the highest-priority queue first and the oldest word within
-a queue.
+Each soft engine runs one pass at a time, and a build has one or two engines
+(see Soft engines). Waiting words keep their word store slots, so the input
+stalls when the store is full and nothing is dropped. The soft queue serves
+the highest-priority queue first and the oldest word within a queue.
 
 bth_hdd hands a word to the soft queue (bth_sort_queue) by its word store
 slot, and keeps no outcome for it. Its header and syndromes are already in
@@ -265,22 +278,35 @@ because bth_ctx_resume forms them. The queue sits on the core clock and
 holds one entry for every word store slot (8 stream slots and 16 context
 slots), indexed by the slot. A slot holds at most one waiting word, so the
 queue never refuses one, and bth_hdd's output stage never waits for the
-soft engine. The hard decision of a RESUME relies on this, because bth_sel
+soft engines. The hard decision of a RESUME relies on this, because bth_sel
 waits for that decision. Both inputs can push in the same cycle, and the
 word from bth_hdd then counts as the older one.
 
 The choice runs on small fields in flops: a valid bit and the queue of each
-slot, and one arrival-order bit for each pair of slots (276 bits). The
-queue chooses on the entries as they will be after the current edge and
-reads the winner's payload from the RAM in the same cycle, so the payload
-waits at the RAM output when the winner is moved into the head register.
-The RAM is read again only when the winner changes. A RESUME that wins in
-the cycle it arrives is not read, because the SRAM macros define no result
-for a read and a write of one address in one cycle, and its header is taken
-from a register instead. The word is offered from the head register until
-it is taken, because the choice and the consumers' logic behind it do not
-fit one cycle. The queue offers a RESUME to bth_ctx_resume and every other
-word to bth_sort, so a RESUME is never sorted again.
+slot, and one arrival-order bit for each pair of slots (276 bits). Words are
+offered from a head register per engine, because the choice and the
+consumers' logic behind it do not fit one cycle. At most one entry moves
+into a head register per cycle, chosen on the entries as they are in that
+cycle. The queue reads the moved entry's payload from the RAM in the cycle
+of the move, loads it into the head register in the next cycle and offers
+the word from the cycle after. An entry is in the array only after its
+payload or header has been written, so a read never meets a write of the
+same address, for which the SRAM macros define no result. The queue offers
+a RESUME to bth_ctx_resume and every other word to bth_sort, so a RESUME is
+never sorted again.
+
+An offered word stays in the head register until its engine takes it, with
+one exception at any engine count. When a word of a strictly higher-priority
+queue that the same engine may run is waiting and the offered word has not
+been taken, the offered word gives way. It goes back into the array with
+its age, and the more urgent word moves in as the move of that cycle. A
+queue 0 word therefore never waits behind an untaken word of a
+lower-priority queue. A take always wins over a give-way in the same cycle, so a
+word never changes or drops in the cycle it is taken. bth_sort and
+bth_ctx_resume sample the word only at the take, so a word that is replaced
+before it is taken does no harm. The queue's stability assertion allows
+exactly the changes of give-way and of stranding (see Soft engines), and
+the consumers do not assert that their request holds.
 
 .. list-table::
    :header-rows: 1
@@ -300,16 +326,21 @@ word to bth_sort, so a RESUME is never sorted again.
    * - RESUME, from bth_syn
      - ``i_res_valid``, ``o_res_ready``, ``i_res``
      - header and slot of a RESUME
-   * - Offered word
-     - ``o_sort_valid``, ``o_resume_valid``, ``o_out``
-     - header, slot and syndromes from the head register
+   * - Offered word, per engine
+     - ``o_sort_valid[e]``, ``i_sort_ready[e]``, ``o_resume_valid[e]``,
+       ``i_resume_ready[e]``, ``o_out[e]``
+     - header, slot and syndromes from engine e's head register, to its
+       bth_sort, or to its bth_ctx_resume for a RESUME
+   * - Pass count, per engine
+     - ``i_passes[e]``
+     - passes that engine e has taken from its head register and not yet
+       ended
+   * - Busy
+     - ``o_busy``
+     - an entry or a head register holds a word
 
-bth_sort, bth_ctx_resume, bth_newt, bth_gmd and bth_sel run on the soft
-engine's clock, whose gate is enabled while the queue holds a word (which
-covers a RESUME that is offered), while any of these units is busy or holds
-a request (bth_ctx_resume's hard decision request included) and while
-bth_sel or bth_ctx_resume still has an output, a slot free or a word store
-access pending. An aborted word still flows through bth_sort and bth_newt, whose
+bth_sort, bth_ctx_resume, bth_newt, bth_gmd and bth_sel of an engine run on
+that engine's gated clock (see Soft engines). An aborted word still flows through bth_sort and bth_newt, whose
 times are bounded, and bth_gmd ends its pass at once.
 
 Order and tail
@@ -413,6 +444,226 @@ erases many symbols finds a codeword for most random words. The d-1 attempt
 leaves no check and is taken only when no other candidate is accepted. The
 interface specification, section Soft-decision decoding, states what each
 setting of the limit costs.
+
+
+Soft engines
+------------
+
+A build has one or two soft engines. The count is the constant
+``SOFT_ENGINES`` of bth_pkg, which comes from the define
+``BTH_SOFT_ENGINES`` and is 1 by default. The one-engine build is the
+reference and the default. You make a two-engine build by adding
+``ENGINES=2`` to a make target that builds a model, for example
+``make test-top ENGINES=2 TESTS=top_eng_soft_always``. This defines
+``BTH_SOFT_ENGINES=2`` and keeps the objects in folders of their own (the
+top-level tests in ``build/top-e2``), so both builds can sit side by side.
+``make lint`` and ``make elab`` check both counts. Software reads the count
+from ``CONFIG``. The hard path, the ports of bth_top and the descriptor
+format are the same in both builds, and every unit also works at one
+engine.
+
+Engine
+~~~~~~
+
+Each engine is one bth_soft, placed by the generate loop ``g_soft[e]`` of
+bth_top as ``g_soft[e].u_soft``. It contains its own clock gate
+(``u_soft_gate``, fed by the core clock and forced open in test mode and in
+reset) and the units ``u_sort``, ``u_ctx_resume``, ``u_newt``, ``u_gmd`` and
+``u_sel`` on the gated clock ``soft_clk``. The soft queue, the pass counts,
+the verdict queues and the output arbiters are on the core clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 36 40
+
+   * - Link
+     - Signals
+     - Use
+   * - Head register
+     - ``i_sort_valid``, ``o_sort_ready``, ``i_resume_valid``,
+       ``o_resume_ready``, ``i_req``
+     - the word that the soft queue offers to this engine
+   * - Read errors
+     - ``i_req_err``
+     - read error flag of a RESUME, per context
+   * - Word store reads
+     - ``o_rd_valid``, ``i_rd_ready``, ``o_rd``, ``i_rd_rsp_valid``,
+       ``i_rd_rsp_data``
+     - three readers, bth_sort, bth_sel and bth_ctx_resume
+   * - Slot free
+     - ``o_free_valid``, ``o_free_slot``
+     - bth_sel's free of a slot
+   * - Hard decision
+     - ``o_hard_valid``, ``i_hard_ready``, ``o_hard``
+     - request of a RESUME with policy 0 or 1, to bth_hdd
+   * - Verdict
+     - ``i_verdict_valid``, ``o_verdict_ready``, ``i_verdict``
+     - the head of this engine's verdict queue in bth_hdd
+   * - Outputs
+     - ``o_sel_out_valid``, ``i_sel_out_ready``, ``o_sel_out``,
+       ``o_res_out_valid``, ``i_res_out_ready``, ``o_res_out``
+     - output beats of bth_sel and of bth_ctx_resume, to the two output
+       arbiters
+   * - Aborts
+     - ``i_abort_tags``
+     - abort level of every tag, the same for every engine
+   * - Pass count
+     - ``o_passes``
+     - passes taken and not yet ended
+   * - Busy
+     - ``o_busy``
+     - a unit is busy or the pass count is not zero
+
+The pass count rises when the engine takes a word from its head register
+and falls once for every pass, when the pass ends. A pass ends when bth_sel
+returns to idle, whether it wrote an outcome, failed, was aborted or was
+dropped after an ok verdict, or when bth_ctx_resume sends the outcome of a
+RESUME that it ends itself. The count runs on the core clock, so it settles
+while the engine's clock is stopped, and it finds bth_sel's return to idle
+one cycle late from bth_sel's header ready. Assertions in bth_soft check that
+the count never goes below zero or above the 24 word store slots, and that
+it is zero whenever every unit is idle. bth_top shows the counts as
+``engine_passes[e]``.
+
+Pinning
+~~~~~~~
+
+Context c belongs to engine c mod ``SOFT_ENGINES``, so at two engines the
+even contexts run on engine 0 and the odd ones on engine 1. A DECODE with
+``PARK`` waits in slot 8 + c and a RESUME uses the same slot, so a word is
+pinned exactly when its slot is a context slot, and it runs on the engine
+that ``slot_engine()`` of bth_pkg gives for the slot. A DECODE without
+``PARK`` waits in a stream slot and may run on either engine. Each engine
+keeps the banks of all 16 contexts (see Memories of two engines), and pinning
+makes sure that only the engine of a context reads or writes that context's
+entries.
+
+Soft queue
+~~~~~~~~~~
+
+The soft queue keeps its 24 entries, indexed by the slot, and one head
+register per engine. An engine holds the passes of its pass count plus the
+word in its head register. The queue follows these rules in every cycle:
+
+#. An engine may run the entries pinned to it and the unpinned entries. All
+   unpinned entries go to the engine that holds fewer passes, engine 0 on a
+   tie, so no entry is a candidate for two engines.
+#. An engine is offered the oldest entry of the highest-priority queue (queue
+   0 first) among the entries it may run.
+#. At most one entry moves into a head register per cycle. When two engines
+   could take an entry, the most urgent entry of both moves and the other
+   engine waits a cycle. An entry in one head register is no longer a
+   candidate for the other engine.
+#. A word in a head register that its engine has not taken gives way to an
+   entry of a strictly higher-priority queue that this engine may run. The
+   word goes back into the array with its age, and the urgent entry moves in
+   as the move of the cycle.
+#. An unpinned word in a head register that its engine has not taken goes
+   back into the array when the engine holds at least two passes more than
+   the other, counting the head register. It is then moved to the other
+   engine, so that a word is never stranded behind a long pass while an
+   engine idles.
+#. A take wins over a give-way and a return in the same cycle, so a word
+   never changes or drops in the cycle it is taken.
+#. A RESUME is offered to the engine's bth_ctx_resume (``o_resume_valid[e]``)
+   and every other word to its bth_sort (``o_sort_valid[e]``).
+
+The rule of fewer passes keeps a second word off an engine that is still
+busy with the first. Two RS(255,223) words that fail hard 256 cycles apart
+therefore run on both engines at once, where "engine 0 first" would queue
+the second behind the first for about 998 cycles. A pinned word waits for its
+own engine even when the other one idles, while unpinned words of lower
+priority pass on the other engine. bth_top shows the offered word of each
+engine as ``queue_head[e]``, with ``sort_req_valid[e]``,
+``sort_req_ready[e]``, ``resume_req_valid[e]`` and ``resume_req_ready[e]``.
+A take is valid and ready high in one cycle, and ``queue_head[e].hdr.tag``
+names the job.
+
+Word store, hard decisions and outputs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The word store serves its readers through its one port. The two readers of
+the hard path, bth_hdd's output stage and the row reads of bth_hdd_resume,
+come first, in that order, and a soft reader never keeps them waiting. The
+three readers of each engine (bth_sort, bth_sel and bth_ctx_resume) share the
+remaining cycles round robin, and the round robin moves only on a grant to
+one of them. The hard path's throughput is therefore the same at either
+engine count. The store takes slot frees from bth_hdd and from the bth_sel
+of each engine.
+
+bth_hdd takes the hard decision requests of every engine's bth_ctx_resume
+one at a time, round robin from the engine served last, so a waiting request
+is passed at most once by each other engine. Each verdict goes to the verdict
+queue of the engine that owns the request's context slot. The queues are
+eight deep like the one queue of a one-engine build, and each keeps its
+engine's verdicts in the order of that engine's hard requests. bth_hdd
+stays busy while any queue holds a verdict.
+
+Two arbiters (bth_soft_out) lead the outputs of the engines to the
+unchanged ports of bth_dma. ``u_sel_out`` takes the output beats of every
+bth_sel and ``u_res_out`` those of every bth_ctx_resume. Each holds its grant
+(``grant``, the engine index) from the first beat that an engine offers to
+the job's outcome beat (``is_outcome`` of ``out_beat_t``), so the beats of
+two jobs never mix. When both engines offer, the arbiter alternates between
+them. A job that sends only an outcome beat, such as a FAILED word, waits at
+the arbiter while the other engine writes out its data. Jobs can therefore
+complete in another order than the engines took them, and bth_cmdq's reorder
+table still writes the status records of each queue in descriptor order.
+
+Clock gates
+~~~~~~~~~~~
+
+The enable of each engine's gate (``clk_enable`` in bth_soft) is high
+while:
+
+* a word is offered in the engine's head register,
+* bth_sort, bth_ctx_resume, bth_newt, bth_gmd or bth_sel of the engine is
+  busy or holds a request, which covers bth_ctx_resume's hard decision
+  request,
+* bth_sel or bth_ctx_resume offers an output beat to its arbiter,
+* bth_sel offers a slot free,
+* a word store read of the engine is pending or its data is returning.
+
+These are the terms of the single gate of a one-engine build, taken for the
+engine's own signals, except that a word waiting elsewhere in the soft queue
+no longer opens the gate. The output beat term must stay although the
+arbiter now sits between bth_sel and bth_dma. A bth_sel that offers only the
+outcome beat of a FAILED word while the arbiter serves the other engine has
+no other reason to run. If its clock stopped, the arbiter could take the
+beat while bth_sel's valid flop saw no edge, and the beat would be taken
+twice. With the term, the clock runs until the beat is taken. An engine
+whose head register is empty and whose units are idle keeps its gate
+closed, so error-free traffic wakes neither engine.
+
+Busy and quiescence
+~~~~~~~~~~~~~~~~~~~
+
+An engine is busy while any of its units is busy or its pass count is not
+zero. The core is busy, and the Q-Channel denies a request, while any unit of
+the core is busy, the soft queue holds an entry or a head word, or any engine
+is busy. A policy 1 RESUME that the hard path corrects has its status
+record written and its queue drained while its soft pass still runs, to be
+dropped at its verdict. Its pass count keeps its engine busy until bth_sel
+drops the pass, so a quiescence request in that window is denied.
+
+Memories of two engines
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Every memory of the units from bth_sort to bth_sel sits inside bth_soft, so
+the second engine repeats the context banks (context records, head-root
+queue, head-part summaries, starting value bank and body state bank, 29
+macros) and the candidate table (4 macros). Counted from the table in
+Memories, a two-engine build has 81 macros against 48. ``make synth`` of the
+two-engine top has not been run. Each engine keeps all 16 contexts in its
+banks although pinning lets it use only 8. Halving the banks to 8 contexts
+per engine halves their depth, and with no 128-row macro the block would
+still grow to about 69 macros.
+
+The requirement is that both engines together use no more context-bank
+macros than the one engine of today. It is to be met by half-width,
+full-depth macros with two accesses a vector, or by one bank set shared by
+both engines through a port arbiter, and the resume latency must still hold.
+Neither is built yet (Bethel-RS Design Review, finding 25).
 
 
 Contexts and incremental redundancy
@@ -757,8 +1008,8 @@ Reset
 -----
 
 Reset is synchronous, so every clock gate is forced open while ``i_rst_n`` is
-low and the soft engine's control sees its reset edges even when a pass was
-running. The minimum reset length is 8 cycles. Control state is reset and
+low and the control of every soft engine sees its reset edges even when a
+pass was running. The minimum reset length is 8 cycles. Control state is reset and
 nothing relies on initial values. RAM contents are not reset, and every
 valid bit that qualifies them is. The Q-Channel leaves reset in its run
 state.
@@ -767,12 +1018,12 @@ state.
 Power
 -----
 
-Power comes from doing less. The soft engine, bth_enc and the second stage of
-bth_hdd are idle most of the time. Their registers load only under a valid
+Power comes from doing less. The soft engines, bth_enc and the second stage
+of bth_hdd are idle most of the time. Their registers load only under a valid
 enable and the operands of their multiplier arrays are held still when idle.
-The soft engine's clock gate opens only while a word waits or a pass runs,
-and bth_sort reads reliabilities only after a hard failure, so error-free
-traffic never wakes the soft path.
+A soft engine's clock gate opens only while a word waits for it, a pass runs
+or one of its outputs waits, and bth_sort reads reliabilities only after a
+hard failure, so error-free traffic never wakes the soft path.
 
 Operand isolation adds no cycle of latency. bth_enc drives its shared
 multiplier array with a zero scalar except while it builds a generator or
@@ -790,11 +1041,12 @@ RS(255,223) traffic the syndrome unit and bth_dma account for most of them,
 because every symbol passes through both.
 
 The Q-Channel accepts a quiescence request only when every queue is drained,
-the soft engine holds no word and runs no pass, and no AXI transaction is
-outstanding. It then gates the core clock, and otherwise it denies. A RESUME
-that the hard path has corrected keeps its soft pass until the engine drops
-it, so a request during that pass is denied. Parked contexts keep their contents and their timers
-stop while the clock is stopped.
+the soft queue holds no word, no soft engine runs a pass or counts one, and
+no AXI transaction is outstanding. It then gates the core clock, and
+otherwise it denies. A RESUME that the hard path has corrected keeps its
+soft pass until its engine drops it, so a request during that pass is
+denied. Parked contexts keep their contents and their timers stop while the
+clock is stopped.
 
 
 Budgets
@@ -828,6 +1080,15 @@ Budgets
      - one word in five
      - one pass at a time, about 700 cycles per pass, and a queued word adds
        the passes ahead of it
+   * - Soft path rate with two engines, 100 back-to-back RS(255,223) at the
+       use-case-1 channel point, policy 2
+     - >= 0.95 symbols per cycle, the one-engine rate reported beside it
+     - two passes at once. The input stream brings a word about every 257
+       cycles and one engine takes a worst-case pass about every 437, so
+       the rate of two engines is at most about 1.7 times that of one
+   * - Second of two words that fail hard together, two engines idle
+     - <= 900 cycles
+     - the second word runs on the other engine by the rule of fewer passes
    * - Flop toggles on error-free traffic
      - <= 20% of the all-soft reference
      - early exit, soft engine gated, operand isolation
@@ -846,5 +1107,6 @@ Later work
 
 The symbol width, maximum length and lane count are package parameters, so
 GF(2^10) codes up to 1,023 symbols change tables and sizes but not structure.
-The soft queue can feed a second soft engine. Symbol interleaving, Chase
-flipping and reliability output are not part of this release.
+The context banks of a two-engine build are to be shared or built from
+half-width macros (see Soft engines). Symbol interleaving, Chase flipping and
+reliability output are not part of this release.

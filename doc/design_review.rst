@@ -484,3 +484,93 @@ found these cases. Each changed the architecture of one unit.
      - the abort cases of the ctxres unit test in the take and commit
        cycles, top_abort_soft_queue and top_abort_soft_engine (pass), and
        ``make synth TOP=bth_ctx_resume`` (no path)
+
+A review of the plan for a second soft engine found these cases. The review
+numbered them 19 to 23, and they follow on here as 22 to 26. The results in
+the last column come from runs at seed 1 outside CI, of a build with two
+engines made from the RTL and testbench of commits e47f2e6, 40fc4f4,
+342f67a, d13ef5a and fc6372a taken together, unless a row names another
+run. No clean ``.ci/run`` has run the two-engine build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 32 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 22
+     - A target of 1.8 times the one-engine rate cannot be met with two
+       engines. The input stream caps them at about 257 cycles a word, and
+       one engine already takes a worst-case pass about every 437 cycles,
+       so the ratio is at most about 1.7.
+     - missed target
+     - The figure is the policy 2 stream itself. 100 back-to-back
+       RS(255,223) words at the use-case-1 channel point, every word on the
+       soft path, must pass at 0.95 symbols per cycle or more with two
+       engines, and the one-engine rate is reported beside it.
+     - ``make perf-capacity``, which runs both engine counts. On commit
+       af92cd3 two engines give 0.967, 0.967 and 0.960 symbols per cycle at
+       seeds 1 to 3 against 0.606, 0.604 and 0.604 for one (test plan,
+       section Performance). The two-engine run here gives 0.967 (25,500
+       symbols in 26,364 cycles, passes).
+   * - 23
+     - Engine 1's bth_sel offers only the outcome beat of a FAILED word
+       while the output arbiter serves engine 0. With a gate rule of "head
+       register or a unit busy" its clock stops, the arbiter takes the
+       beat, bth_sel's valid flop never sees an edge, and the beat is taken
+       twice.
+     - high
+     - Each engine's gate keeps every enable term of the single soft gate
+       and adds a beat offered to the output arbiter.
+     - top_eng_failed_held, with the gates as built (passes, 4 outcome-only
+       jobs handed to the output right after the other engine's data). The
+       test does not show that the term is needed. It also passes with the
+       output beat term taken out of the gate enable of bth_soft, because
+       bth_sel's busy output stays high while its output FIFO holds a beat,
+       so no test fails on the term alone.
+   * - 24
+     - With "engine 0 first", word B that fails 256 cycles after word A
+       goes to engine 0 behind A while engine 1 idles, and takes about 998
+       cycles.
+     - missed target
+     - An unpinned word goes to the engine that holds fewer passes (its
+       head register plus the passes taken and not ended), engine 0 on a
+       tie. The pair target bounds the second word at 900 cycles, and the
+       test checks that its pass ran on the other engine.
+     - The last pair of perf_soft in ``make perf-soft ENGINES=2`` (passes).
+       The second word ran on engine 1 and was decided 794 cycles after
+       its last read beat, the first word 798 cycles after its own, the
+       same figures as on commit af92cd3 at seed 1 (test plan, section
+       Performance). The
+       rule itself is checked by the sort unit test at two engines and by
+       the soft_queue proof.
+   * - 25
+     - Halving the context banks to 8 contexts per engine halves their
+       depth, and no 128-row macro exists, so the block would go from 48
+       to about 69 macros.
+     - lesser (area)
+     - Both engines together use no more macros than one engine does
+       today, by half-width full-depth macros with two accesses a vector
+       or by one bank set shared through a port arbiter. The resume figure
+       must still hold.
+     - Not in place. Each engine of the two-engine build keeps full
+       16-context banks of its own, 81 macros in all by the memory table of
+       the architecture. ``make synth`` of the two-engine top with its macro
+       count and ``make perf-resume ENGINES=2`` have not been run.
+   * - 26
+     - A policy 1 RESUME corrected by the hard path has its status answered
+       and every queue drained while its dropped soft pass still runs. The
+       interface's quiescence definition is met, so the testbench expects a
+       grant, but the design denies.
+     - lesser
+     - Quiescence adds that no soft pass runs on any engine, and the
+       Q-Channel denies until then. Each engine's pass count keeps the core
+       busy until its dropped pass ends.
+     - top_eng_qchannel_dropped at two engines (passes). With every record
+       answered and the queue drained, the engines still held 1 and 3
+       passes and the request was denied, and it was accepted once both
+       were idle. It also passes at one engine, where
+       top_qchannel_dropped_pass covers the case in ``make test``.

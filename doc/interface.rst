@@ -7,7 +7,7 @@ block fetches each descriptor over its AXI4 manager port, reads the buffers
 that the descriptor names, writes the result buffer and then writes one
 status record for the descriptor. Decoding tries the hard-decision path first
 at one symbol per cycle. A word that the hard path cannot correct, or whose
-profile asks for it, goes to the soft engine, which runs generalized minimum
+profile asks for it, goes to a soft engine, which runs generalized minimum
 distance (GMD) decoding with every erasure attempt in one pass. A word that
 still fails can be parked in one of 16 contexts and resumed when more check
 symbols arrive.
@@ -1255,12 +1255,58 @@ of a RESUME). An abort leaves parked contexts of the queue parked.
 
 A RESUME's symbols and reliabilities are taken at the input rate into its
 context's own slot of the word store, and its request then waits for the
-soft engine as a word that failed hard does, under the same priority rule.
+soft engine of its context as a word that failed hard does, under the same
+priority rule.
 The input stream therefore never waits for a RESUME's soft pass, and jobs
 behind a RESUME on any queue flow on. With policy 0 or 1 the soft pass runs
 beside the hard decision and is dropped when the hard decision succeeds, so
-a RESUME that the hard path corrects still takes one soft pass of engine
-time, which delays the soft words queued behind it.
+a RESUME that the hard path corrects still takes one soft pass of its
+engine's time, which delays the soft words queued behind it on that engine.
+
+
+Soft engines
+------------
+
+The block has one or two soft engines, and ``CONFIG.ENGINES`` gives their
+number N. Each engine runs soft passes of its own, so at two engines two
+words can be in soft decoding at once. The contexts decide where a word
+runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Job
+     - Engine of its soft pass
+   * - DECODE with ``PARK`` in context c
+     - engine c mod N
+   * - RESUME of context c
+     - engine c mod N
+   * - DECODE without ``PARK``
+     - either engine
+
+A context's soft state is kept by its engine, so every pass of a context
+runs on that engine. At two engines the even contexts belong to engine 0 and
+the odd ones to engine 1. A word that waits for its engine is not moved to
+the other engine, even when that one is idle, while words without a context
+go to the engine with less work. Among the words that an engine may run, the
+highest-priority queue comes first and the oldest word of that queue next,
+and a more urgent word takes the place of one that waits but has not
+started.
+
+You spread parked words over the engines by the contexts you choose. Words
+parked in contexts 0, 1, 2 and 3 put two on each engine, and their RESUMEs
+run side by side. Words parked in contexts 0, 2, 4 and 6 all run on engine 0,
+and their RESUMEs run one after the other while engine 1 serves only words
+without a context. To keep both engines busy with parked words, give
+successive parked words an even and an odd context. With one engine every
+context belongs to engine 0.
+
+The soft passes of different engines finish in any order. A short word can
+finish on one engine while a long word of the same queue, posted before it,
+still runs on the other, and the short word's ``DST`` can then be written
+first. The status records of each queue are still written in descriptor
+order (see Jobs), so ``CONS`` and ``DONE[q]`` behave as with one engine.
 
 
 Queues
@@ -1438,11 +1484,13 @@ hold ``i_qreqn`` high while ``i_rst_n`` is low.
 The block answers a request, and completes an exit or a continue, within 8
 cycles of the change of ``i_qreqn``. It is quiescent when no queue in RUNNING
 or ABORTING has ``PROD`` different from ``CONS``, no descriptor is fetched, no
-job is in flight, the soft engine holds no word and runs no pass, no AXI
-transaction is outstanding and no register request for the core is pending.
-Note that a RESUME that the hard path has corrected keeps its soft pass,
-queued or running, until the soft engine drops it, so the block denies a
-request during that pass although the RESUME's status record is written.
+job is in flight, no word waits for a soft engine, no soft engine runs a
+pass, no AXI transaction is outstanding and no register request for the core
+is pending. A soft pass runs until it ends, also when its job has already
+completed. Note that a RESUME that the hard path has corrected keeps its
+soft pass, queued or running, until its engine drops it, so the block denies
+a request during that pass on any engine although the RESUME's status record
+is written and every queue has drained.
 Parked contexts do not prevent quiescence. In STOPPED
 the core clock is gated before ``o_qacceptn`` falls and runs again before it
 rises.
@@ -1489,6 +1537,9 @@ job or resource in the same cycle, or states that the order is free.
        is set and the queue moves to DISABLED, with ``QERR[q]`` also set.
    * - Two queues completing together
      - Free between the queues. Each queue keeps its own order.
+   * - Two soft engines finishing jobs of one queue out of order
+     - The order of their ``DST`` writes is free. Their status records are
+       written in descriptor order.
    * - Two jobs claiming one context
      - The claims are taken one at a time in issue order, and the order
        between queues is free. One gets the context and the other completes

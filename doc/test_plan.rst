@@ -127,8 +127,10 @@ bth_hdd_resume inside bth_hdd.
        reset value, read and write, every ``o_pslverr`` cause, profile
        checks, ``IRQ_STATUS`` and its masks with set over clear, queue
        control, contexts, the Q-Channel, reset in each APB phase and random
-       traffic, then reset under random state. Every constant, offset and
-       field of ``sw/include/bth_regs.h`` is compared with the package.
+       traffic, then reset under random state. ``CONFIG`` must read the
+       engine count of the build with every other bit 0, whatever is written
+       to it. Every constant, offset and field of ``sw/include/bth_regs.h``
+       is compared with the package.
    * - ``make test-cmdq``
      - bth_cmdq with a stub bth_dma and bth_ctx. Fetch order, priority,
        prefetch depth, tag limits, completions in random order, status order
@@ -163,7 +165,11 @@ bth_hdd_resume inside bth_hdd.
        extension flag, erasure locator) are checked against those bth_syn
        forms. The cases include every check symbol still held back, zero syndromes
        with erasures, too many erasures, the extension held back, erased or
-       wrong, and aborts. Data beats carry one word-store row each. The
+       wrong, and aborts. The RESUME records come from two engines, each
+       request held until it is taken. bth_hdd must take one request a
+       cycle, pass no waiting engine twice for another, and give each
+       engine the verdicts of its own requests in its own queue, in the
+       order they were taken. Data beats carry one word-store row each. The
        testbench models the soft queue's payload RAM and keeps its write
        port busy at random. It fails when an error-free word writes its
        payload, when a payload is written with the port busy, and when a
@@ -177,17 +183,26 @@ bth_hdd_resume inside bth_hdd.
        RESUME beat may wait.
    * - ``make test-sort``
      - bth_sort's tail order against the model, and beside it the soft
-       queue (bth_sort_queue) with words of the hard path and RESUME
-       requests on both inputs, in the same cycle as well, every slot
-       waiting at once, priority and age order, a RESUME offered only to
-       bth_ctx_resume, and no word ever refused. The payload of a hard-path
-       word is written as bth_hdd would take its record, and the slot
-       arrives some cycles later, or never when the hard decision succeeds.
-       No payload is written in a cycle a RESUME arrives, and the port's
-       free flag must be low then. Every offered header and syndrome set
-       must equal the one written. The run must include payloads that are
-       never queued, payloads held off by a RESUME, and RESUMEs offered from
-       the header register that bypasses the RAM.
+       queue (bth_sort_queue), once with one engine and once with two, each
+       with 4,000 words. Words of the hard path and RESUME requests arrive
+       on both inputs, in the same cycle as well, and the engines take them
+       at random with pass counts that rise and fall. A reference of the
+       rules (pinning, priority and age, fewer passes with ties to engine 0,
+       one move a cycle, give-way, stranding, a take before either) predicts
+       every engine's head register in every cycle, offered from the second
+       cycle after its move. A RESUME must be offered only to
+       bth_ctx_resume, no word may be refused, and every word must be taken
+       once, by an engine that may run it. The payload of a hard-path word
+       is written as bth_hdd would take its record, and the slot arrives
+       some cycles later, or never when the hard decision succeeds. No
+       payload is written in a cycle a RESUME arrives, and the port's free
+       flag must be low then. Every offered header and syndrome set must
+       equal the one written. Each run must include RESUMEs, both inputs in
+       one cycle, every slot waiting, payloads never queued and held off by
+       a RESUME, a give-way of a word and of a RESUME, and a move in the
+       cycle of a take. The run with two engines must also include a
+       stranded word, a tie, takes by both engines in one cycle and words
+       without a context on each engine.
    * - ``make test-newt``
      - bth_newt starting values against the model's erasure decoder. Chains
        of a DECODE with ``PARK`` and its RESUMEs, with other passes between,
@@ -252,7 +267,12 @@ bth_hdd_resume inside bth_hdd.
        including the partial rows of a RESUME over a context word. Directed
        claims are held with ``o_claim_ready`` low behind an owner's status
        write, one for 200 cycles, and then decided. bth_cmdq never offers
-       such a claim, so this hold is run only here.
+       such a claim, so this hold is run only here. The store has eight
+       readers, and the first two are served first as in bth_top. A
+       priority reader may wait only for a row write, for a row of its own
+       slot still being collected or for a priority reader of lower index.
+       Any reader may wait at most 10 cycles that no priority reader and no
+       row write takes.
 
 
 Top-level tests
@@ -759,6 +779,173 @@ Special cases of the requirements
    * - Every check symbol held back
      - top_hard_all_held
      - Hard failure, then the soft result
+
+
+Two soft engines
+~~~~~~~~~~~~~~~~
+
+These tests run on a build with two soft engines, which you make by adding
+``ENGINES=2`` to the make call, for example
+``make test-top ENGINES=2 TESTS=top_eng_failed_held``. The Makefile lists
+in ``TOP_TESTS_ENGINES2`` every top-level test with a soft pass, the tests
+of the core busy, reset and the Q-Channel, and the tests below, and
+``make test-top ENGINES=2 'TESTS=$(TOP_TESTS_ENGINES2)'`` runs them all. No
+CI stage runs the two-engine build yet, and ``make test`` runs the
+one-engine build only. A test that needs two engines starts with a step
+that fails on a build with one.
+
+A monitor of the engines (tb_engine_mon) samples the probes of bth_top in
+every cycle. These are each engine's offered word and its take
+(``queue_head[e]``, ``sort_req_valid[e]``, ``sort_req_ready[e]``,
+``resume_req_valid[e]``, ``resume_req_ready[e]``), its pass count
+(``engine_passes[e]``), its gate enable (``g_soft[e].u_soft.clk_enable``)
+and the grant of the output arbiter of bth_sel (``u_sel_out.grant``). It
+fails a test when a word of context c is taken by another engine than c mod
+2, when a word is taken through the wrong port or while its engine's gate
+is closed, when both engines offer one tag, when a pass count rises by more
+than the takes or is not zero in the first cycle after reset, and when the
+grant moves or a beat of another tag appears inside an output job. The
+steps of each test then check the takes of each engine, one outcome for
+every pass that is not dropped, each status record written once, and the
+case of the test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Checks
+   * - top_eng_soft_always
+     - 46 words of four codes on two queues, from the channel at 4.5 to
+       5.5 dB and with unreliable errors, all under policy 2. Both engines
+       must take words and hold passes together for at least 3,000 cycles,
+       and ``CONFIG`` must read 2.
+   * - top_eng_resume_chains
+     - Eight RS(255,223) words and six short words park in even and odd
+       contexts, and rounds of RESUMEs bring their held-back symbols until
+       each decodes or holds nothing back. Every pass of a context must
+       run on engine c mod 2, and each context's passes are counted against
+       the model.
+   * - top_eng_resume_hard_first
+     - RESUMEs of contexts 6 and 7 under policy 1 that the hard path
+       corrects while their soft passes, which fail, still run. Right after
+       the records are in, the engine of each context must still hold a
+       pass, every pass must end without an outcome of its own, and the
+       freed contexts must take new words at once.
+   * - top_eng_pinned_wait
+     - Queue 1 parks four words in contexts 0, 2, 4 and 6 on engine 0, then
+       queue 2 posts ten words without a context and queue 0 a DECODE with
+       ``PARK`` in context 8. A queue 2 word must be taken by engine 1 while
+       the context 8 word waits for engine 0.
+   * - top_eng_abort_both
+     - Abort of queue 1 while each engine holds a pass of it, with queue 3
+       undisturbed. Both pass counts must return to zero, and after the
+       restart more words than there are stream slots must pass on both
+       engines.
+   * - top_eng_reset_both
+     - Reset while both engines are in mid pass, first with words without a
+       context and then with words in contexts 0 to 3. Both pass counts
+       must read zero in the first cycle after reset, no word may be
+       offered, no context may be kept, and the next words must decode on
+       both engines.
+   * - top_eng_ctx_other_engine
+     - Release and expiry of parked contexts of one engine while the other
+       engine runs a pass of its own context, then the same with the engines
+       swapped. The running pass must go on and decode right, RESUMEs of the
+       lapsed contexts must complete CTX_EXPIRED, and new words parked in
+       them must resume right.
+   * - top_eng_failed_held
+     - Words that fail without a context wait at the output arbiter with
+       only their outcome beat while the other engine writes out 28 data
+       beats of a corrected word, with the gates as built. At least one
+       outcome-only job must reach the output right after another engine's
+       data, every pass must write one outcome on the engine that took it,
+       every record must be written once, and more words than there are
+       word store slots must follow on both engines.
+   * - top_eng_qchannel_dropped
+     - Six RESUMEs of even and odd contexts under policy 1 that the hard
+       path corrects. Once every record is answered and the queue has
+       drained, an engine must still hold a pass and a quiescence request
+       must be denied. It must be accepted only once every engine is idle,
+       and the core clock must never stop while a soft unit is busy. The
+       test has no step that needs two engines.
+   * - top_eng_status_order
+     - Queues 1 and 3 each post long RS(255,223) words followed by short
+       RS(32,24) words without a context, so a short word passes a long one
+       on the other engine. The records of each queue must be written in
+       posting order, and at least two pairs of each queue must have left
+       the engines in the other order than their takes.
+
+The table gives one run of each at seed 1, made outside CI on the RTL and
+testbench of commits e47f2e6, 40fc4f4, 342f67a, d13ef5a and fc6372a taken
+together. Nothing in it has run in a clean ``.ci/run``. Of the list, only
+top_eng_qchannel_dropped and top_eng_resume_hard_first have also been run at
+one engine, with the results given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 52
+
+   * - Test or run
+     - Result
+     - Notes
+   * - top_eng_soft_always, top_eng_resume_chains, top_eng_abort_both,
+       top_eng_reset_both, top_eng_ctx_other_engine, top_eng_status_order
+     - pass
+     -
+   * - top_eng_failed_held
+     - pass
+     - 4 outcome-only jobs reached the output right after the other
+       engine's data. The test also passes with the output beat term taken
+       out of the gate enable of bth_soft (a run of that change with the
+       same seed), because bth_sel's busy output stays high while its
+       output FIFO holds a beat. It therefore cannot fail on that term
+       alone.
+   * - top_eng_qchannel_dropped
+     - pass
+     - The request was denied while the engines held 1 and 3 dropped
+       passes, and accepted once both were idle. It also passes at one
+       engine.
+   * - top_eng_resume_hard_first
+     - fail
+     - When the records of the RESUMEs of contexts 6 and 7 are in (cycle
+       1,925, and again at 4,116 in the second round), both pass counts
+       already read 0, so the check that each engine still holds a pass
+       fails. Every record, buffer and pass otherwise matched the model.
+       At one engine it fails in the same way (cycles 1,947 and 4,136), so
+       the failure does not come from the second engine.
+   * - top_eng_pinned_wait
+     - fail
+     - The context 8 word was taken by engine 0 in the cycle it was first
+       offered (cycle 1,562), because engine 0's bth_sort was free again,
+       so it never waited and no queue 2 word could pass it. Every record
+       and buffer matched the model.
+   * - ``make perf-soft ENGINES=2``
+     - pass
+     - the second word of the last pair on engine 1, decided 794 cycles
+       after its last read beat
+   * - ``make perf-capacity-run ENGINES=2``
+     - pass
+     - 0.967 symbols per cycle (25,500 symbols in 26,364 cycles)
+   * - soft_queue proof (``make formal-job-soft_queue``)
+     - pass
+     - prove and cover tasks, 40 s
+   * - ``make test-sort``
+     - pass
+     - At two engines 4,000 words in 14,096 cycles with 853 give-ways, 35
+       stranded words, 273 moves on a tie and 247 cycles with two takes. At
+       one engine 4,000 words in 19,357 cycles with 696 give-ways.
+   * - ``make test-hdd``, ``make test-ctx``, ``make test-regs``
+     - pass
+     - bth_hdd took 311 and 310 RESUME requests of the two engines, 479 of
+       them while the other engine's request waited
+
+The soft queue's rules are also checked by the sort unit test at one and at
+two engines and by the proof soft_queue, the engines' hard decision
+requests and verdict queues by the hdd unit test, the priority readers of
+the word store by the ctx unit test and ``CONFIG`` by the regs unit test.
+``make perf-soft ENGINES=2`` times a pair of words on the two engines and
+``make perf-capacity`` measures the rate of both builds (see Performance).
 
 
 Performance
@@ -1604,6 +1791,16 @@ inverses of gf_field are also checked for every operand pair by
      - Product and inverse equal the log and antilog tables for every
        operand, and every nonzero operand times its inverse is 1
      - smtbmc bitwuzla, prove at depth 1
+   * - soft_queue
+     - bth_sort_queue with its payload RAM, two engines, reduced size
+     - An engine takes only a word that was pushed and not yet taken, a
+       pinned word only on its own engine, and no two engines take one
+       word. Every waiting word is in exactly one place, the array or one
+       head register, and a head register holds a pinned word only of its
+       own engine. The cover task reaches a take of a pinned word on each
+       engine and of an unpinned word on engine 1, takes by both engines
+       in one cycle, and a give-way and a stranded word on each engine.
+     - abc pdr, unbounded prove, cover at depth 16 with smtbmc yices
 
 
 Cover points
