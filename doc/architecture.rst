@@ -295,18 +295,18 @@ same address, for which the SRAM macros define no result. The queue offers
 a RESUME to bth_ctx_resume and every other word to bth_sort, so a RESUME is
 never sorted again.
 
-An offered word stays in the head register until its engine takes it, with
-one exception at any engine count. When a word of a strictly higher-priority
-queue that the same engine may run is waiting and the offered word has not
-been taken, the offered word gives way. It goes back into the array with
-its age, and the more urgent word moves in as the move of that cycle. A
-queue 0 word therefore never waits behind an untaken word of a
-lower-priority queue. A take always wins over a give-way in the same cycle, so a
-word never changes or drops in the cycle it is taken. bth_sort and
-bth_ctx_resume sample the word only at the take, so a word that is replaced
-before it is taken does no harm. The queue's stability assertion allows
-exactly the changes of give-way and of stranding (see Soft engines), and
-the consumers do not assert that their request holds.
+An offered word stays in the head register until its engine takes it, with one
+exception at any engine count. When a word of a strictly higher-priority queue
+that the same engine may run is waiting and the offered word has not been
+taken, the offered word gives way. It goes back into the array with its age,
+and the more urgent word moves in as the move of that cycle. A queue 0 word
+therefore never waits behind an untaken word of a lower-priority queue. A take
+always wins over a give-way in the same cycle, so a word never changes or
+drops in the cycle it is taken. bth_sort and bth_ctx_resume sample the word
+only at the take, so a word that is replaced before it is taken does no harm.
+The queue's stability assertion allows exactly the changes of give-way and of
+stranding (see Soft engines), and the consumers do not assert that their
+request holds.
 
 .. list-table::
    :header-rows: 1
@@ -340,8 +340,9 @@ the consumers do not assert that their request holds.
      - an entry or a head register holds a word
 
 bth_sort, bth_ctx_resume, bth_newt, bth_gmd and bth_sel of an engine run on
-that engine's gated clock (see Soft engines). An aborted word still flows through bth_sort and bth_newt, whose
-times are bounded, and bth_gmd ends its pass at once.
+that engine's gated clock (see Soft engines). An aborted word still flows
+through bth_sort and bth_newt, whose times are bounded, and bth_gmd ends its
+pass at once.
 
 Order and tail
 ~~~~~~~~~~~~~~
@@ -545,35 +546,37 @@ The soft queue keeps its 24 entries, indexed by the slot, and one head
 register per engine. An engine holds the passes of its pass count plus the
 word in its head register. The queue follows these rules in every cycle:
 
-#. An engine may run the entries pinned to it and the unpinned entries. All
-   unpinned entries go to the engine that holds fewer passes, engine 0 on a
-   tie, so no entry is a candidate for two engines.
-#. An engine is offered the oldest entry of the highest-priority queue (queue
-   0 first) among the entries it may run.
-#. At most one entry moves into a head register per cycle. When two engines
-   could take an entry, the most urgent entry of both moves and the other
-   engine waits a cycle. An entry in one head register is no longer a
-   candidate for the other engine.
-#. A word in a head register that its engine has not taken gives way to an
-   entry of a strictly higher-priority queue that this engine may run. The
-   word goes back into the array with its age, and the urgent entry moves in
-   as the move of the cycle.
+#. An engine may run the entries pinned to it and the unpinned entries.
+#. An engine can receive an entry into a free head register, or in place of
+   its offered word when that word has not been taken and the entry is of a
+   strictly higher-priority queue (give-way). It can receive an unpinned
+   entry only when it holds the fewest passes of all engines, or, for a
+   give-way, at most one pass more than the fewest.
+#. At most one entry moves into a head register per cycle. It is the oldest
+   entry of the highest-priority queue (queue 0 first) among the entries
+   that some engine can receive, and it goes to the engine that can receive
+   it and holds the fewest passes, the lower index on a tie. An entry in a
+   head register is no longer a candidate.
+#. A word that gives way goes back into the array with its age, and the
+   urgent entry moves in as the move of the cycle.
 #. An unpinned word in a head register that its engine has not taken goes
    back into the array when the engine holds at least two passes more than
-   the other, counting the head register. It is then moved to the other
-   engine, so that a word is never stranded behind a long pass while an
-   engine idles.
+   the fewest. It is then moved to an engine with fewer, so that a word is
+   never stranded behind a long pass while another engine idles.
 #. A take wins over a give-way and a return in the same cycle, so a word
    never changes or drops in the cycle it is taken.
 #. A RESUME is offered to the engine's bth_ctx_resume (``o_resume_valid[e]``)
    and every other word to its bth_sort (``o_sort_valid[e]``).
 
-The rule of fewer passes keeps a second word off an engine that is still
-busy with the first. Two RS(255,223) words that fail hard 256 cycles apart
-therefore run on both engines at once, where "engine 0 first" would queue
-the second behind the first for about 998 cycles. A pinned word waits for its
-own engine even when the other one idles, while unpinned words of lower
-priority pass on the other engine. bth_top shows the offered word of each
+The limit of one pass above the fewest in rule 2 keeps a give-way from
+handing an engine a word that rule 5 would send back in the next cycle.
+
+The rule of the fewest passes keeps a second word off an engine that is
+still busy with the first. Two RS(255,223) words that fail hard 256 cycles
+apart therefore run on both engines at once, where "engine 0 first" would
+queue the second behind the first for about 998 cycles. A pinned word waits
+for its own engine even when the other one idles, while unpinned words of
+lower priority pass on the other engine. bth_top shows the offered word of each
 engine as ``queue_head[e]``, with ``sort_req_valid[e]``,
 ``sort_req_ready[e]``, ``resume_req_valid[e]`` and ``resume_req_ready[e]``.
 A take is valid and ready high in one cycle, and ``queue_head[e].hdr.tag``
@@ -1008,11 +1011,10 @@ Reset
 -----
 
 Reset is synchronous, so every clock gate is forced open while ``i_rst_n`` is
-low and the control of every soft engine sees its reset edges even when a
-pass was running. The minimum reset length is 8 cycles. Control state is reset and
-nothing relies on initial values. RAM contents are not reset, and every
-valid bit that qualifies them is. The Q-Channel leaves reset in its run
-state.
+low and the control of every soft engine sees its reset edges even when a pass
+was running. The minimum reset length is 8 cycles. Control state is reset and
+nothing relies on initial values. RAM contents are not reset, and every valid
+bit that qualifies them is. The Q-Channel leaves reset in its run state.
 
 
 Power

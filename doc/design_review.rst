@@ -488,9 +488,10 @@ found these cases. Each changed the architecture of one unit.
 A review of the plan for a second soft engine found these cases. The review
 numbered them 19 to 23, and they follow on here as 22 to 26. The results in
 the last column come from runs at seed 1 outside CI, of a build with two
-engines made from the RTL and testbench of commits e47f2e6, 40fc4f4,
-342f67a, d13ef5a and fc6372a taken together, unless a row names another
-run. No clean ``.ci/run`` has run the two-engine build.
+engines made from the RTL and testbench of commits a8e9594, 675bc9e,
+c6d8b36 and 03ef225 taken together, unless a row names another run. They
+are listed in the test plan, section Two soft engines. No clean
+``.ci/run`` has run the two-engine build.
 
 .. list-table::
    :header-rows: 1
@@ -512,7 +513,7 @@ run. No clean ``.ci/run`` has run the two-engine build.
        soft path, must pass at 0.95 symbols per cycle or more with two
        engines, and the one-engine rate is reported beside it.
      - ``make perf-capacity``, which runs both engine counts. On commit
-       af92cd3 two engines give 0.967, 0.967 and 0.960 symbols per cycle at
+       4abc1a9 two engines give 0.967, 0.967 and 0.960 symbols per cycle at
        seeds 1 to 3 against 0.606, 0.604 and 0.604 for one (test plan,
        section Performance). The two-engine run here gives 0.967 (25,500
        symbols in 26,364 cycles, passes).
@@ -527,26 +528,27 @@ run. No clean ``.ci/run`` has run the two-engine build.
        and adds a beat offered to the output arbiter.
      - top_eng_failed_held, with the gates as built (passes, 4 outcome-only
        jobs handed to the output right after the other engine's data). The
-       test does not show that the term is needed. It also passes with the
-       output beat term taken out of the gate enable of bth_soft, because
-       bth_sel's busy output stays high while its output FIFO holds a beat,
-       so no test fails on the term alone.
+       test does not show that the term is needed. It also passed with the
+       output beat term taken out of the gate enable of bth_soft (one run
+       on the RTL of commit 342f67a), because bth_sel's busy output stays
+       high while its output FIFO holds a beat, so no test fails on the
+       term alone.
    * - 24
      - With "engine 0 first", word B that fails 256 cycles after word A
        goes to engine 0 behind A while engine 1 idles, and takes about 998
        cycles.
      - missed target
-     - An unpinned word goes to the engine that holds fewer passes (its
-       head register plus the passes taken and not ended), engine 0 on a
-       tie. The pair target bounds the second word at 900 cycles, and the
-       test checks that its pass ran on the other engine.
-     - The last pair of perf_soft in ``make perf-soft ENGINES=2`` (passes).
-       The second word ran on engine 1 and was decided 794 cycles after
-       its last read beat, the first word 798 cycles after its own, the
-       same figures as on commit af92cd3 at seed 1 (test plan, section
-       Performance). The
-       rule itself is checked by the sort unit test at two engines and by
-       the soft_queue proof.
+     - An unpinned word goes to the engine that holds the fewest passes
+       (its head register plus the passes taken and not ended) among those
+       that can receive it, the lower index on a tie. The pair target
+       bounds the second word at 900 cycles, and the test checks that its
+       pass ran on the other engine.
+     - The last pair of perf_soft at two engines (passes). The second word
+       ran on engine 1 and was decided 794 cycles after its last read beat,
+       the first word 798 cycles after its own, the same figures as on
+       commit 4abc1a9 at seed 1 (test plan, section Performance). The rule
+       itself is checked by the sort unit test at two engines and by the
+       soft_queue proof.
    * - 25
      - Halving the context banks to 8 contexts per engine halves their
        depth, and no 128-row macro exists, so the block would go from 48
@@ -559,7 +561,9 @@ run. No clean ``.ci/run`` has run the two-engine build.
      - Not in place. Each engine of the two-engine build keeps full
        16-context banks of its own, 81 macros in all by the memory table of
        the architecture. ``make synth`` of the two-engine top with its macro
-       count and ``make perf-resume ENGINES=2`` have not been run.
+       count has not been run. perf_resume passes at two engines with these
+       full banks, which says nothing of the smaller banks still to be
+       built.
    * - 26
      - A policy 1 RESUME corrected by the hard path has its status answered
        and every queue drained while its dropped soft pass still runs. The
@@ -572,5 +576,8 @@ run. No clean ``.ci/run`` has run the two-engine build.
      - top_eng_qchannel_dropped at two engines (passes). With every record
        answered and the queue drained, the engines still held 1 and 3
        passes and the request was denied, and it was accepted once both
-       were idle. It also passes at one engine, where
-       top_qchannel_dropped_pass covers the case in ``make test``.
+       were idle. It also passes at one engine (commits fdf7e82, 675bc9e,
+       60e184d and 9fb37fc), where top_qchannel_dropped_pass covers the
+       case in ``make test``. Since commit c6d8b36 the engine monitor also
+       fails any test in which quiescence is granted while an engine holds
+       a pass or a head word.

@@ -187,8 +187,9 @@ bth_hdd_resume inside bth_hdd.
        with 4,000 words. Words of the hard path and RESUME requests arrive
        on both inputs, in the same cycle as well, and the engines take them
        at random with pass counts that rise and fall. A reference of the
-       rules (pinning, priority and age, fewer passes with ties to engine 0,
-       one move a cycle, give-way, stranding, a take before either) predicts
+       rules (pinning, priority and age, the fewest passes among the engines
+       that can receive a word with ties to the lower index, one move a
+       cycle, give-way, stranding, a take before either) predicts
        every engine's head register in every cycle, offered from the second
        cycle after its move. A RESUME must be offered only to
        bth_ctx_resume, no word may be refused, and every word must be taken
@@ -201,8 +202,10 @@ bth_hdd_resume inside bth_hdd.
        one cycle, every slot waiting, payloads never queued and held off by
        a RESUME, a give-way of a word and of a RESUME, and a move in the
        cycle of a take. The run with two engines must also include a
-       stranded word, a tie, takes by both engines in one cycle and words
-       without a context on each engine.
+       stranded word, a tie, a tie won by engine 1 because engine 0 could
+       not receive the word, a move into an engine above the fewest passes,
+       takes by both engines in one cycle and words without a context on
+       each engine.
    * - ``make test-newt``
      - bth_newt starting values against the model's erasure decoder. Chains
        of a DECODE with ``PARK`` and its RESUMEs, with other passes between,
@@ -801,7 +804,7 @@ every cycle. These are each engine's offered word and its take
 (``engine_passes[e]``), its gate enable (``g_soft[e].u_soft.clk_enable``)
 and the grant of the output arbiter of bth_sel (``u_sel_out.grant``). It
 fails a test when a word of context c is taken by another engine than c mod
-2, when a word is taken through the wrong port or while its engine's gate
+N, when a word is taken through the wrong port or while its engine's gate
 is closed, when both engines offer one tag, when a pass count rises by more
 than the takes or is not zero in the first cycle after reset, and when the
 grant moves or a beat of another tag appears inside an output job. The
@@ -818,8 +821,8 @@ case of the test.
    * - top_eng_soft_always
      - 46 words of four codes on two queues, from the channel at 4.5 to
        5.5 dB and with unreliable errors, all under policy 2. Both engines
-       must take words and hold passes together for at least 3,000 cycles,
-       and ``CONFIG`` must read 2.
+       must take words and hold passes together for at least 3,000
+       cycles.
    * - top_eng_resume_chains
      - Eight RS(255,223) words and six short words park in even and odd
        contexts, and rounds of RESUMEs bring their held-back symbols until
@@ -827,21 +830,27 @@ case of the test.
        run on engine c mod 2, and each context's passes are counted against
        the model.
    * - top_eng_resume_hard_first
-     - RESUMEs of contexts 6 and 7 under policy 1 that the hard path
-       corrects while their soft passes, which fail, still run. Right after
-       the records are in, the engine of each context must still hold a
-       pass, every pass must end without an outcome of its own, and the
-       freed contexts must take new words at once.
+     - RESUMEs of contexts 2 to 7 under policy 1 that the hard path
+       corrects while their soft passes, which fail, queue on the engine of
+       their context. On each engine at least one pass must still run 20
+       cycles or more after the hard write-out of its job, exactly these
+       passes must end without an outcome of their own, every record must
+       be written once, and the freed contexts must take new words at once.
+       The test has no step that needs two engines.
    * - top_eng_pinned_wait
-     - Queue 1 parks four words in contexts 0, 2, 4 and 6 on engine 0, then
-       queue 2 posts ten words without a context and queue 0 a DECODE with
-       ``PARK`` in context 8. A queue 2 word must be taken by engine 1 while
-       the context 8 word waits for engine 0.
+     - Six words park in even contexts of engine 0. Queue 1 resumes all six
+       and posts a DECODE with ``PARK`` in context 12, which fill engine 0,
+       then queue 0 posts a DECODE with ``PARK`` in context 8 and queue 2
+       ten short words without a context. A queue 2 word must be taken by
+       engine 1 while the context 8 word waits for engine 0, and every
+       context word must run on engine 0.
    * - top_eng_abort_both
      - Abort of queue 1 while each engine holds a pass of it, with queue 3
        undisturbed. Both pass counts must return to zero, and after the
        restart more words than there are stream slots must pass on both
-       engines.
+       engines. Then RESUMEs of contexts 0 and 1 are aborted while each
+       runs on its engine, and both must complete ABORTED and free their
+       contexts.
    * - top_eng_reset_both
      - Reset while both engines are in mid pass, first with words without a
        context and then with words in contexts 0 to 3. Both pass counts
@@ -876,11 +885,9 @@ case of the test.
        posting order, and at least two pairs of each queue must have left
        the engines in the other order than their takes.
 
-The table gives one run of each at seed 1, made outside CI on the RTL and
-testbench of commits e47f2e6, 40fc4f4, 342f67a, d13ef5a and fc6372a taken
-together. Nothing in it has run in a clean ``.ci/run``. Of the list, only
-top_eng_qchannel_dropped and top_eng_resume_hard_first have also been run at
-one engine, with the results given below.
+The table gives one run at seed 1, made outside CI on the RTL and testbench
+of commits a8e9594, 675bc9e, c6d8b36 and 03ef225 taken together. None of it
+has run in a clean ``.ci/run``.
 
 .. list-table::
    :header-rows: 1
@@ -889,61 +896,63 @@ one engine, with the results given below.
    * - Test or run
      - Result
      - Notes
-   * - top_eng_soft_always, top_eng_resume_chains, top_eng_abort_both,
-       top_eng_reset_both, top_eng_ctx_other_engine, top_eng_status_order
+   * - ``make test-top ENGINES=2 'TESTS=$(TOP_TESTS_ENGINES2)'``
+     - 69 pass
+     - every test of the list, the ten tests above among them
+   * - ``make test-top ENGINES=2 TESTS=top_regs_access``
      - pass
-     -
+     - ``CONFIG`` read 2, before and after writes with every strobe
    * - top_eng_failed_held
      - pass
      - 4 outcome-only jobs reached the output right after the other
-       engine's data. The test also passes with the output beat term taken
-       out of the gate enable of bth_soft (a run of that change with the
-       same seed), because bth_sel's busy output stays high while its
-       output FIFO holds a beat. It therefore cannot fail on that term
-       alone.
+       engine's data. The test also passed with the output beat term taken
+       out of the gate enable of bth_soft (one run of that change on the
+       RTL of commit 342f67a), because bth_sel's busy output stays high
+       while its output FIFO holds a beat. It therefore cannot fail on
+       that term alone.
    * - top_eng_qchannel_dropped
      - pass
      - The request was denied while the engines held 1 and 3 dropped
-       passes, and accepted once both were idle. It also passes at one
-       engine.
+       passes, and accepted once both were idle.
    * - top_eng_resume_hard_first
-     - fail
-     - When the records of the RESUMEs of contexts 6 and 7 are in (cycle
-       1,925, and again at 4,116 in the second round), both pass counts
-       already read 0, so the check that each engine still holds a pass
-       fails. Every record, buffer and pass otherwise matched the model.
-       At one engine it fails in the same way (cycles 1,947 and 4,136), so
-       the failure does not come from the second engine.
+     - pass
+     - The passes of contexts 2 to 7 ran on for 62 to 193 cycles after the
+       hard write-out of their jobs.
    * - top_eng_pinned_wait
-     - fail
-     - The context 8 word was taken by engine 0 in the cycle it was first
-       offered (cycle 1,562), because engine 0's bth_sort was free again,
-       so it never waited and no queue 2 word could pass it. Every record
-       and buffer matched the model.
-   * - ``make perf-soft ENGINES=2``
      - pass
-     - the second word of the last pair on engine 1, decided 794 cycles
-       after its last read beat
-   * - ``make perf-capacity-run ENGINES=2``
+     - The context 8 word waited on engine 0 from cycle 3,124 to 3,460, and
+       engine 1 took all 10 words of queue 2 meanwhile.
+   * - perf_soft, perf_capacity, perf_resume
      - pass
-     - 0.967 symbols per cycle (25,500 symbols in 26,364 cycles)
-   * - soft_queue proof (``make formal-job-soft_queue``)
-     - pass
-     - prove and cover tasks, 40 s
+     - The second word of perf_soft's last pair ran on engine 1 and was
+       decided 794 cycles after its last read beat. perf_capacity gave
+       0.967 symbols per cycle (25,500 symbols in 26,364 cycles), and the
+       resume latency to the first ``o_awvalid`` was 220 to 264 cycles.
+   * - ``make test-top 'TESTS=$(TOP_TESTS) top_eng_resume_hard_first
+       top_eng_qchannel_dropped'`` at one engine
+     - 90 pass
+     - on commits fdf7e82, 675bc9e, 60e184d and 9fb37fc, which differ
+       from the set above by a formatting change of bth_soft and one check
+       of the engine monitor
    * - ``make test-sort``
      - pass
-     - At two engines 4,000 words in 14,096 cycles with 853 give-ways, 35
-       stranded words, 273 moves on a tie and 247 cycles with two takes. At
-       one engine 4,000 words in 19,357 cycles with 696 give-ways.
+     - At two engines 4,000 words in 14,001 cycles with 880 give-ways, 86
+       stranded words, 126 moves on a tie, 140 ties won by engine 1 and 55
+       moves above the fewest passes. At one engine 4,000 words in 20,247
+       cycles with 709 give-ways.
    * - ``make test-hdd``, ``make test-ctx``, ``make test-regs``
      - pass
      - bth_hdd took 311 and 310 RESUME requests of the two engines, 479 of
        them while the other engine's request waited
+   * - soft_queue proof (``make formal-job-soft_queue``)
+     - pass
+     - prove and cover tasks
 
 The soft queue's rules are also checked by the sort unit test at one and at
 two engines and by the proof soft_queue, the engines' hard decision
 requests and verdict queues by the hdd unit test, the priority readers of
-the word store by the ctx unit test and ``CONFIG`` by the regs unit test.
+the word store by the ctx unit test and ``CONFIG`` by the regs unit test,
+which builds one engine only.
 ``make perf-soft ENGINES=2`` times a pair of words on the two engines and
 ``make perf-capacity`` measures the rate of both builds (see Performance).
 
