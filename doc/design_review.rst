@@ -488,10 +488,10 @@ found these cases. Each changed the architecture of one unit.
 A review of the plan for a second soft engine found these cases. The review
 numbered them 19 to 23, and they follow on here as 22 to 26. The results in
 the last column come from runs at seed 1 outside CI, of a build with two
-engines made from the RTL and testbench of commits a8e9594, 675bc9e,
-c6d8b36 and 03ef225 taken together, unless a row names another run. They
-are listed in the test plan, section Two soft engines. No clean
-``.ci/run`` has run the two-engine build.
+engines made from the RTL and testbench of commits 1f4445f, c6d8b36 and
+03ef225 taken together, unless a row names another run. They are listed in
+the test plan, section Two soft engines. No clean ``.ci/run`` has run the
+two-engine build.
 
 .. list-table::
    :header-rows: 1

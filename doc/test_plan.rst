@@ -886,7 +886,7 @@ case of the test.
        the engines in the other order than their takes.
 
 The table gives one run at seed 1, made outside CI on the RTL and testbench
-of commits a8e9594, 675bc9e, c6d8b36 and 03ef225 taken together. None of it
+of commits 1f4445f, c6d8b36 and 03ef225 taken together. None of it
 has run in a clean ``.ci/run``.
 
 .. list-table::
