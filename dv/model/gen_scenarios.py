@@ -8,6 +8,7 @@ import sys
 import zlib
 
 import contexts
+import engine_steps
 import link
 from link import algo
 import records as rec
@@ -556,6 +557,8 @@ def run_step(scenario, step, state):
     elif kind == "workload":
         jobs = state["perf_jobs"]
         sc.note(f"workload: {len(jobs)} words, {sum(job.symbols for job in jobs)} symbols")
+    elif kind.startswith("eng_"):
+        engine_steps.run(sc, step, state)
     else:
         raise GenerationError(f"unknown step '{kind}'")
 

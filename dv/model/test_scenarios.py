@@ -7,14 +7,17 @@ import unittest
 
 import gen_scenarios
 
-RUNNER = pathlib.Path(__file__).resolve().parents[1] / "tb" / "tb_scenario.svh"
+TB_DIR = pathlib.Path(__file__).resolve().parents[1] / "tb"
+RUNNERS = [TB_DIR / "tb_scenario.svh", TB_DIR / "tb_engine_mon.sv"]
 EXTRA = {"case", "alt", "endcase", "end"}
 
 
 class ScenarioTest(unittest.TestCase):
 
     def test_cases_expand_with_known_commands(self):
-        commands_known = set(re.findall(r'^\s+"(\w+)":', RUNNER.read_text(), re.M)) | EXTRA
+        commands_known = EXTRA.copy()
+        for runner in RUNNERS:
+            commands_known |= set(re.findall(r'^\s+"(\w+)":', runner.read_text(), re.M))
         cases = gen_scenarios.load_cases(gen_scenarios.CASES_DIR)
         known = gen_scenarios.load_known_failing()
         self.assertGreater(len(cases), 20)

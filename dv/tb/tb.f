@@ -6,3 +6,4 @@ dv/tb/tb_gmd_link_mon.sv
 dv/tb/tb_top.sv
 dv/tb/tb_cover.sv
 dv/tb/tb_soft_idle_mon.sv
+dv/tb/tb_engine_mon.sv

@@ -747,8 +747,12 @@ task automatic run_command(string command);
     "copy_span": race_copy_span();
     "complete_span": race_complete_span(32'(next_hex()));
     default: begin
-      fail($sformatf("unknown scenario command '%s'", command));
-      finish_test();
+      bit handled;
+      u_engine_mon.run_command(command, handled);
+      if (!handled) begin
+        fail($sformatf("unknown scenario command '%s'", command));
+        finish_test();
+      end
     end
   endcase
 endtask

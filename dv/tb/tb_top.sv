@@ -89,6 +89,11 @@ module tb_top;
       .DATA_W(APB_DATA_W)
   ) u_apb (.*);
 
+  tb_engine_mon u_engine_mon (
+      .i_clk  (clk),
+      .i_rst_n(rst_n)
+  );
+
   `include "tb_scenario.svh"
   `include "tb_latency.svh"
   `include "tb_race.svh"
