@@ -57,6 +57,21 @@ TOP_TESTS ?= top_smoke top_regs_access top_encode top_release top_hard_random to
 	top_ctx_status_err top_abort_held_claim top_prod_during_fetch top_held_claim_release top_resume_write_err \
 	top_soft_channel top_held_claim_latency top_held_claim_baseline top_qchannel_dropped_pass \
 	top_soft_order_queues top_abort_soft_behind top_ctx_busy_pass perf_capacity
+# Top-level tests of the two-engine build: every test with a soft pass, the tests of the core busy,
+# reset and Q-Channel, and the tests of the engines themselves
+TOP_TESTS_ENGINES2 ?= top_smoke top_priority_tags top_reset_first_access top_hard_d1_error_soft top_soft_accept_limit \
+	top_soft_odd_check top_soft_random top_soft_d1_clean top_ctx_claims top_resume top_qchannel top_qchannel_deny \
+	top_qchannel_wake top_qchannel_reset top_soft_correct top_soft_too_many top_soft_accept_mid top_soft_policies \
+	top_soft_ties top_soft_n256 top_soft_zero_disc top_soft_tail_wrong top_profile_rewrite top_abort_soft_queue \
+	top_abort_soft_engine top_reset_soft_pass perf_soft top_resume_batches top_ctx_expiry_resume top_ctx_release_busy \
+	top_ctx_all_parked top_ctx_profile_rewrite top_ctx_abort top_ctx_reset top_qchannel_parked perf_resume \
+	top_resume_old_winner top_resume_no_new_attempt top_resume_chain top_resume_reuse top_resume_hard_first \
+	top_resume_policies top_resume_chain_full top_resume_no_stall top_park_race top_soft_attempts top_resume_read_err \
+	top_ctx_status_err top_abort_held_claim top_held_claim_release top_resume_write_err top_soft_channel \
+	top_held_claim_latency top_held_claim_baseline top_qchannel_dropped_pass top_soft_order_queues top_abort_soft_behind \
+	top_ctx_busy_pass perf_capacity top_eng_soft_always top_eng_resume_chains top_eng_resume_hard_first \
+	top_eng_pinned_wait top_eng_abort_both top_eng_reset_both top_eng_ctx_other_engine top_eng_failed_held \
+	top_eng_qchannel_dropped top_eng_status_order
 ALGO_WORDS ?= 600
 ALGO_EXT_WORDS ?= 150
 TOP_GEN ?= dv/model/gen_scenarios.py
