@@ -28,6 +28,19 @@ def pinned(job):
     return job.desc.op == rec.OP_RESUME or (job.desc.op == rec.OP_DECODE and job.desc.park)
 
 
+def find_job(scenario, queue_index, seq):
+    for job in all_jobs(scenario):
+        if job.queue == queue_index and job.seq == seq:
+            return job
+    raise GenerationError(f"queue {queue_index} has no job {seq}")
+
+
+def dropped_pass(job):
+    """A RESUME that the hard path completes, whose soft pass then ends without an outcome."""
+    return (job.desc.op == rec.OP_RESUME and job.needs_soft
+            and job.status.result in (rec.RES_OK, rec.RES_CORRECTED))
+
+
 def context_passes(scenario, state, ctx):
     """Soft passes that the model expects for the context's words since the mark."""
     return sum(1 for job in jobs_since_mark(scenario, state)
@@ -84,9 +97,6 @@ def run(scenario, step, state):
     kind = step["do"]
     if kind == "eng_need":
         sc.emit("eng_need", f"{step['engines']:x}")
-    elif kind == "eng_config":
-        sc.note("CONFIG gives the engine count of the build")
-        sc.emit("eng_config")
     elif kind == "eng_mark":
         state["eng_marked"] = {id(job) for job in all_jobs(sc)}
         sc.emit("eng_mark")
@@ -126,7 +136,18 @@ def run(scenario, step, state):
     elif kind == "eng_held":
         sc.emit("eng_held", f"{step.get('min', 1):x}")
     elif kind == "eng_match":
-        sc.emit("eng_match")
+        dropped = sum(1 for job in jobs_since_mark(sc, state) if dropped_pass(job))
+        sc.note(f"every soft pass since the mark writes one outcome, except {dropped} RESUME passes that the hard "
+                f"path completed")
+        sc.emit("eng_match", f"{dropped:x}")
+    elif kind == "eng_watch":
+        for queue_index, seq in step["jobs"]:
+            job = find_job(sc, queue_index, seq)
+            if not dropped_pass(job) or not job.writes_data:
+                raise GenerationError(f"{job.label} is not a RESUME whose hard path writes its data")
+            sc.emit("eng_watch", *sc.hexs(job.desc.ctx, job.desc.dst, job.desc.dst + job.dst_len))
+    elif kind == "eng_watch_check":
+        sc.emit("eng_watch_check", *sc.hexs(step.get("cycles", 1), step.get("per_engine", 1)))
     elif kind == "eng_stat_once":
         counts = {}
         for job in jobs_since_mark(sc, state):

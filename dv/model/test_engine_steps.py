@@ -54,6 +54,19 @@ class EngineStepsTest(unittest.TestCase):
         self.assertIn("apbw 14 1 f 0", lines)
         self.assertIn("apbw 10 1 f 0", lines)
 
+    def test_dropped_passes_and_watches_name_hard_resumes(self):
+        print("engine steps: RESUME passes that the hard path completes")
+        hard = {"do": "profile", "index": 1, "n": 32, "check": 8, "first_root": 3, "punct": 192, "policy": 1}
+        park = dict(PARK, profile=1, errors=4, high_rel=[12, 12])
+        resume = {"op": "resume", "mask": "all", "rel": [15, 15], "expect": "hard"}
+        lines = build([hard] + round_trip([dict(park, ctx=1), dict(park, ctx=2)]) + [{"do": "eng_mark"}]
+                      + round_trip([dict(resume, ctx=1), dict(PARK, ctx=3)])
+                      + [{"do": "eng_match"}, {"do": "eng_watch", "jobs": [[0, 2]]}])
+        self.assertEqual(commands(lines, "eng_match"), [["1"]])
+        self.assertEqual(commands(lines, "eng_watch")[0][0], "1")
+        with self.assertRaises(GenerationError):
+            build(round_trip([dict(PARK, ctx=1)]) + [{"do": "eng_watch", "jobs": [[0, 0]]}])
+
     def test_overtake_needs_a_lower_priority_queue(self):
         print("engine steps: overtaking queue must have lower priority")
         with self.assertRaises(GenerationError):

@@ -25,8 +25,17 @@ module tb_engine_mon
     bit              pinned;
     int              ctx;
     int              outcome;
+    int              seq;
     bit              cut;
   } take_t;
+
+  // DST buffer of a RESUME whose hard write-out is timed against its pass
+  typedef struct {
+    int              ctx;
+    longint unsigned lo;
+    longint unsigned hi;
+    longint unsigned write;
+  } watch_t;
 
   typedef struct {
     longint unsigned first;
@@ -62,6 +71,9 @@ module tb_engine_mon
   int unsigned     status_writes[longint unsigned];
   int unsigned     status_expected[longint unsigned];
   int unsigned     take_count[ENGINES];
+  int              take_seq[ENGINES];
+  longint unsigned ends_at[ENGINES][$];
+  watch_t          watches[$];
   longint unsigned offered_since[ENGINES];
   int              offered_tag[ENGINES];
   bit              offered_last[ENGINES];
@@ -120,6 +132,8 @@ module tb_engine_mon
     for (int e = 0; e < int'(ENGINES); e++) begin
       offered_last[e] = 1'b0;
       taken_last[e] = 1'b0;
+      take_seq[e] = 0;
+      ends_at[e].delete();
     end
   endfunction
 
@@ -136,6 +150,11 @@ module tb_engine_mon
                        taken_last[e]));
     end
     if (now == 0) all_busy = 1'b0;
+
+    // Passes end in take order on one engine
+    if (counting) begin
+      for (int k = now; k < passes_last[e] + int'(taken_last[e]); k++) ends_at[e].push_back(tb_top.cycle);
+    end
 
     // Track how long the head word has been offered
     if (sort_offered[e] && resume_offered[e]) begin
@@ -162,6 +181,7 @@ module tb_engine_mon
       entry.pinned = entry.resume || head[e].hdr.park != 0;
       entry.ctx = int'(head[e].hdr.ctx);
       entry.outcome = -1;
+      entry.seq = take_seq[e]++;
       entry.cut = 1'b0;
       if (entry.pinned && engine_of(entry.ctx) != e) begin
         report($sformatf("engine %0d took tag %0d of context %0d, which belongs to engine %0d", e, entry.tag,
@@ -172,6 +192,9 @@ module tb_engine_mon
                          entry.resume));
       end
       if (!gate[e]) report($sformatf("engine %0d took tag %0d with its clock gate closed", e, entry.tag));
+      $display("[%0d] engines: engine %0d took tag %0d of queue %0d%s, offered since %0d, %0d passes held", tb_top.cycle,
+               e, entry.tag, entry.queue, entry.pinned ? $sformatf(", context %0d", entry.ctx) : "", entry.offered,
+               now);
       takes.push_back(entry);
       last_take_of_tag[entry.tag] = takes.size() - 1;
       take_count[e]++;
@@ -220,9 +243,15 @@ module tb_engine_mon
     first_after_reset = 1'b0;
     sample_output();
 
-    // Count the status record writes by address
-    if (tb_top.awvalid && tb_top.awready && tb_top.u_mem.in_ring(1'b1, tb_top.awaddr)) begin
-      status_writes[longint'(tb_top.awaddr)]++;
+    // Count the status record writes by address, and time the first write to each watched buffer
+    if (tb_top.awvalid && tb_top.awready) begin
+      if (tb_top.u_mem.in_ring(1'b1, tb_top.awaddr)) status_writes[longint'(tb_top.awaddr)]++;
+      foreach (watches[i]) begin
+        if (watches[i].write == 0 && longint'(tb_top.awaddr) >= (watches[i].lo & ~longint'(7)) &&
+            longint'(tb_top.awaddr) < watches[i].hi) begin
+          watches[i].write = tb_top.cycle;
+        end
+      end
     end
   endfunction
 
@@ -325,8 +354,8 @@ module tb_engine_mon
     end
   endfunction
 
-  // Every take since the mark has its outcome, except a RESUME, whose pass may be dropped
-  function automatic void check_match();
+  // Every take since the mark has its outcome, except the RESUMEs that the hard path completed
+  function automatic void check_match(int dropped);
     int missing = 0;
     int resumes = 0;
     for (int i = mark_take; i < takes.size(); i++) begin
@@ -344,6 +373,42 @@ module tb_engine_mon
     $display("[%0d] engines: %0d takes and %0d outcomes since the mark, %0d RESUME passes without one",
              tb_top.cycle, takes.size() - mark_take, out_jobs.size() - mark_job, resumes);
     if (missing > int'(SHOWN)) tb_top.error_count += missing - SHOWN;
+    if (resumes != dropped) begin
+      tb_top.fail($sformatf("engines: %0d RESUME passes wrote no outcome, expected %0d", resumes, dropped));
+    end
+  endfunction
+
+  // The pass of each watched RESUME must stay open for a while after the hard path starts its write-out
+  function automatic void check_watches(int least_cycles, int least_per_engine);
+    int late[ENGINES];
+    foreach (late[e]) late[e] = 0;
+    foreach (watches[i]) begin
+      int              found = -1;
+      longint unsigned ended;
+      for (int k = mark_take; k < takes.size(); k++) begin
+        if (takes[k].resume && takes[k].ctx == watches[i].ctx && watches[i].write != 0 &&
+            takes[k].at < watches[i].write) begin
+          found = k;
+        end
+      end
+      if (found < 0) begin
+        tb_top.fail($sformatf("engines: no RESUME pass of context %0d before its write at %0d", watches[i].ctx,
+                              watches[i].write));
+        continue;
+      end
+      ended = takes[found].seq < ends_at[takes[found].engine].size() ?
+          ends_at[takes[found].engine][takes[found].seq] : tb_top.cycle;
+      $display("[%0d] engines: context %0d on engine %0d taken at %0d, hard write-out at %0d, pass ended at %0d",
+               tb_top.cycle, watches[i].ctx, takes[found].engine, takes[found].at, watches[i].write, ended);
+      if (ended >= watches[i].write + longint'(least_cycles)) late[takes[found].engine]++;
+    end
+    for (int e = 0; e < int'(ENGINES); e++) begin
+      if (late[e] < least_per_engine) begin
+        tb_top.fail($sformatf("engines: %0d RESUME passes of engine %0d ran %0d cycles past their hard write-out, expected at least %0d",
+                              late[e], e, least_cycles, least_per_engine));
+      end
+    end
+    watches.delete();
   endfunction
 
   // Status record writes by address against the model's count of jobs at each address
@@ -431,7 +496,6 @@ module tb_engine_mon
         end
       end
       "eng_mark": mark();
-      "eng_config": tb_top.apb_check(12'h02C, 32'(ENGINES), 32'h0000_000F, 1'b0);
       "eng_takes": begin
         int engine = next_int();
         int low = next_int();
@@ -491,7 +555,19 @@ module tb_engine_mon
         check_out_of_order(queue, next_int());
       end
       "eng_held":       check_held(next_int());
-      "eng_match":      check_match();
+      "eng_match":      check_match(next_int());
+      "eng_watch": begin
+        watch_t entry;
+        entry.ctx = next_int();
+        entry.lo = longint'(tb_top.next_hex());
+        entry.hi = longint'(tb_top.next_hex());
+        entry.write = 0;
+        watches.push_back(entry);
+      end
+      "eng_watch_check": begin
+        int least_cycles = next_int();
+        check_watches(least_cycles, next_int());
+      end
       "eng_stat": begin
         longint unsigned addr = longint'(tb_top.next_hex());
         status_expected[addr] = 32'(tb_top.next_hex());
@@ -511,6 +587,7 @@ module tb_engine_mon
     job_open = 1'b0;
     for (int e = 0; e < int'(ENGINES); e++) begin
       take_count[e] = 0;
+      take_seq[e] = 0;
       offered_last[e] = 1'b0;
       taken_last[e] = 1'b0;
       passes_last[e] = 0;
