@@ -239,6 +239,9 @@ module tb_engine_mon
     end
     for (int e = 0; e < int'(ENGINES); e++) sample_engine(e, all_busy);
     if (all_busy) both_cycles++;
+
+    // Quiescence needs every engine without a pass or a head word
+    if (tb_top.qacceptn === 1'b0 && !all_idle()) report("QACCEPTn low while an engine holds a pass or a head word");
     counting = 1'b1;
     first_after_reset = 1'b0;
     sample_output();
