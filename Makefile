@@ -10,7 +10,7 @@ PYTHON ?= build/venv/bin/python
 BUILD ?= build
 TOP := bth_top
 PNR_TOP ?= $(TOP)
-SYNTH_DIR = $(BUILD)/synth/$(TOP)$(SIZE_SUFFIX)
+SYNTH_DIR = $(BUILD)/synth/$(TOP)$(SIZE_SUFFIX)$(ENGINES_SUFFIX)
 SYNTH_UNITS := bth_regs bth_cmdq bth_dma bth_enc bth_syn bth_hdd bth_sort bth_sort_queue bth_newt bth_gmd \
 	bth_sel bth_ctx bth_ctx_resume
 REDUCED_UNITS := bth_dma bth_hdd bth_sort_queue bth_newt bth_gmd bth_sel bth_dma_wr bth_dma_pack \
@@ -59,7 +59,7 @@ TOP_TESTS ?= top_smoke top_regs_access top_encode top_release top_hard_random to
 	top_soft_order_queues top_abort_soft_behind top_ctx_busy_pass perf_capacity
 # Top-level tests of the two-engine build: every test with a soft pass, the tests of the core busy,
 # reset and Q-Channel, and the tests of the engines themselves
-TOP_TESTS_ENGINES2 ?= top_smoke top_priority_tags top_reset_first_access top_hard_d1_error_soft top_soft_accept_limit \
+TOP_TESTS_ENGINES2 ?= top_smoke top_regs_access top_priority_tags top_reset_first_access top_hard_d1_error_soft top_soft_accept_limit \
 	top_soft_odd_check top_soft_random top_soft_d1_clean top_ctx_claims top_resume top_qchannel top_qchannel_deny \
 	top_qchannel_wake top_qchannel_reset top_soft_correct top_soft_too_many top_soft_accept_mid top_soft_policies \
 	top_soft_ties top_soft_n256 top_soft_zero_disc top_soft_tail_wrong top_profile_rewrite top_abort_soft_queue \
@@ -226,7 +226,8 @@ elab:
 # Tests, on TEST_JOBS cores with the longest started first. The model checks and the toggle
 # count run beside the tests.
 test:
-	@python3 scripts/run_tests.py --models $(MODEL_PARTS) --toggle --units $(UNITS) --top $(TOP_TESTS) --first $(TEST_FIRST) \
+	@python3 scripts/run_tests.py --models $(MODEL_PARTS) --toggle --units $(UNITS) --top $(TOP_TESTS) \
+		--top-engines2 $(TOP_TESTS_ENGINES2) --first $(TEST_FIRST) \
 		--jobs $(TEST_JOBS) --make-var PYTHON=$(PYTHON)
 
 # Check the reference model and the soft engine's algorithm model against reedsolo, one part
@@ -502,7 +503,7 @@ synth:
 	$(call check_pdk,synth)
 	@mkdir -p $(SYNTH_DIR)
 	@echo "synth: yosys on $(TOP) for IHP SG13G2, log in $(SYNTH_DIR)/yosys.log"
-	@TMPDIR=/tmp SYNTH_TOP=$(TOP) SYNTH_FILELIST=$(RTL_LIST) SYNTH_DIR=$(SYNTH_DIR) SYNTH_DEFINES="$(SIZE_DEFINES)" \
+	@TMPDIR=/tmp SYNTH_TOP=$(TOP) SYNTH_FILELIST=$(RTL_LIST) SYNTH_DIR=$(SYNTH_DIR) SYNTH_DEFINES="$(SIZE_DEFINES) BTH_SOFT_ENGINES=$(ENGINES)" \
 		STDCELL_LIB=$(STDCELL_SLOW_LIB) SRAM_LIBS="$(SRAM_SLOW_LIBS)" \
 		yosys -q -l $(SYNTH_DIR)/yosys.log -c syn/synth.tcl
 	@echo "synth: OpenSTA at the slow corner"

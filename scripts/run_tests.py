@@ -123,6 +123,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--units", nargs="*", default=[])
     parser.add_argument("--top", nargs="*", default=[])
+    parser.add_argument("--top-engines2", nargs="*", default=[],
+                        help="top-level tests that also run on the build with two soft engines")
     parser.add_argument("--known-failing", type=pathlib.Path, default=pathlib.Path("dv/known_failing.txt"),
                         help="one test a line (unit/<unit> or top/<test>) followed by its reason")
     parser.add_argument("--make-var", action="append", default=[], help="NAME=VALUE passed to every make call")
@@ -155,18 +157,27 @@ def main():
         tests["models"] = [Job(f"models/{part}", f"models-{part}", variables) for part in args.models]
     for unit in args.units:
         tests[f"unit/{unit}"] = [Job(f"unit/{unit}", "unit-test", {**variables, "UNIT": unit}, build_cores)]
-    top_build = Job("top/build", "top-build", variables, build_cores) if args.top else None
-    for test in args.top:
-        generate = Job(f"top/{test}/gen", "top-gen", {**variables, "TEST": test})
-        run = Job(f"top/{test}", "top-run", {**variables, "TEST": test}, after=[top_build, generate])
-        tests[f"top/{test}"] = [generate, run]
+    builds = []
+    for folder, names, engines in (("top", args.top, "1"), ("top-e2", args.top_engines2, "2")):
+        if not names:
+            continue
+        build_variables = {**variables, "ENGINES": engines}
+        # Measure coverage on the one-engine build only
+        if engines != "1":
+            build_variables["COVERAGE"] = ""
+        build = Job(f"{folder}/build", "top-build", build_variables, build_cores)
+        builds.append(build)
+        for test in names:
+            generate = Job(f"{folder}/{test}/gen", "top-gen", {**build_variables, "TEST": test})
+            run = Job(f"{folder}/{test}", "top-run", {**build_variables, "TEST": test}, after=[build, generate])
+            tests[f"{folder}/{test}"] = [generate, run]
     if not tests:
         sys.exit("run_tests: no tests to run")
 
-    # Start the shared top-level build, the toggle count and the model checks, which take
+    # Start the shared top-level builds, the toggle count and the model checks, which take
     # longest, then the named long tests and then the rest
     first = [name for name in dict.fromkeys(["perf-toggle", "models"] + args.first) if name in tests]
-    jobs = [top_build] if top_build is not None else []
+    jobs = list(builds)
     jobs += [job for name in first for job in tests[name]]
     jobs += [job for name, parts in tests.items() if name not in first for job in parts]
     print(f"run_tests: {len(tests)} tests on {args.jobs} cores, builds with {args.build_jobs} compile jobs",
@@ -180,9 +191,9 @@ def main():
     failed_count = 0
     known_count = 0
     print("run_tests: results (start and length of each job in seconds)")
-    if top_build is not None:
-        status = "PASS" if top_build.passed else "FAIL"
-        print(f"  {top_build.name:32s} {top_build.started:7.1f} {top_build.seconds:7.1f} s  {status}")
+    for build in builds:
+        status = "PASS" if build.passed else "FAIL"
+        print(f"  {build.name:32s} {build.started:7.1f} {build.seconds:7.1f} s  {status}")
     for name, parts in tests.items():
         passed = all(part.passed for part in parts)
         if passed and any(part.passed == "xfail" for part in parts):
