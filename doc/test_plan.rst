@@ -2248,6 +2248,37 @@ are drawn with:
      - no queue of the entry choice marked as waiting
      - unit/sort
      - killed
+   * - M054
+     - ``bth_hdd.sv`` 109
+     - reset test of the verdict queues inverted
+     - unit/hdd
+     - killed
+   * - M055
+     - ``bth_hdd.sv`` 238
+     - an engine's verdict queue counted as empty only when full
+     - unit/hdd
+     - killed
+   * - M056
+     - ``bth_ctx_store.sv`` 228
+     - round robin moved on every grant except those of the engines' readers
+     - unit/ctx
+     - killed
+   * - M057
+     - ``bth_ctx_store.sv`` 200
+     - engines' readers taken from the priority set instead of the rest
+     - unit/ctx
+     - killed
+   * - M058
+     - ``bth_soft.sv`` 94
+     - outcome beat of bth_ctx_resume and bth_sel's slot free joined into
+       one AND term of the engine's gate enable
+     - top/top_soft_random
+     - survived, waived
+   * - M059
+     - ``bth_soft.sv`` 265
+     - pass count kept through reset
+     - top/top_soft_random
+     - killed
 
 The results of M031 to M036 are those of one ``make mutants MUTANT_JOBS=2``
 run of the table when it held 36 rows, held to two of the eight cores while
@@ -2283,6 +2314,27 @@ then drawn with seed 5 from the rewritten file:
 
 A run of M035, M049, M052 and M053 with ``scripts/mutants_run.py --ids``,
 ``--jobs 2`` and ``--opt=-O0`` passed in 69 s, and unit/sort killed all four.
+
+Rows M054 to M059 were drawn with seed 31 from the lines that the engine
+work changed in ``bth_hdd``, ``bth_ctx_store`` and ``bth_soft``:
+
+.. code-block:: sh
+
+   python3 scripts/mutants_draw.py --unit hdd --count 2 --since e09bd8a --files rtl/hdd/bth_hdd.sv --seed 31 --limit 57
+   python3 scripts/mutants_draw.py --unit ctx --count 2 --since e09bd8a --files rtl/ctx/bth_ctx_store.sv --seed 31 --limit 57
+   python3 scripts/mutants_draw.py --unit top --count 2 --since e09bd8a --files rtl/top/bth_soft.sv --test top/top_soft_random --seed 31 --limit 57
+
+A run of M052 to M059 with ``scripts/mutants_run.py --ids`` and ``--jobs 6``
+killed seven rows in 136 s. M058 survived. The gate enable of an engine
+takes the busy outputs of its units, and ``bth_ctx_resume`` counts its
+outcome register and ``bth_sel`` its slot free in their busy, so the two
+terms that the mutant joins are also held by the busy terms and no run can
+see the change. The terms stay in the gate because the second engine's plan
+keeps every term of the single soft gate. M058 is waived by reason in
+``dv/mutants/waivers.tsv`` and has no eqy proof, because a proof would have to
+take in every unit of the engine. The draw script's bth_regs draw was not
+added, because the only changed lines it offered were the elaboration check
+of the engine count.
 
 
 Running the tests
@@ -2674,8 +2726,8 @@ row for it. A row either waives it with a reason, for at most two mutants, or
 names an eqy setup that proves the mutant equivalent to the original. The
 proof runs in the stage, and ``make mutant-eqy`` runs the proofs alone. Each
 proof starts both designs from the state after one reset cycle. The file
-holds two rows, M010 and M011, and both name an eqy proof, so no mutant is
-waived by reason.
+holds three rows. M010 and M011 name an eqy proof, and M058 is waived by
+reason (see the rows of the soft engines below).
 
 .. list-table::
    :header-rows: 1
