@@ -56,7 +56,8 @@ TOP_TESTS ?= top_smoke top_regs_access top_encode top_release top_hard_random to
 	top_resume_no_stall top_park_race top_soft_attempts top_resume_read_err \
 	top_ctx_status_err top_abort_held_claim top_prod_during_fetch top_held_claim_release top_resume_write_err \
 	top_soft_channel top_held_claim_latency top_held_claim_baseline top_qchannel_dropped_pass \
-	top_soft_order_queues top_abort_soft_behind top_ctx_busy_pass perf_capacity
+	top_soft_order_queues top_abort_soft_behind top_ctx_busy_pass perf_capacity top_eng_resume_hard_first \
+	top_eng_qchannel_dropped
 # Top-level tests of the two-engine build: every test with a soft pass, the tests of the core busy,
 # reset and Q-Channel, and the tests of the engines themselves
 TOP_TESTS_ENGINES2 ?= top_smoke top_regs_access top_priority_tags top_reset_first_access top_hard_d1_error_soft top_soft_accept_limit \

@@ -1997,22 +1997,6 @@ layouts of ``PNR_LAYOUTS``. Their work folders were lost.
      - +0.200 (clock tree, both corners)
      - 10 min
      - ``make pnr PNR_TOP=bth_gmd_bank SIZE=reduced``
-   * - ``bth_gmd_body``
-     - reduced
-     - pass
-     - 62,896
-     - 40.3%
-     - +0.693
-     - +4.688
-     - +0.482
-     - +0.149
-     - 0 of 63,138
-     - 0
-     - 0
-     - 94 min
-     - 8051788
-     - kept
-     - ``make pnr PNR_TOP=bth_gmd_body SIZE=reduced``
    * - ``bth_sel``
      - reduced
      - unchanged since
@@ -2128,3 +2112,73 @@ The first ``make gl`` takes 15 to 60 minutes, most of it in the Verilator build
 and the flattening (see the table). The top-level tests need the Python of
 ``.ci/run`` (``build/venv``) or one passed as ``PYTHON``. Once they are built,
 ``make gl`` takes about 4 minutes.
+
+
+Soft engines
+------------
+
+The rows above are those of the release RTL. The work on a second soft engine
+after it (commit e09bd8a) rewrote the soft queue, gave ``bth_hdd`` one hard
+request and verdict port per engine, served the hard readers of the word store
+first, added the ``CONFIG`` register and wrapped the engine in ``bth_soft``.
+``make synth ENGINES=2`` builds the design with two engines
+(``BTH_SOFT_ENGINES=2``) and writes to ``build/synth/<unit>-e2``. Each row was
+run on a machine that other builds shared.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit and build
+     - Cells
+     - Flops
+     - SRAM macros
+     - Area (um^2)
+     - Worst setup slack, slow (ns)
+     - Commit
+     - Command
+   * - ``bth_top``, one engine
+     - 473,472
+     - 53,231
+     - 48
+     - 10,632,710
+     - +4.020
+     - b04501d
+     - ``make synth``
+   * - ``bth_top``, two engines
+     - 774,802
+     - 79,113
+     - 81
+     - 17,305,775
+     - +4.134
+     - a8e9594
+     - ``make synth ENGINES=2``
+   * - ``bth_sort_queue``, one engine
+     - 3,892
+     - 733
+     - 12
+     - 700,110
+     - +4.503
+     - a8e9594
+     - ``make synth TOP=bth_sort_queue``
+   * - ``bth_sort_queue``, two engines
+     - 4,876
+     - 1,118
+     - 12
+     - 727,205
+     - +1.368
+     - a8e9594
+     - ``make synth TOP=bth_sort_queue ENGINES=2``
+   * - ``bth_hdd``, one engine
+     - 62,425
+     - 5,470
+     - 0
+     - 888,882
+     - +1.604
+     - b04501d
+     - ``make synth TOP=bth_hdd``
+
+Commits a8e9594 and b04501d have the same RTL. The worst path of the release, at the read enable of the soft
+queue's payload RAM, is gone, because the queue now reads a payload in the
+cycle after its choice. At two engines every context bank exists once per
+engine, which gives the 33 extra macros (design review, finding 25). No
+layout and no gate-level run have been made of either build since the release.

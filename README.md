@@ -54,6 +54,8 @@ These work at the top level and are covered by its tests:
   lanes, the time-domain modified Berlekamp-Massey engine with every GMD
   attempt in one pass, and selection by generalized distance under the
   profile's acceptance limit with a syndrome check before any write.
+- A soft queue that moves a more urgent word into the soft engine's head
+  register in place of an offered word that has not been taken (give-way).
 - A clock gate of its own for the soft engine, open only while a word waits
   or a pass runs, and operand isolation of the Forney stage. The isolation
   has no test of its own and shows only in the toggle count (test plan,
@@ -73,6 +75,13 @@ These work at the top level and are covered by its tests:
 - A claim on a context whose owner's status record may already be in memory
   waits until the park or free that the record announces has happened, so
   software can name the context again as soon as it reads the record.
+- A build with two soft engines (`ENGINES=2`), each with its own clock gate,
+  contexts pinned to engine c mod 2, a soft queue with one head register per
+  engine, per-engine hard verdicts for RESUMEs and an output arbiter. It
+  passes its own top-level suite and meets its latency and capacity figures,
+  but it is not the shipped build, because its context banks take 81 SRAM
+  macros against 48 (see Two soft engines). The read-only `CONFIG` register
+  gives the engine count.
 
 ## Running the tests
 
@@ -96,10 +105,10 @@ lint` and `make elab` always check both engine counts.
 
 | Make target | Runs | In CI |
 |---|---|---|
-| `make test` | every unit test and top-level test, `make perf-toggle`, and the model checks of `make test-models`, which count as one test | yes |
+| `make test` | every unit test and top-level test, the top-level tests of `TOP_TESTS_ENGINES2` on the two-engine build, `make perf-toggle`, and the model checks of `make test-models`, which count as one test | yes |
 | `make test-<unit>`, `make test-top TESTS=<test>` | one unit test, or the named top-level tests | in `make test` |
 | `make perf-hard`, `perf-soft`, `perf-resume`, `perf-toggle` | one performance test | in `make test` |
-| `make perf-capacity` | the soft path's rate with one and then two soft engines, 100 RS(255,223) words at the use-case-1 channel point under policy 2 with `ACCEPT` at 0x1FFF, at least 0.95 symbols per cycle with two and no target for one | in `make test` with one engine |
+| `make perf-capacity` | the soft path's rate with one and then two soft engines, 100 RS(255,223) words at the use-case-1 channel point under policy 2 with `ACCEPT` at 0x1FFF, at least 0.95 symbols per cycle with two and no target for one | in `make test`, as `perf_capacity` on each build |
 | `make lint`, `make elab` | lint and elaboration checks | yes |
 | `make formal` | SymbiYosys proofs, side by side, 637 s in the clean run of commit 43344fa, nearly all of it `cmdq_order` | yes |
 | `make mutants`, `make mutant-eqy` | mutant table with its eqy proofs, the proofs alone | `make mutants` only |
@@ -175,6 +184,22 @@ layout, because its run has not been made. The Sign-off document, sections
 Modules and their layouts and Hierarchical layouts, gives the list and the
 state of the runs.
 
+## Two soft engines
+
+`make <target> ENGINES=2` builds the block with two soft engines. Context c
+runs on engine c mod 2, a DECODE without `PARK` runs on the engine that holds
+fewer passes, and `CONFIG` reads 2. The interface specification, section
+Soft engines, gives the rules that software sees, and the architecture,
+section Soft engines, the design. This build is not yet the shipped one,
+because its context banks are not yet shared out between the engines (see
+Known issues). `make test` runs the tests of `TOP_TESTS_ENGINES2` on it.
+
+| Target | Required | Measured | Make target |
+|---|---|---|---|
+| Two worst-case RS(255,223) words that fail hard back to back, both engines idle | each at most 1,200 cycles from its last read beat to its first output write, the second at most 900 on the other engine | 818 and 814 cycles, the second word on engine 1, at seed 1 on commit 4abc1a9 | `make perf-soft ENGINES=2` |
+| 100 back-to-back RS(255,223) words at the use-case-1 channel point, policy 2, 40-cycle memory | at least 0.95 symbols per cycle | 0.967 at seed 1 (0.967 and 0.960 at seeds 2 and 3), against 0.606 with one engine, on commit 4abc1a9 | `make perf-capacity` |
+| Clock of IHP SG13G2, before placement | 64 MHz, no negative setup slack | +4.134 ns, 774,802 cells and 81 SRAM macros (48 with one engine) on commit a8e9594 | `make synth ENGINES=2` |
+
 ## Known issues
 
 - A RESUME reruns its tail row, up to 2(d-1) steps, instead of continuing it
@@ -222,10 +247,12 @@ state of the runs.
 - The layout is not complete. See Layout for the module without a passing
   layout.
 - `bth_gmd` has no layout. It takes the reduced body and tail as blocks, so
-  it needs their work folders on one machine, and the reduced tail, whose
-  folder was lost, must be laid out again first (127 minutes on four
-  threads). The body passed only with its fourth run, laid out flat, too
-  late for the tail and `bth_gmd` to follow.
+  it needs their work folders on one machine, and both must be laid out
+  again first, because their folders were lost (127 and 95 minutes on four
+  threads each, side by side on a machine with nothing else running). A run
+  of the two side by side on commit e09bd8a was stopped after 100 minutes in
+  detailed route, because other builds loaded the machine (load average
+  about 25 on 8 cores) and `bth_gmd` could no longer have followed in time.
 - The work folders of every layout made before commit bc6f95d were lost, as
   the Work folder column of the layout table shows. `make pnr-report` cannot
   print their rows and `make gl-layout` cannot run on their netlists until
@@ -249,8 +276,6 @@ state of the runs.
   come within 0.395 um of a Metal3 pin on the die edge, depending on how the
   core width rounds to the site grid, which stalled detailed route of
   `bth_dma_pack` and of the first `bth_cmdq` run.
-- A soft word offered to `bth_sort` stays at the head of the soft queue until
-  taken, so a more urgent word that arrives during a pass waits behind it.
 - A claim held behind its context's status write stops only its own queue,
   and it is picked again under strict priority. While higher-priority queues
   keep the accept stage busy, a held RESUME can therefore find its context
@@ -276,5 +301,29 @@ state of the runs.
   mostly from the attempt with 30 erasures. The soft decision alone then has
   a higher frame error rate than the hard path below about 5 dB, and policy 1
   a lower one (`make model-figures`).
+- The two-engine build keeps the context banks of all 16 contexts in each
+  engine, so `make synth ENGINES=2` counts 81 SRAM macros against 48 at one
+  engine. Both engines together must use no more macros than one engine
+  (design review, finding 25), by half-width full-depth macros with two
+  accesses a vector or one bank set shared through a port arbiter. Neither is
+  built, and for this reason the shipped build has one engine and `VERSION`
+  still reads 0x00010000.
+- The two-engine build has no layout and no gate-level run. Its changed
+  units (the soft queue, `bth_hdd`, `bth_ctx`, `bth_soft` and its arbiter)
+  have not been laid out.
+- Line and branch coverage and the cover points are measured on the
+  one-engine build only. The two-engine runs of `make test` are built
+  without coverage.
+- `top_eng_failed_held` cannot fail on the gate term that finding 23 of the
+  design review adds (a beat offered to the output arbiter), because each
+  engine's `bth_sel` counts its buffered output beats in its busy, which
+  also holds the gate open. Removing the term leaves the test passing.
+- Mutant M058 of `bth_soft` survives and is waived by reason: it joins two
+  terms of the gate enable that the units' busy outputs also hold.
+- The soft queue's rules let a younger word of a queue start before an older
+  word of the same queue, when the older one waits untaken in a busy engine's
+  head register or a stranded word goes back in the cycle the younger one
+  arrives. Status records of a queue still follow descriptor order, so only
+  latency is affected.
 - Top-level tests listed in `dv/known_failing.txt` fail for the reason given
   there and do not fail CI.
