@@ -656,8 +656,8 @@ Every memory of the units from bth_sort to bth_sel sits inside bth_soft, so
 the second engine repeats the context banks (context records, head-root
 queue, head-part summaries, starting value bank and body state bank, 29
 macros) and the candidate table (4 macros). Counted from the table in
-Memories, a two-engine build has 81 macros against 48. ``make synth`` of the
-two-engine top has not been run. Each engine keeps all 16 contexts in its
+Memories, a two-engine build has 81 macros against 48, which ``make synth
+ENGINES=2`` confirms. Each engine keeps all 16 contexts in its
 banks although pinning lets it use only 8. Halving the banks to 8 contexts
 per engine halves their depth, and with no 128-row macro the block would
 still grow to about 69 macros.

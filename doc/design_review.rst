@@ -490,8 +490,8 @@ numbered them 19 to 23, and they follow on here as 22 to 26. The results in
 the last column come from runs at seed 1 outside CI, of a build with two
 engines made from the RTL and testbench of commits 1f4445f, c6d8b36 and
 03ef225 taken together, unless a row names another run. They are listed in
-the test plan, section Two soft engines. No clean ``.ci/run`` has run the
-two-engine build.
+the test plan, section Two soft engines. The clean ``.ci/run`` of commit
+330b4a7 then passed every two-engine test named below.
 
 .. list-table::
    :header-rows: 1
@@ -559,9 +559,8 @@ two-engine build.
        or by one bank set shared through a port arbiter. The resume figure
        must still hold.
      - Not in place. Each engine of the two-engine build keeps full
-       16-context banks of its own, 81 macros in all by the memory table of
-       the architecture. ``make synth`` of the two-engine top with its macro
-       count has not been run. perf_resume passes at two engines with these
+       16-context banks of its own. ``make synth ENGINES=2`` counts 81 SRAM
+       macros against 48 at one engine (Sign-off, section Soft engines). perf_resume passes at two engines with these
        full banks, which says nothing of the smaller banks still to be
        built.
    * - 26

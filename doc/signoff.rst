@@ -2153,20 +2153,20 @@ run on a machine that other builds shared.
      - a8e9594
      - ``make synth ENGINES=2``
    * - ``bth_sort_queue``, one engine
-     - 3,892
+     - 3,961
      - 733
      - 12
-     - 700,110
-     - +4.503
-     - a8e9594
+     - 700,434
+     - +4.156
+     - 224c3a9
      - ``make synth TOP=bth_sort_queue``
    * - ``bth_sort_queue``, two engines
-     - 4,876
+     - 4,880
      - 1,118
      - 12
-     - 727,205
-     - +1.368
-     - a8e9594
+     - 727,680
+     - -0.297
+     - 224c3a9
      - ``make synth TOP=bth_sort_queue ENGINES=2``
    * - ``bth_hdd``, one engine
      - 62,425
@@ -2177,7 +2177,13 @@ run on a machine that other builds shared.
      - b04501d
      - ``make synth TOP=bth_hdd``
 
-Commits a8e9594 and b04501d have the same RTL. The worst path of the release, at the read enable of the soft
+Commits b04501d and 224c3a9 have the same RTL. Commit a8e9594 has an earlier
+soft queue, which chose an unpinned word's engine in a second selection after
+the entry, and its rows are kept only for the two-engine top. The two-engine
+soft queue misses by 0.297 ns at unit level, on the path from the pass count
+input ``i_passes`` (with the 4 ns input budget of ``syn/constraints.sdc``)
+through the engine choice to the read address of the payload RAM. In
+``bth_top`` that input comes from a flop of ``bth_soft``. The worst path of the release, at the read enable of the soft
 queue's payload RAM, is gone, because the queue now reads a payload in the
 cycle after its choice. At two engines every context bank exists once per
 engine, which gives the 33 extra macros (design review, finding 25). No

@@ -793,10 +793,12 @@ These tests run on a build with two soft engines, which you make by adding
 ``make test-top ENGINES=2 TESTS=top_eng_failed_held``. The Makefile lists
 in ``TOP_TESTS_ENGINES2`` every top-level test with a soft pass, the tests
 of the core busy, reset and the Q-Channel, and the tests below, and
-``make test-top ENGINES=2 'TESTS=$(TOP_TESTS_ENGINES2)'`` runs them all. No
-CI stage runs the two-engine build yet, and ``make test`` runs the
-one-engine build only. A test that needs two engines starts with a step
-that fails on a build with one.
+``make test-top ENGINES=2 'TESTS=$(TOP_TESTS_ENGINES2)'`` runs them all.
+``make test`` runs them as well, on a build of their own without coverage
+(``build/top-e2``), beside the tests of the one-engine build. A test that
+needs two engines starts with a step that fails on a build with one.
+top_eng_resume_hard_first and top_eng_qchannel_dropped need none and are
+also in ``TOP_TESTS``.
 
 A monitor of the engines (tb_engine_mon) samples the probes of bth_top in
 every cycle. These are each engine's offered word and its take
@@ -887,8 +889,11 @@ case of the test.
        the engines in the other order than their takes.
 
 The table gives one run at seed 1, made outside CI on the RTL and testbench
-of commits 1f4445f, c6d8b36 and 03ef225 taken together. None of it
-has run in a clean ``.ci/run``.
+of commits 1f4445f, c6d8b36 and 03ef225 taken together. The clean
+``.ci/run`` of commit 330b4a7, which holds all three, then passed every test
+of ``TOP_TESTS_ENGINES2`` at two engines (70 with top_regs_access) and the
+two tests above at one engine, with the same perf_soft, perf_resume and
+perf_capacity figures.
 
 .. list-table::
    :header-rows: 1

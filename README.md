@@ -91,9 +91,10 @@ reedsolo and NumPy with their dependencies in a virtual environment in
 and `mutants` side by side and `make coverage` once the test stage has ended.
 Each stage writes its log to `build/ci/<stage>.log`, and the run ends with
 the start, time and result of every stage. A failure in any stage fails the
-run. On this machine with 8 cores to itself, a clean clone of commit 43344fa
-passed in 654 s (venv 16 s, and from 16 s on lint 199 s, test 550 s, elab
-259 s, formal 637 s and mutants 252 s side by side, then coverage 4 s). The
+run. On this machine, shared with three synthesis runs, a clean clone of
+commit 330b4a7 passed in 699 s with 176 tests (venv 12 s, and from 12 s on
+lint 309 s, test 681 s, elab 452 s, formal 664 s and mutants 278 s side by
+side, then coverage 3 s). The
 test plan, section Running the tests, describes the schedule. You can also
 run one part on its own, as below. Pass `PYTHON=<python>` to use another
 environment with the same packages.
@@ -174,7 +175,8 @@ settings with their reasons, the hierarchical layouts, the earlier runs, the
 synthesis of every unit and the gate-level runs.
 
 Twenty-eight layouts of that table pass, and 53 of the 54 modules of
-`rtl/bth.f` below `bth_top` sit inside one of them. Fifteen of these are laid
+`rtl/bth.f` below `bth_top` in the release RTL (commit e09bd8a) sit inside
+one of them. Fifteen of these are laid
 out at the reduced size only: `bth_hdd` with its five submodules
 (`bth_ws_reader`, `bth_hdd_resume`, `bth_hdd_bm`, `bth_hdd_chien` and
 `bth_hdd_out`), `bth_newt`, `bth_gmd_tail`, `bth_gmd_body`,
@@ -182,7 +184,10 @@ out at the reduced size only: `bth_hdd` with its five submodules
 `bth_sel_fix` and `bth_gf_inv`. The other module, `bth_gmd`, has no passing
 layout, because its run has not been made. The Sign-off document, sections
 Modules and their layouts and Hierarchical layouts, gives the list and the
-state of the runs.
+state of the runs. The soft engine work after the release changed
+`bth_sort_queue`, `bth_hdd`, `bth_hdd_out`, `bth_ctx`, `bth_ctx_store`,
+`bth_ctx_resume` and `bth_regs`, and added `bth_soft` and `bth_soft_out`.
+None of these has been laid out since.
 
 ## Two soft engines
 
@@ -196,9 +201,15 @@ Known issues). `make test` runs the tests of `TOP_TESTS_ENGINES2` on it.
 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
-| Two worst-case RS(255,223) words that fail hard back to back, both engines idle | each at most 1,200 cycles from its last read beat to its first output write, the second at most 900 on the other engine | 818 and 814 cycles, the second word on engine 1, at seed 1 on commit 4abc1a9 | `make perf-soft ENGINES=2` |
-| 100 back-to-back RS(255,223) words at the use-case-1 channel point, policy 2, 40-cycle memory | at least 0.95 symbols per cycle | 0.967 at seed 1 (0.967 and 0.960 at seeds 2 and 3), against 0.606 with one engine, on commit 4abc1a9 | `make perf-capacity` |
-| Clock of IHP SG13G2, before placement | 64 MHz, no negative setup slack | +4.134 ns, 774,802 cells and 81 SRAM macros (48 with one engine) on commit a8e9594 | `make synth ENGINES=2` |
+| Two worst-case RS(255,223) words that fail hard back to back, both engines idle | each at most 1,200 cycles from its last read beat to its first output write, the second at most 900 on the other engine | 818 and 814 cycles, the second word on engine 1 (999 for the second word with one engine, against its 2,400) | `make perf-soft ENGINES=2` |
+| 100 back-to-back RS(255,223) words at the use-case-1 channel point, policy 2, 40-cycle memory | at least 0.95 symbols per cycle | 0.967, against 0.606 with one engine (0.967 and 0.960 at seeds 2 and 3 on commit 4abc1a9) | `make perf-capacity` |
+| Resume with 8 more check symbols of RS(255,223) | at most 300 cycles | 259 to 264 cycles when the soft decision stands, 220 when the hard path corrects, the same at both engine counts | `make perf-resume ENGINES=2` |
+| Clock of IHP SG13G2, before placement | 64 MHz, no negative setup slack | see the Sign-off document, section Soft engines. The soft queue alone misses at two engines by 0.297 ns with its port budgets (see Known issues) | `make synth ENGINES=2` |
+
+The figures are those of the clean `.ci/run` of commit 330b4a7 at seed 1,
+whose test stage runs `perf_soft`, `perf_resume` and `perf_capacity` on both
+builds. At one engine the hard throughput stays 0.991 symbols per cycle and
+the toggle ratio 18.0%.
 
 ## Known issues
 
@@ -308,6 +319,11 @@ Known issues). `make test` runs the tests of `TOP_TESTS_ENGINES2` on it.
   accesses a vector or one bank set shared through a port arbiter. Neither is
   built, and for this reason the shipped build has one engine and `VERSION`
   still reads 0x00010000.
+- `make synth TOP=bth_sort_queue ENGINES=2` misses 64 MHz by 0.297 ns, on
+  the path from the pass count input `i_passes`, with the 4 ns input budget
+  of the SDC, through the engine choice to the read address of the payload
+  RAM. In `bth_top` that input comes from a flop of `bth_soft`. The queue
+  at one engine has +4.156 ns.
 - The two-engine build has no layout and no gate-level run. Its changed
   units (the soft queue, `bth_hdd`, `bth_ctx`, `bth_soft` and its arbiter)
   have not been laid out.
