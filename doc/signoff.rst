@@ -2145,12 +2145,12 @@ run on a machine that other builds shared.
      - b04501d
      - ``make synth``
    * - ``bth_top``, two engines
-     - 774,802
+     - 775,014
      - 79,113
      - 81
-     - 17,305,775
-     - +4.134
-     - a8e9594
+     - 17,308,036
+     - +3.869
+     - 224c3a9
      - ``make synth ENGINES=2``
    * - ``bth_sort_queue``, one engine
      - 3,961
@@ -2177,9 +2177,10 @@ run on a machine that other builds shared.
      - b04501d
      - ``make synth TOP=bth_hdd``
 
-Commits b04501d and 224c3a9 have the same RTL. Commit a8e9594 has an earlier
-soft queue, which chose an unpinned word's engine in a second selection after
-the entry, and its rows are kept only for the two-engine top. The two-engine
+Commits b04501d and 224c3a9 have the same RTL. An earlier run on commit
+a8e9594, whose soft queue chose an unpinned word's engine in a second
+selection after the entry, gave the two-engine top 774,802 cells at
++4.134 ns and its soft queue +1.368 ns at unit level. The two-engine
 soft queue misses by 0.297 ns at unit level, on the path from the pass count
 input ``i_passes`` (with the 4 ns input budget of ``syn/constraints.sdc``)
 through the engine choice to the read address of the payload RAM. In
