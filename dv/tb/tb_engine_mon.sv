@@ -45,7 +45,7 @@ module tb_engine_mon
     int              beats;
   } out_job_t;
 
-  // Probes of the spec, per engine
+  // Probes of bth_top, per engine
   logic        [ENGINES-1:0] offered;
   logic        [ENGINES-1:0] taken;
   logic        [ENGINES-1:0] sort_offered;
