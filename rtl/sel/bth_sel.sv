@@ -70,6 +70,7 @@ module bth_sel
   logic abort_now;
   logic take_hdr;
   logic take_end;
+  logic drain_sink;
 
   assign o_hdr_ready = i_rst_n && (state_r == ST_IDLE);
   assign take_hdr = i_hdr_valid && o_hdr_ready;
@@ -231,9 +232,11 @@ module bth_sel
       .o_idle           (score_idle)
   );
 
-  // Sink the rest of an aborted pass
-  assign o_tail_ready = (i_rst_n && (state_r == ST_DRAIN)) || score_tail_ready;
-  assign o_body_ready = (i_rst_n && (state_r == ST_DRAIN)) || score_body_ready;
+  // Sink the rest of an aborted pass. The sink closes once the end beat is taken, because the
+  // engine offers the next pass's beats from then on, before this unit takes its header.
+  assign drain_sink = i_rst_n && (state_r == ST_DRAIN) && !end_taken_r;
+  assign o_tail_ready = drain_sink || score_tail_ready;
+  assign o_body_ready = drain_sink || score_body_ready;
 
   // Candidate table and head-root queue
   logic        table_rd_enable;
