@@ -432,12 +432,13 @@ module bth_cmdq_status
   assign o_evt_status_err_queue = evt_status_err_queue_r;
   assign o_evt_status_err_addr = evt_status_err_addr_r;
 
-  // Work left on any queue
+  // Work left on any queue. Posted descriptors count while the queue may fetch them, and also
+  // in the DISABLED cycle in which ENABLE starts it. A queue in ERROR never fetches them.
   always_comb begin
     o_busy = stat_valid_r || open_valid;
     for (int q = 0; q < QUEUE_COUNT; q++) begin
       if (!empty[q]
-          || (i_queue_cfg[q].enable
+          || (i_queue_cfg[q].enable && (state_r[q] != QSTATE_ERROR)
           && ((RING_INDEX_W'(i_queue_cfg[q].prod) & index_mask[q]) != cons_r[q]))) begin
         o_busy = 1'b1;
       end
