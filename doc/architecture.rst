@@ -683,8 +683,8 @@ bth_ctx_resume sits on the tail stream between bth_sort and bth_newt. For
 every pass whose job holds a context it records the syndromes, the tail of
 the Newton order, the tail reliabilities and the reliability sum in the
 context's record. When such a pass fails with held-back positions left,
-bth_sel reports FAILED_PARKED, and bth_cmdq parks the context when the
-status write is answered instead of freeing it.
+bth_sel reports FAILED_PARKED, and bth_cmdq parks the context in the cycle
+it sets DONE[q] for the status record, instead of freeing it.
 
 A job's status record is in memory before its write response returns, and
 software may name the context again as soon as it reads the record. bth_cmdq

@@ -450,8 +450,9 @@ Global registers
    * -
      - [31]
      - ``VALID``
-     - Set with ``ERR_ADDR``. Cleared when you write 1 to any ``QERR`` bit of
-       ``IRQ_STATUS``, unless a new failure is recorded in the same cycle.
+     - Set with ``ERR_ADDR``. Cleared when you write 1 to the ``QERR`` bit of
+       the queue that ``QUEUE`` names, unless a new failure is recorded in the
+       same cycle.
    * - ``QCH_STATUS``
      - [0]
      - ``STOPPED``
@@ -505,7 +506,7 @@ Queue registers
      - ``DRAIN_COUNT``
      - Jobs after the failed record that finished since the queue entered
        ERROR. ``CONS`` never moves past their records. Cleared when the queue
-       next leaves DISABLED.
+       enters ERROR.
    * - ``DESC_BASE``
      - [31:5]
      - ``BASE``
@@ -524,8 +525,8 @@ Queue registers
      - Consumer index, maintained by the block. A write, allowed only while
        DISABLED, is stored masked to the ring size.
 
-``PROD`` and ``CONS`` keep their values when you change ``SIZE_LOG2``, so you
-must write both after a size change.
+A write that changes ``SIZE_LOG2`` masks ``PROD`` and ``CONS`` to the new ring
+size, so you must write both after a size change.
 
 Profile registers
 ~~~~~~~~~~~~~~~~~
@@ -847,7 +848,8 @@ in the order of the table, gives the result MALFORMED with that reason in
    * - 0x07
      - ``MAL_RESUME_MASK``
      - RESUME whose ``MASK`` names a position that its context does not still
-       hold back. Given by the context check, after the checks above.
+       hold back. Given by the context check, after the checks above, and
+       only when the context is parked by the job's queue.
 
 
 Status records
@@ -1193,10 +1195,10 @@ flight) or parked (owned by one queue, with its timer running).
      - The context must be free. It becomes busy, owned by the job's queue.
        Otherwise the job completes CTX_NOT_FREE and moves no data.
    * - Its job succeeds, or fails with no held-back position left
-     - The context becomes free when the status write is answered
+     - The context becomes free after its status record
    * - Its job fails with held-back positions left
-     - FAILED_PARKED. The context becomes parked when the status write is
-       answered, and its timer starts.
+     - FAILED_PARKED. The context becomes parked after its status record,
+       and its timer starts.
    * - RESUME accepted
      - Compare-and-set. A context that is parked and owned by the job's
        queue becomes busy and its timer stops. A context that expired or was
@@ -1210,11 +1212,12 @@ flight) or parked (owned by one queue, with its timer running).
      - MALFORMED with ``MAL_RESUME_MASK``. The context stays parked and its
        timer keeps running.
    * - RESUME succeeds, or fails with no held-back position left
-     - The context becomes free when the status write is answered
+     - The context becomes free after its status record
    * - RESUME fails with held-back positions left
-     - FAILED_PARKED, and the context is parked again with a new timer
+     - FAILED_PARKED, and the context is parked again after its status
+       record, with a new timer
    * - Job holding a context completes DATA_READ_ERR or DATA_WRITE_ERR
-     - The context becomes free when the status write is answered
+     - The context becomes free after its status record
    * - Job holding a context is aborted, drains without a status write, or
        its status write fails
      - The context becomes free
@@ -1223,13 +1226,18 @@ flight) or parked (owned by one queue, with its timer running).
    * - ``CTX_RELEASE`` names it
      - A parked context becomes free. A free or busy context is not changed.
 
+A context that a status record frees or parks changes state in the cycle
+``DONE[q]`` is set for that record, and its timer starts then. A
+``CTX_RELEASE`` written after you have seen ``CONS`` move past the record
+finds the context parked.
+
 A RESUME must be posted to the queue that parked the context. You can post
 it as soon as the FAILED_PARKED status record is in memory. In the same way,
 a DECODE with ``PARK`` can name a context again as soon as the status record
 of the context's last job is in memory, when that job succeeded or failed
 with no held-back position left. The block writes the record before it parks
 or frees the context, so it holds a claim that meets the context in that
-window until the write is answered. A claim that the block accepts before it
+window until the context is parked or freed. A claim that the block accepts before it
 starts the status write of the owning job completes CTX_NOT_FREE at once,
 because the record cannot be in memory yet.
 
@@ -1237,16 +1245,18 @@ A held claim stops only its own queue. The block sets the held descriptor
 aside, and the later descriptors of that queue wait behind it, while the
 descriptors of the other queues are checked, claimed and issued. The held
 descriptor stays the oldest of its queue and is picked again by the usual
-strict priority as soon as that write is answered. The claim is therefore
+strict priority as soon as the context is parked or freed. The claim is therefore
 decided in the first cycle the context is parked or free when no
 higher-priority queue has a descriptor to accept and the block is not still
 accepting another job. Otherwise it is decided later, and a context parked
 with a short ``CTX_TIMEOUT`` can expire before then. Per-queue order and the
 rule that a context has one owner hold as for any other claim.
 
-The timer counts core clock cycles from the cycle the context is parked. It
-expires when the count reaches the current value of ``CTX_TIMEOUT``, so a
-write that lowers the register below the count expires the context at once.
+The timer counts core clock cycles from the cycle the context is parked.
+The count is 1 in that first cycle. It expires when the count reaches the
+current value of ``CTX_TIMEOUT``, so a write that lowers the register below
+the count expires the context at once (while the core clock is stopped, as
+soon as it runs again).
 Your testbench must allow the expiry up to 2 cycles late. The timer stops
 while the Q-Channel has the core clock stopped.
 
@@ -1301,7 +1311,9 @@ the other engine, even when that one is idle, while words without a context
 go to the engine with less work. Among the words that an engine may run, the
 highest-priority queue comes first and the oldest word of that queue next,
 and a more urgent word takes the place of one that waits but has not
-started.
+started. A word has started once its engine has taken it, which an engine
+does whenever its first stage is free, so words that an engine has already
+taken finish before a more urgent one.
 
 You spread parked words over the engines by the contexts you choose. Words
 parked in contexts 0, 1, 2 and 3 put two on each engine, and their RESUMEs
@@ -1334,8 +1346,9 @@ The block reads each posted descriptor once, in ring order, with one 4-beat
 burst. It reads only the entries from ``CONS`` up to, but not including,
 ``PROD``. ``CONS`` moves past
 a descriptor only when the write response of its status record has returned
-without error, and ``DONE[q]`` is set in the same cycle. When you see
-``DONE[q]`` set, ``CONS`` already includes that record.
+without error, at most 3 cycles after that response, and ``DONE[q]`` is set
+in the next cycle. When you see ``DONE[q]`` set, ``CONS`` already includes
+that record.
 
 Jobs
 ~~~~
@@ -1343,7 +1356,7 @@ Jobs
 Queue 0 has the highest priority. When the block picks the next job to
 issue, it takes the oldest fetched descriptor of the highest-priority queue
 that has one. Each queue has at most 2 descriptors fetched and not yet
-accepted. The block has 16 job tags and one queue holds at most 13 of them,
+accepted, besides one whose claim is held (see Contexts). The block has 16 job tags and one queue holds at most 13 of them,
 so every other queue can always get a tag. A descriptor is accepted (checked,
 given a tag and a profile copy, and its context claimed) when it is issued.
 Descriptor read errors, malformed descriptors and failed context claims
@@ -1381,7 +1394,11 @@ Queue states
    * - ERROR
      - Entered when a status write gets an error response. ``QERR[q]`` is
        set, ``ERR_ADDR`` and ``ERR_INFO`` record the failure, and ``CONS``
-       stays at the failed record. Nothing more is fetched or issued. Issued
+       stays at the failed record. ERROR takes effect at most 3 cycles after
+       the error response. A status record or descriptor read that the queue
+       started before then is still written or read, and counts as a record
+       already sent or a fetched descriptor. Nothing more is fetched or
+       issued. Issued
        jobs finish, including their data writes, but write no status record.
        Fetched descriptors that were not issued are dropped. Each of these
        counts in ``DRAIN_COUNT``, and a context that would park is freed.
@@ -1391,17 +1408,21 @@ Queue states
        the error registers. Once drained, the queue moves to DISABLED when
        ``ENABLE`` is 0.
 
-An abort leaves the descriptors that were never fetched in the ring, with
+A descriptor read that the block requested before ``ENABLE`` was cleared or
+``ABORT`` was written may still be issued, and its descriptor is then one of
+the fetched descriptors. An abort leaves the descriptors that were never
+fetched in the ring, with
 ``CONS`` pointing at the first of them. ``ABORT`` written to a DISABLED queue
 changes nothing but sets ``ABORT_DONE[q]`` at once. ``ABORT`` written in ERROR
-marks the remaining jobs aborted so they drain sooner, and ``ABORT_DONE[q]`` is
-set once they have drained. The queue stays in ERROR until you clear
-``ENABLE``.
+marks the remaining jobs aborted so they drain sooner. Once they have
+drained, ``ENABLE`` is cleared, ``ABORT_DONE[q]`` is set and the queue moves to
+DISABLED, with ``QERR[q]`` still set.
 
 To restart a queue in ERROR, write ``ENABLE`` = 0 and wait for DISABLED.
 Then write ``CONS`` and the bases as needed and write ``ENABLE`` = 1. The
-failed record is at ``CONS``, and the ``DRAIN_COUNT`` descriptors after it
-ran without a status record.
+failed record is at ``CONS``. Each of the ``DRAIN_COUNT`` descriptors after
+it either ran, without a record that ``CONS`` passed, or was dropped without
+running, so post again those whose results you need.
 
 A descriptor whose read gets an error response completes DESC_READ_ERR with
 its status record written, and the queue goes on.
@@ -1429,7 +1450,9 @@ constant fields are given in the port table.
 * ``i_rid`` and ``i_bid`` are ignored. Your interconnect must return
   responses in order, as AXI requires for one ID.
 
-After a read error on ``SRC`` or ``REL`` the job writes nothing to ``DST``.
+After a read error on ``SRC`` or ``REL`` the job writes to ``DST`` no byte
+that depends on data at or after the error, so only an ENCODE can still
+write the data bytes that precede it.
 Reads of that job that are already issued still complete and their data is
 dropped. Whether its later reads are issued is free. After a write error the
 job's remaining writes still complete.
@@ -1505,7 +1528,8 @@ the core clock is gated before ``o_qacceptn`` falls and runs again before it
 rises.
 
 ``o_qactive`` is high whenever the block is not quiescent or an APB access is
-in progress. In STOPPED your reads, and writes to other registers, are served
+in progress. It comes from a flop and follows these conditions one cycle
+later. In STOPPED your reads, and writes to other registers, are served
 as usual. A write that the core must act on (``PROD``, ``QCTRL``, ``CONS`` or
 ``CTX_RELEASE``) waits with ``o_pready`` low, and ``o_qactive`` high, until
 the controller raises ``i_qreqn`` and the core clock runs again. It then
@@ -1594,6 +1618,9 @@ While ``i_rst_n`` is low, no port accepts a transfer:
 * ``o_qacceptn`` is high and ``o_qdeny`` low,
 * ``o_irq`` is low,
 * every clock gate is forced open, so every flop sees the reset edges.
+
+The ready outputs take these values in the same cycle and the others at the
+first clock edge with ``i_rst_n`` low.
 
 ``i_rst_n`` must stay low for at least 8 cycles of ``i_clk``
 (RESET_CYCLES_MIN). An APB access in progress when reset asserts is
