@@ -551,8 +551,15 @@ def run_step(scenario, step, state):
     elif kind == "perf":
         jobs = state["perf_jobs"]
         if step.get("rule") == "short":
-            symbols = sum(max(sc.profiles[job.desc.profile].n, 2 * sc.profiles[job.desc.profile].check + 16, 32)
-                          for job in jobs)
+            profiles = {job.desc.profile for job in jobs}
+            if len(profiles) != 1:
+                raise GenerationError(f"the short-code rule takes the words of one profile, not of {len(profiles)}")
+            profile = sc.profiles[profiles.pop()]
+            limit = max(profile.n, 2 * profile.check + 16, 32)
+            symbols = limit * len(jobs)
+            # Give the rule's cycles as symbols, and a rate of 1.000 meets it exactly
+            sc.note(f"short-code rule: {len(jobs)} words of {profile.describe()} d-1={profile.check}, "
+                    f"at most {limit} cycles per word, {symbols} cycles in the window")
         else:
             symbols = sum(job.symbols for job in jobs)
         target = int(round(step.get("min_rate", 0.95) * 1000))
