@@ -1684,9 +1684,8 @@ testbench. Cycles are cycles of ``i_clk``.
 The hard path keeps one symbol per cycle only when n is large enough against
 d-1. Your tests must check this rule for back-to-back DECODE jobs of one
 profile on one queue, with the memory of the hard-throughput test. The block
-must take at most max(n, 2(d-1) + 16, 32) / 0.95 cycles per word on average,
-counted over the same window as the hard throughput. The term 2(d-1) + 16 is
-the Berlekamp-Massey stage with its overhead, and 32 covers the descriptor
-prefetch at 40 cycles of latency. The rule allows the same 5% as the
-hard-throughput figure, because every word also takes a header beat on the
-input stream and the window includes the fill and drain of the pipeline.
+must take at most max(n, 2(d-1) + 16, 32) cycles per word on average,
+counted from the first descriptor read address to the last status write
+response, as for the hard throughput. The term 2(d-1) + 16 is the
+Berlekamp-Massey stage with its overhead, and 32 covers the descriptor
+prefetch at 40 cycles of latency.

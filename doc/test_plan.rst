@@ -308,7 +308,8 @@ Normal operation
    * - top_hard_threshold
      - Threshold erasures at every ``ERASE_THRESH`` value
    * - top_short_codes
-     - Back-to-back DECODE of short codes against the short-code rate rule
+     - Back-to-back DECODE of seven short codes, 200 words each, against the
+       short-code rate rule. Known failing (see ``dv/known_failing.txt``)
    * - top_priority_tags
      - Strict priority across four queues, 13 tags on one queue with the
        others still served, then all 16 tags in use while write responses
@@ -1565,9 +1566,8 @@ context claims and the soft queue's head register were added.
 Every other top-level test was also run once on this netlist with ``make
 gl-smoke GL_TESTS=<test>``. 30 of the 68 pass, among them perf_hard at 0.985
 symbols per cycle, the same figure as on the RTL of that time.
-top_short_codes missed its rate at 0.962 symbols per cycle, as it then did
-on the RTL. It passed in the clean run of commit 82c8f50 and is no longer in
-``dv/known_failing.txt``. 32 tests of the soft path match every status
+top_short_codes missed its rate at 0.962 symbols per cycle, as it did on
+the RTL of that time. 32 tests of the soft path match every status
 record and buffer with the model but fail, because the check of the soft
 passes on the link needs the link monitor. perf_soft, perf_resume and the
 three race tests fail on their latency and race commands. No macro model
@@ -2696,10 +2696,15 @@ the requirements and their figures are in Bethel-RS, section Release 1.0.
      - part of the resume latency
      - 26 to 41 cycles
      - ``make test-ctxres``
-   * - Back-to-back DECODE of short codes of one profile, 40-cycle memory
-     - at most max(n, 2(d-1)+16, 32)/0.95 cycles per word
-     - RS(16,14), RS(40,8) and RS(64,48) take 0.80, 0.80 and 1.04 times max(n,
-       2(d-1)+16, 32) cycles per word, against at most 1/0.95 (1.053)
+   * - Back-to-back DECODE of short codes of one profile, 40-cycle memory,
+       200 words a code
+     - at most max(n, 2(d-1)+16, 32) cycles per word
+     - Missed. RS(32,24), RS(36,26), RS(40,28), RS(48,40) and RS(64,48) take
+       34.15, 38.18, 42.05, 50.20 and 66.32 cycles per word against 32, 36,
+       40, 48 and 64. RS(16,14) takes 25.46 against 32 and RS(40,8) 65.31
+       against 80. Commit 2c303c6 at seed 1. At seed 2 each code has the same
+       result, and the missed codes are within 0.2 cycles of these figures
+       (see Known issues of the README)
      - ``make test-top TESTS=top_short_codes``
    * - Queue 0 DECODE behind back-to-back RESUMEs of queue 3 while the soft
        engine works through words of queues 1 and 2, doorbell to first AWVALID

@@ -138,6 +138,7 @@ plan, section Unit and test-plan figures, gives the budgets of the units.
 | Target | Required | Measured | Make target |
 |---|---|---|---|
 | Hard throughput, 200 back-to-back RS(255,223), 40-cycle memory | >= 0.95 symbols per cycle | 0.991 (51,000 symbols in 51,450 cycles) | `make perf-hard` |
+| Short-code rate, 200 back-to-back DECODE jobs of one profile, 40-cycle memory | <= max(n, 2(d-1)+16, 32) cycles per word | Missed by every code where n sets the limit: RS(32,24), RS(36,26), RS(40,28), RS(48,40) and RS(64,48) take 34.15, 38.18, 42.05, 50.20 and 66.32 cycles per word against 32, 36, 40, 48 and 64. RS(16,14) at 25.46 against 32 and RS(40,8) at 65.31 against 80 meet it. Commit 2c303c6 at seed 1 (see Known issues) | `make test-top TESTS=top_short_codes` |
 | Soft decision of a worst-case RS(255,223), last symbol in to decision | <= 1,200 cycles | 817 cycles at most from the last read beat to the first `o_awvalid`, and 723 from the last symbol into `bth_syn` to the decision, over ten words of five profiles, interleaved. The second word of a queued pair takes at most 998 cycles to the first `o_awvalid` and 902 to the decision, against its limit of 2,400. Commit 1353334 at seed 1 | `make perf-soft` |
 | Resume with 8 more check symbols of RS(255,223) | <= 300 cycles | 263 and 265 cycles when the soft decision stands, 231 and 231 when the hard path corrects | `make perf-resume` |
 | Flop toggles per symbol, error-free words against all soft at Es/N0 = 5.0 dB | <= 20% | 18.0% (216.8 against 1,203.5) at seed 1, 18.7% at seed 2 and 18.8% at seed 3 (test plan, section Performance), and 69.9% against policy 2 on error-free words at each seed | `make perf-toggle`, with `SEED=2` and `SEED=3` |
@@ -341,5 +342,14 @@ the toggle ratio 18.0%.
   head register or a stranded word goes back in the cycle the younger one
   arrives. Status records of a queue still follow descriptor order, so only
   latency is affected.
+- The short-code rate rule of the specification, max(n, 2(d-1)+16, 32)
+  cycles per word from the first descriptor read address to the last status
+  write response, is missed by every code where n sets it, and
+  `top_short_codes` is known failing. Each word takes n+1 cycles on the input
+  stream (a header beat and n symbols), and the window adds about 210 to 265
+  cycles of fill and drain: three memory latencies of 40 cycles and the
+  pipeline depth. No design can meet the rule where n sets it, because even
+  without the header beat the window holds more than 200n cycles. Figures are
+  in the target table.
 - Top-level tests listed in `dv/known_failing.txt` fail for the reason given
   there and do not fail CI.
