@@ -57,7 +57,7 @@ TOP_TESTS ?= top_smoke top_regs_access top_encode top_release top_hard_random to
 	top_ctx_status_err top_abort_held_claim top_prod_during_fetch top_held_claim_release top_resume_write_err \
 	top_soft_channel top_held_claim_latency top_held_claim_baseline top_qchannel_dropped_pass \
 	top_soft_order_queues top_abort_soft_behind top_ctx_busy_pass perf_capacity top_eng_resume_hard_first \
-	top_eng_qchannel_dropped
+	top_eng_qchannel_dropped top_qchannel_error_queue
 # Top-level tests of the two-engine build: every test with a soft pass, the tests of the core busy,
 # reset and Q-Channel, and the tests of the engines themselves
 TOP_TESTS_ENGINES2 ?= top_smoke top_regs_access top_priority_tags top_reset_first_access top_hard_d1_error_soft top_soft_accept_limit \
@@ -72,7 +72,7 @@ TOP_TESTS_ENGINES2 ?= top_smoke top_regs_access top_priority_tags top_reset_firs
 	top_held_claim_latency top_held_claim_baseline top_qchannel_dropped_pass top_soft_order_queues top_abort_soft_behind \
 	top_ctx_busy_pass perf_capacity top_eng_soft_always top_eng_resume_chains top_eng_resume_hard_first \
 	top_eng_pinned_wait top_eng_abort_both top_eng_reset_both top_eng_ctx_other_engine top_eng_failed_held \
-	top_eng_qchannel_dropped top_eng_status_order
+	top_eng_qchannel_dropped top_eng_status_order top_qchannel_error_queue
 ALGO_WORDS ?= 600
 ALGO_EXT_WORDS ?= 150
 TOP_GEN ?= dv/model/gen_scenarios.py

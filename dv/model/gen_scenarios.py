@@ -447,7 +447,12 @@ def run_step(scenario, step, state):
             if counts.get(key, 0) < least:
                 raise GenerationError(f"{counts.get(key, 0)} RESUMEs decided '{key}', the case wants at least {least}")
     elif kind == "restart":
-        sc.restart(step["queue"])
+        sc.restart(step["queue"], step.get("skip", False))
+    elif kind == "queue_regs":
+        sc.check_queue_registers(step["queue"], step.get("enable", True))
+    elif kind == "not_fetched":
+        for queue_index, seq in step["jobs"]:
+            sc.check_not_fetched(find_job(sc, queue_index, seq))
     elif kind == "idle":
         sc.idle(step["cycles"])
     elif kind == "order":

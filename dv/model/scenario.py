@@ -1037,8 +1037,10 @@ class Scenario:
             self.irq_unsure |= 1 << (rec.IRQ_DONE + queue_index)
         queue.mode = "aborted"
 
-    def restart(self, queue_index):
+    def restart(self, queue_index, skip_failed=False):
         queue = self.queues[queue_index]
+        if skip_failed and queue.mode != "error":
+            raise GenerationError(f"queue {queue_index} is not in ERROR, so there is no failed record to skip")
         if queue.mode in ("error", "abort_error"):
             self.note(f"queue {queue_index}: restart after the status write error")
             self.apbw(rec.reg_qctrl(queue_index), 0, strb=0x1)
@@ -1048,6 +1050,9 @@ class Scenario:
             self.apbw(rec.REG_IRQ_STATUS, bit)
             self.irq_bits &= ~bit
             self.apbr(rec.REG_ERR_INFO, 0, 1 << 31)
+            if skip_failed:
+                self.skip_failed(queue_index)
+                return
             self.enable_queue(queue_index)
             queue.error_seq = -1
             queue.mode = "restarted_error"
@@ -1062,6 +1067,32 @@ class Scenario:
             raise GenerationError(f"queue {queue_index} has nothing to restart from")
         timeout = max(CYCLES_MIN_WAIT, CYCLES_PER_JOB * len(queue.pending))
         self.poll(rec.reg_cons(queue_index), queue.prod, 0xFFF, timeout)
+
+    def skip_failed(self, queue_index):
+        """Give up the failed record and every descriptor after it, and run the queue empty."""
+        queue = self.queues[queue_index]
+        self.note(f"queue {queue_index}: CONS moved to PROD {queue.prod}, past the failed record")
+        self.apbw(rec.reg_cons(queue_index), queue.prod)
+        self.apbr(rec.reg_cons(queue_index), queue.prod, 0xFFF)
+        self.enable_queue(queue_index)
+
+        # Check that leaving DISABLED cleared DRAIN_COUNT
+        self.poll(rec.reg_qstatus(queue_index), rec.QSTATE_RUNNING | rec.QSTATUS_DRAINED, 0xFFFF0007, 1000)
+        queue.pending = []
+        queue.error_seq = -1
+        queue.mode = "normal"
+
+    def check_queue_registers(self, queue_index, enable):
+        """QCTRL and PROD hold what software last wrote."""
+        queue = self.queues[queue_index]
+        qctrl = queue.size_log2 << rec.QCTRL_SIZE_SHIFT | (rec.QCTRL_ENABLE if enable else 0)
+        self.apbr(rec.reg_qctrl(queue_index), qctrl)
+        self.apbr(rec.reg_prod(queue_index), queue.prod, 0xFFF)
+
+    def check_not_fetched(self, job):
+        """The block has never read the job's descriptor."""
+        self.note(f"the descriptor of {job.label} must not have been fetched")
+        self.emit("noread", *self.hexs(job.desc_addr, job.desc_addr + rec.DESC_BYTES))
 
     # Same-cycle sweeps
     def sweep_w1c(self, queue_index, profile_index, offsets):
