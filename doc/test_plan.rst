@@ -444,6 +444,14 @@ Normal operation
      - Deny with descriptors posted and ``o_arvalid`` held off, with a job
        in flight and ``o_awvalid`` held off, with reads and with writes
        outstanding, ``o_qactive`` high in each, accept once drained
+   * - top_qchannel_error_queue
+     - A queue left in ERROR with ``ENABLE`` set and drained, once with
+       descriptors never fetched behind the failed record (12 ENCODE jobs,
+       the second status write failing) and once with none (one job). After
+       3,000 idle cycles ``o_qactive`` must be low and a request accepted.
+       The queue is then restarted at the failed record, and in the second
+       case with ``CONS`` written past it, and the jobs posted again must
+       complete.
    * - top_qchannel_wake
      - ``o_qactive`` high and ``o_pready`` low for a ``QCTRL``, ``CONS`` or
        ``CTX_RELEASE`` write while stopped, completion once ``i_qreqn``
@@ -2534,9 +2542,11 @@ entry perf-toggle of the test summary is ``make perf-toggle``.
      - top_irq_w1c_race, top_status_err_full, top_ctx_abort, top_ctx_claims,
        top_resume_read_err
    * - Q-Channel accept, deny with work, wake by ``o_qactive``, held core
-       writes while stopped, reset while stopped or denied
+       writes while stopped, reset while stopped or denied, accept with a
+       drained queue in ERROR
      - top_qchannel, top_qchannel_deny, top_qchannel_wake,
-       top_qchannel_parked, top_qchannel_reset, top_qchannel_dropped_pass
+       top_qchannel_parked, top_qchannel_reset, top_qchannel_dropped_pass,
+       top_qchannel_error_queue
    * - Strict priority of four queues, two descriptors prefetched per queue,
        13 tags on one queue and all 16 in use
      - top_priority_tags
