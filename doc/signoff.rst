@@ -748,15 +748,13 @@ gives the figures of each layout with the commit of its run and its
 Layouts of this release
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Every run below used the RTL of this release for its unit, and each row holds
-the figures that ``make pnr-report`` printed from the run's work folder. The
-Commit column gives the commit that the run was made on or, where that was not
+Every run below used the current RTL of its unit, and each row holds the
+figures that ``make pnr-report`` printed from the run's work folder. The Commit
+column gives the commit that the run was made on or, where that was not
 recorded and the cell says row added, the commit that added the row to this
-document. The work folders of the runs on commit bc6f95d and later are kept on
-the build machine, and those of the earlier runs were lost. ``make pnr-report``
-cannot print the row of a lost folder, and ``make gl-layout`` cannot run on its
-netlist, but a passing row stays, because the RTL of its unit has not changed
-since.
+document. The work folders are not kept after their figures are recorded
+here, so ``make pnr-report`` and ``make gl-layout`` need a layout run again
+first. A passing row stays as long as the RTL of its unit does not change.
 
 Every run used four threads (three for ``bth_regs``, ``bth_ctx`` and
 ``bth_newt``), with at most two runs at a time. The runs on commit cc2ed7c had
@@ -781,7 +779,6 @@ run used the settings above.
      - Antenna nets
      - Run time
      - Commit
-     - Work folder
      - Command
    * - ``bth_regs``
      - full
@@ -797,7 +794,6 @@ run used the settings above.
      - 0
      - 59 min
      - cc2ed7c
-     - lost
      - ``make pnr PNR_TOP=bth_regs``
    * - ``bth_ctx``
      - full
@@ -813,7 +809,6 @@ run used the settings above.
      - 0
      - 80 min
      - cc2ed7c
-     - lost
      - ``make pnr PNR_TOP=bth_ctx``
    * - ``bth_newt``
      - reduced
@@ -829,23 +824,21 @@ run used the settings above.
      - 0
      - 97 min
      - cc2ed7c
-     - lost
      - ``make pnr PNR_TOP=bth_newt SIZE=reduced``
    * - ``bth_cmdq``
      - full
      - pass
-     - 35,858
-     - 42.7%
-     - +0.531
-     - +5.557
-     - +0.518
-     - +0.159
-     - 0 of 36,712
+     - 35,611
+     - 47.5%
+     - +1.729
+     - +5.627
+     - +0.586
+     - +0.149
+     - 0 of 36,486
      - 0
      - 0
-     - 48 min
-     - 83feb8e, row added
-     - lost
+     - 85 min
+     - 96b1bad
      - ``make pnr PNR_TOP=bth_cmdq``
    * - ``bth_hdd``
      - reduced
@@ -861,7 +854,6 @@ run used the settings above.
      - 0
      - 111 min
      - 83feb8e, row added
-     - lost
      - ``make pnr PNR_TOP=bth_hdd SIZE=reduced``
    * - ``bth_clock_gate``
      - full
@@ -877,7 +869,6 @@ run used the settings above.
      - 0
      - 1 min
      - 83feb8e, row added
-     - lost
      - ``make pnr PNR_TOP=bth_clock_gate``
    * - ``bth_gmd_ctrl``
      - full
@@ -893,7 +884,6 @@ run used the settings above.
      - 0
      - 10 min
      - 83feb8e, row added
-     - lost
      - ``make pnr PNR_TOP=bth_gmd_ctrl``
    * - ``bth_dma_unpack``
      - full
@@ -909,7 +899,6 @@ run used the settings above.
      - 0
      - 3 min
      - 83feb8e, row added
-     - lost
      - ``make pnr PNR_TOP=bth_dma_unpack``
    * - ``bth_dma_rd``
      - full
@@ -925,7 +914,6 @@ run used the settings above.
      - 0
      - 36 min
      - f5dfafc
-     - lost
      - ``make pnr PNR_TOP=bth_dma_rd``
    * - ``bth_dma_bytebuf``
      - full
@@ -941,7 +929,6 @@ run used the settings above.
      - 0
      - 15 min
      - f5dfafc
-     - lost
      - ``make pnr PNR_TOP=bth_dma_bytebuf``
    * - ``bth_dma_pack``
      - full
@@ -957,7 +944,6 @@ run used the settings above.
      - 0
      - 31 min
      - f5dfafc
-     - lost
      - ``make pnr PNR_TOP=bth_dma_pack``
    * - ``bth_sel_summary``
      - full
@@ -973,7 +959,6 @@ run used the settings above.
      - 0
      - 12 min
      - 83feb8e, row added
-     - lost
      - ``make pnr PNR_TOP=bth_sel_summary``
    * - ``bth_sel_choose``
      - full
@@ -989,7 +974,6 @@ run used the settings above.
      - 0
      - 15 min
      - 17a41ca, row added
-     - lost
      - ``make pnr PNR_TOP=bth_sel_choose``
    * - ``bth_enc``
      - full
@@ -1005,7 +989,6 @@ run used the settings above.
      - 0
      - 34 min
      - f5dfafc
-     - lost
      - ``make pnr PNR_TOP=bth_enc``
    * - ``bth_syn``
      - full
@@ -1021,7 +1004,6 @@ run used the settings above.
      - 0
      - 33 min
      - f5dfafc
-     - lost
      - ``make pnr PNR_TOP=bth_syn``
    * - ``bth_sort``
      - full
@@ -1037,7 +1019,6 @@ run used the settings above.
      - 0
      - 44 min
      - f5dfafc
-     - lost
      - ``make pnr PNR_TOP=bth_sort``
    * - ``bth_dma``
      - full
@@ -1053,7 +1034,6 @@ run used the settings above.
      - 0
      - 132 min
      - f5dfafc
-     - lost
      - ``make pnr PNR_TOP=bth_dma``
    * - ``bth_sort_queue``
      - full
@@ -1069,7 +1049,6 @@ run used the settings above.
      - 0
      - 48 min
      - 0781ce8
-     - lost
      - ``make pnr PNR_TOP=bth_sort_queue``
    * - ``bth_ctx_resume``
      - full
@@ -1085,7 +1064,6 @@ run used the settings above.
      - 0
      - 128 min
      - 0781ce8
-     - lost
      - ``make pnr PNR_TOP=bth_ctx_resume``
    * - ``bth_gmd_script``
      - full
@@ -1101,7 +1079,6 @@ run used the settings above.
      - 0
      - 37 min
      - 0781ce8
-     - lost
      - ``make pnr PNR_TOP=bth_gmd_script``
    * - ``bth_gmd_body_step``
      - reduced
@@ -1117,7 +1094,6 @@ run used the settings above.
      - 0
      - 44 min
      - ae8c782
-     - lost
      - ``make pnr PNR_TOP=bth_gmd_body_step SIZE=reduced``
    * - ``bth_gmd_tail``
      - reduced
@@ -1133,7 +1109,6 @@ run used the settings above.
      - 0
      - 127 min
      - aa69d9f
-     - lost
      - ``make pnr PNR_TOP=bth_gmd_tail SIZE=reduced``
    * - ``bth_gmd_bank``
      - reduced
@@ -1149,7 +1124,6 @@ run used the settings above.
      - 0
      - 12 min
      - 3418c9b
-     - kept
      - ``make pnr PNR_TOP=bth_gmd_bank SIZE=reduced``
    * - ``bth_gmd_body``
      - reduced
@@ -1165,7 +1139,6 @@ run used the settings above.
      - 0
      - 94 min
      - 8051788
-     - kept
      - ``make pnr PNR_TOP=bth_gmd_body SIZE=reduced``
    * - ``bth_sel``
      - reduced
@@ -1181,7 +1154,6 @@ run used the settings above.
      - 0
      - 62 min
      - 4fe5524
-     - kept
      - ``make pnr PNR_TOP=bth_sel SIZE=reduced``
    * - ``bth_sel_score``
      - reduced
@@ -1195,9 +1167,8 @@ run used the settings above.
      - 0 of 12,411
      - 0
      - 0
-     - 18 min
-     - bc6f95d
-     - kept
+     - 33 min
+     - 96b1bad
      - ``make pnr PNR_TOP=bth_sel_score SIZE=reduced``
    * - ``bth_sel_choose``
      - reduced
@@ -1211,9 +1182,8 @@ run used the settings above.
      - 0 of 5,085
      - 0
      - 0
-     - 9 min
-     - bc6f95d
-     - kept
+     - 12 min
+     - 96b1bad
      - ``make pnr PNR_TOP=bth_sel_choose SIZE=reduced``
    * - ``bth_sel_fix``
      - reduced
@@ -1227,16 +1197,18 @@ run used the settings above.
      - 0 of 24,599
      - 0
      - 0
-     - 34 min
-     - bc6f95d
-     - kept
+     - 58 min
+     - 96b1bad
      - ``make pnr PNR_TOP=bth_sel_fix SIZE=reduced``
 
 Twenty-eight layouts of this table pass. The runs that came before them, and
 those that have not passed, are listed under Earlier runs. The three reduced
-children of ``bth_sel`` passed first on commit ae8c782, with the same figures
-in 30, 13 and 57 minutes, and were run again on commit bc6f95d, whose RTL of
-these units is the same, because ``bth_sel`` needs their work folders.
+children of ``bth_sel`` passed first on commit ae8c782 and again on commit
+bc6f95d, with the same figures, and were run a third time on commit 96b1bad,
+whose RTL of these units is the same, because ``bth_sel`` needs their work
+folders. ``bth_cmdq`` and ``bth_sel`` were laid out again on commit 96b1bad,
+because their RTL changed (the quiescence term of a queue in ERROR and the
+drain of an aborted pass).
 
 Modules and their layouts
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -1651,9 +1651,11 @@ wait. The soft queue check inside tb_sort has its own instance of
 bth_sort_queue, which stays RTL in a run on the bth_sort layout. Set
 ``JOBS=2`` on a shared machine to hold the Verilator build to two threads.
 
-The RTL of bth_regs, bth_cmdq and bth_ctx is unchanged from the synthesis of
-their passing layouts up to commit 47ef637, on which their runs below were
-taken, and that of bth_enc, bth_syn, bth_sort and bth_ctx_resume up to commit
+The RTL of bth_regs and bth_ctx is unchanged from the synthesis of their
+passing layouts up to commit 47ef637, on which their runs below were taken.
+The bth_cmdq row is the run of seed 1 on the layout of commit 96b1bad, whose
+queue unit no longer counts the posted descriptors of a queue in ERROR as
+work, and that of bth_enc, bth_syn, bth_sort and bth_ctx_resume up to commit
 afb7f9e, on which theirs were taken. Each passed at seed 1 and again at seeds 2
 to 5 with ``make gl-layout-run SEED=<seed>``. The times were taken with two
 build threads on a machine shared with two layout runs, and the run time is the
@@ -1714,11 +1716,11 @@ kept, have not been run with ``make gl-layout``.
        seeds 2 to 5)
      - 1 s to flatten, 61 to 68 s to build, 0.15 s to run
    * - bth_cmdq
-     - 35,778 cells, 4,838 flops, 5,968 hold delay cells
-     - tb_cmdq passes with 279,087 checks at every seed, because its
-       traffic comes from fixed seeds and the seed only sets the initial
-       state
-     - 5 s to flatten, 43 to 48 s to build, 0.8 s to run
+     - 35,551 cells, 4,838 flops, 6,033 hold delay cells
+     - tb_cmdq passes with 279,087 checks at seed 1, the same count as on
+       the earlier layout at every seed, because its traffic comes from
+       fixed seeds and the seed only sets the initial state
+     - 9 s to flatten, 68 s to build, 1.1 s to run
    * - bth_ctx
      - 22,630 cells, 2,724 flops, 3,607 hold delay cells, 3 SRAM macros
      - tb_ctx with one reader passes, with 3,241 rows and 8,951 claim

@@ -265,8 +265,7 @@ the toggle ratio 18.0%.
   of the two side by side on commit e09bd8a was stopped after 100 minutes in
   detailed route, because other builds loaded the machine (load average
   about 25 on 8 cores) and `bth_gmd` could no longer have followed in time.
-- The work folders of every layout made before commit bc6f95d were lost, as
-  the Work folder column of the layout table shows. `make pnr-report` cannot
+- The work folders of the layouts are not kept, so `make pnr-report` cannot
   print their rows and `make gl-layout` cannot run on their netlists until
   they are run again. A parent with blocks needs the work folders of its
   children, so the layouts of a parent and its children must run on one
