@@ -1655,9 +1655,10 @@ The RTL of bth_regs and bth_ctx is unchanged from the synthesis of their
 passing layouts up to commit 47ef637, on which their runs below were taken.
 The bth_cmdq row is the run of seed 1 on the layout of commit 96b1bad, whose
 queue unit no longer counts the posted descriptors of a queue in ERROR as
-work, and that of bth_enc, bth_syn, bth_sort and bth_ctx_resume up to commit
-afb7f9e, on which theirs were taken. Each passed at seed 1 and again at seeds 2
-to 5 with ``make gl-layout-run SEED=<seed>``. The times were taken with two
+work. The RTL of bth_enc, bth_syn, bth_sort and bth_ctx_resume is unchanged
+up to commit afb7f9e, on which their runs were taken. Each run but the new
+one of bth_cmdq passed at seed 1 and again at seeds 2 to 5 with ``make
+gl-layout-run SEED=<seed>``. The times were taken with two
 build threads on a machine shared with two layout runs, and the run time is the
 wall time that Verilator reports. The work folders of these layouts were lost
 when the machine that held them was shut down. The bth_ctx_resume row is that
