@@ -56,7 +56,7 @@ TOP_TESTS ?= top_smoke top_regs_access top_encode top_release top_hard_random to
 	top_resume_no_stall top_park_race top_soft_attempts top_resume_read_err \
 	top_ctx_status_err top_abort_held_claim top_prod_during_fetch top_held_claim_release top_resume_write_err \
 	top_soft_channel top_held_claim_latency top_held_claim_baseline top_qchannel_dropped_pass \
-	top_soft_order_queues top_abort_soft_behind top_ctx_busy_pass perf_capacity top_eng_resume_hard_first \
+	top_soft_order_queues top_abort_soft_behind top_abort_sel_next top_ctx_busy_pass perf_capacity top_eng_resume_hard_first \
 	top_eng_qchannel_dropped
 # Top-level tests of the two-engine build: every test with a soft pass, the tests of the core busy,
 # reset and Q-Channel, and the tests of the engines themselves
@@ -70,7 +70,7 @@ TOP_TESTS_ENGINES2 ?= top_smoke top_regs_access top_priority_tags top_reset_firs
 	top_resume_policies top_resume_chain_full top_resume_no_stall top_park_race top_soft_attempts top_resume_read_err \
 	top_ctx_status_err top_abort_held_claim top_held_claim_release top_resume_write_err top_soft_channel \
 	top_held_claim_latency top_held_claim_baseline top_qchannel_dropped_pass top_soft_order_queues top_abort_soft_behind \
-	top_ctx_busy_pass perf_capacity top_eng_soft_always top_eng_resume_chains top_eng_resume_hard_first \
+	top_abort_sel_next top_ctx_busy_pass perf_capacity top_eng_soft_always top_eng_resume_chains top_eng_resume_hard_first \
 	top_eng_pinned_wait top_eng_abort_both top_eng_reset_both top_eng_ctx_other_engine top_eng_failed_held \
 	top_eng_qchannel_dropped top_eng_status_order
 ALGO_WORDS ?= 600

@@ -490,6 +490,8 @@ def run_step(scenario, step, state):
         sc.link_check(step["open"])
     elif kind == "link_wait":
         sc.link_wait(step["open"], step.get("cycles", 20000))
+    elif kind == "link_wait_offer":
+        sc.link_wait_offer(step["queue"], step.get("ends", 1), step.get("cycles", 20000))
     elif kind == "drained":
         sc.check_drained(step["queues"])
     elif kind == "quiesce":

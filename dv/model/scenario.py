@@ -899,6 +899,11 @@ class Scenario:
         self.budget += timeout
         self.emit("link_wait", *self.hexs(passes, timeout))
 
+    def link_wait_offer(self, queue_index, ends, timeout):
+        """Wait until the soft engines have offered this many more end beats of the queue's passes."""
+        self.budget += timeout
+        self.emit("link_wait_offer", *self.hexs(queue_index, ends, timeout))
+
     def check_drained(self, queue_indices):
         """Every named queue runs with nothing fetched, in flight or waiting for a status write."""
         for queue_index in queue_indices:
