@@ -523,6 +523,17 @@ The last column names the findings of the design review that the test covers.
        engine next and decode as the model says, and a burst of 18 jobs on
        both queues, soft and hard, must then complete.
      - 3
+   * - top_abort_sel_next
+     - Twenty rounds, each an abort of queue 0 timed from the offer of its
+       word's end beat on the bth_gmd link (0 to 60 cycles later), while
+       bth_sel still works on that word and a policy 2 word of queue 1 is
+       next on the same engine. At two engines rounds 13 to 20 first put a
+       long queue 2 word on engine 1 so that both words share engine 0. The
+       aborted word completes ABORTED or with its own result, the queue 1
+       word must decode as the model says, and queue 0 runs again after its
+       restart. The scenario step ``link_wait_offer`` counts offered end
+       beats.
+     - 3
    * - top_ctx_abort
      - Abort with contexts parked, which stay parked and resume after the
        restart, and abort 200 cycles after a RESUME is posted, while it is
@@ -2561,11 +2572,11 @@ entry perf-toggle of the test summary is ``make perf-toggle``.
    * - ``ENABLE`` cleared with jobs in flight
      - top_enable_clear
    * - Abort with descriptors fetched, with jobs in the hard path, in the soft
-       queue and in the soft engine, with contexts parked and with a context
-       claim held
+       queue, in the soft engine and in selection with the next word's pass
+       behind it, with contexts parked and with a context claim held
      - top_abort_fetched, top_abort_hdd, top_abort_soft_queue,
-       top_abort_soft_engine, top_abort_soft_behind, top_ctx_abort,
-       top_abort_held_claim
+       top_abort_soft_engine, top_abort_soft_behind, top_abort_sel_next,
+       top_ctx_abort, top_abort_held_claim
    * - Malformed descriptors, every reason and its precedence,
        ``MAL_RESUME_MASK``
      - top_malformed, top_ctx_profile_rewrite, top_ctx_expiry_resume
