@@ -2306,6 +2306,17 @@ are drawn with:
      - pass count kept through reset
      - top/top_soft_random
      - killed
+   * - M060
+     - ``bth_cmdq_status.sv`` 441
+     - posted descriptors counted as work only for a queue in ERROR
+     - top/top_qchannel_error_queue
+     - killed
+   * - M061
+     - ``bth_sel.sv`` 238
+     - tail ready only when the drain sink and the scoring unit are both
+       ready
+     - top/top_abort_sel_next
+     - killed
 
 The results of M031 to M036 are those of one ``make mutants MUTANT_JOBS=2``
 run of the table when it held 36 rows, held to two of the eight cores while
@@ -2362,6 +2373,21 @@ keeps every term of the single soft gate. M058 is waived by reason in
 take in every unit of the engine. The draw script's bth_regs draw was not
 added, because the only changed lines it offered were the elaboration check
 of the engine count.
+
+Rows M060 and M061 were drawn from the lines that the mends of the queue
+unit's busy and of the selection's drain changed, each against the top-level
+test written for its mend:
+
+.. code-block:: sh
+
+   python3 scripts/mutants_draw.py --unit cmdq --count 1 --since 85b9348 --test top/top_qchannel_error_queue --limit 58
+   python3 scripts/mutants_draw.py --unit sel --count 1 --since 85b9348 --test top/top_abort_sel_next --limit 59
+
+A run of the two rows with ``scripts/mutants_run.py --ids``, ``--jobs 2`` and
+``--opt=-O0`` passed in 87 s, and each test killed its row. M061 stops every
+tail beat into bth_sel, so it does not test the gate of the drain itself.
+The mend's own test shows that gate, because it fails on the design before
+the mend.
 
 
 Running the tests
