@@ -1143,17 +1143,17 @@ run used the settings above.
    * - ``bth_sel``
      - reduced
      - pass
-     - 42,933
-     - 54.9%
-     - +0.959
-     - +4.710
-     - +0.541
-     - +0.148
-     - 0 of 44,865
+     - 41,119
+     - 54.4%
+     - +1.521
+     - +4.968
+     - +0.523
+     - +0.178
+     - 0 of 43,257
      - 0
      - 0
-     - 62 min
-     - 4fe5524
+     - 124 min
+     - 96b1bad
      - ``make pnr PNR_TOP=bth_sel SIZE=reduced``
    * - ``bth_sel_score``
      - reduced
@@ -1208,7 +1208,8 @@ bc6f95d, with the same figures, and were run a third time on commit 96b1bad,
 whose RTL of these units is the same, because ``bth_sel`` needs their work
 folders. ``bth_cmdq`` and ``bth_sel`` were laid out again on commit 96b1bad,
 because their RTL changed (the quiescence term of a queue in ERROR and the
-drain of an aborted pass).
+drain of an aborted pass). Their earlier passing layouts, on commits 83feb8e
+and 4fe5524, had +0.531 and +0.959 ns of setup slack at the slow corner.
 
 Modules and their layouts
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1561,7 +1562,9 @@ out ``bth_sel``, in this order:
 
 The first run on commit bc6f95d had the blocks 133 um above the core edge,
 and global route overflowed in that channel (see Earlier runs). The second,
-on commit 4fe5524 with the floorplan above, is in Layouts of this release.
+on commit 4fe5524 with the floorplan above, passed with 42,933 cells and
++0.959 ns of setup slack at the slow corner. The same floorplan passed again
+on commit 96b1bad, whose row is in Layouts of this release.
 The correction unit pads its cells by one site in placement, which does not
 change its core.
 

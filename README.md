@@ -188,7 +188,12 @@ Modules and their layouts and Hierarchical layouts, gives the list and the
 state of the runs. The soft engine work after the release changed
 `bth_sort_queue`, `bth_hdd`, `bth_hdd_out`, `bth_ctx`, `bth_ctx_store`,
 `bth_ctx_resume` and `bth_regs`, and added `bth_soft` and `bth_soft_out`.
-None of these has been laid out since.
+None of these has been laid out since. The mends of the queue unit's busy
+and of the selection's drain changed `bth_cmdq_status` and `bth_sel`, and
+the layouts of `bth_cmdq` and of `bth_sel` with its three children were run
+again on commit 96b1bad and pass (Sign-off document). `make gl-layout` of
+`bth_cmdq` passes on its new netlist. `make synth` and `make gl` of the
+whole block have not been run on the mended RTL.
 
 ## Two soft engines
 
