@@ -355,5 +355,17 @@ the toggle ratio 18.0%.
   pipeline depth. No design can meet the rule where n sets it, because even
   without the header beat the window holds more than 200n cycles. Figures are
   in the target table.
+- `make gl-smoke` cannot build `tb_top` on a netlist of the current RTL.
+  `tb_top` instantiates the engine monitor, which `dv/gl/tb.f` does not list,
+  and both that monitor and the end-beat counter of the scenario runner
+  (the `link_wait_offer` step) read internal signals of `bth_top`, which a
+  flattened netlist does not have. The gate-level runs in the target table
+  were made before both were added. A gate-level build of `tb_top` must leave
+  them out, as the link monitor is left out today.
+- When an abort sends `bth_sel` to its drain while its correction unit is
+  still running, the drain can take the end beat before that unit is idle,
+  and `bth_gmd` then starts the next pass and changes the starting row that
+  the unit reads. The result of an aborted pass is discarded, so no output
+  changes, but the unit's last reads of that pass see the next pass's row.
 - Top-level tests listed in `dv/known_failing.txt` fail for the reason given
   there and do not fail CI.
