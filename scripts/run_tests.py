@@ -24,7 +24,13 @@ def usable_cores():
     return os.cpu_count() or 1
 
 
+# Known-failing scopes. Only the top-level testbench can tell a missed throughput target from
+# other errors, so scope rate is refused for every other test.
+SCOPES = ("rate", "any")
+
+
 def read_known_failing(path):
+    """Test name to scope and reason."""
     known = {}
     if not path.exists():
         return known
@@ -32,10 +38,18 @@ def read_known_failing(path):
         text = line.split("#", 1)[0].strip()
         if not text:
             continue
-        fields = text.split(None, 1)
+        fields = text.split(None, 2)
         if len(fields) < 2:
+            sys.exit(f"run_tests: {path}:{number}: '{fields[0]}' has no scope and no reason")
+        if fields[1] not in SCOPES:
+            sys.exit(f"run_tests: {path}:{number}: '{fields[0]}' needs a scope of {' or '.join(SCOPES)} "
+                     f"before its reason, not '{fields[1]}'")
+        if len(fields) < 3:
             sys.exit(f"run_tests: {path}:{number}: '{fields[0]}' has no reason")
-        known[fields[0]] = fields[1]
+        if fields[1] == "rate" and not fields[0].startswith("top/"):
+            sys.exit(f"run_tests: {path}:{number}: '{fields[0]}' is not a top-level test, so scope rate "
+                     f"cannot be checked for it")
+        known[fields[0]] = (fields[1], fields[2])
     return known
 
 
@@ -126,7 +140,8 @@ def main():
     parser.add_argument("--top-engines2", nargs="*", default=[],
                         help="top-level tests that also run on the build with two soft engines")
     parser.add_argument("--known-failing", type=pathlib.Path, default=pathlib.Path("dv/known_failing.txt"),
-                        help="one test a line (unit/<unit> or top/<test>) followed by its reason")
+                        help="one test a line (unit/<unit> or top/<test>) followed by its scope "
+                        "(rate or any) and its reason")
     parser.add_argument("--make-var", action="append", default=[], help="NAME=VALUE passed to every make call")
     parser.add_argument("--jobs", type=int, default=usable_cores(), help="cores that the tests share")
     parser.add_argument("--build-jobs", type=int, default=4, help="C++ compile jobs of each Verilator build")
@@ -143,8 +158,8 @@ def main():
     variables["JOBS"] = str(args.build_jobs)
     build_cores = max(1, min(args.build_cores, args.jobs))
     # The top-level testbench reads the same list and reports XFAIL itself
-    known = {name: reason for name, reason in read_known_failing(args.known_failing).items()
-             if name.startswith("unit/") or name == "perf-toggle"}
+    listed = read_known_failing(args.known_failing)
+    known = {name: entry for name, entry in listed.items() if name.startswith("unit/") or name == "perf-toggle"}
 
     # List every test as one or more jobs. Each top-level test generates its scenario while the
     # shared build compiles, and runs once both are done.
@@ -200,7 +215,9 @@ def main():
             passed = "xfail"
         seconds = sum(part.seconds for part in parts)
         if passed == "xfail":
-            status = "XFAIL (listed in dv/known_failing.txt)"
+            entry = listed.get("top/" + name.split("/", 1)[-1])
+            status = f"XFAIL (listed in dv/known_failing.txt, scope {entry[0]})" if entry else \
+                "XFAIL (no longer in dv/known_failing.txt)"
             known_count += 1
         elif passed and name in known:
             status = "PASS (listed as known failing, remove it from the list)"
@@ -209,7 +226,7 @@ def main():
             status = "PASS"
             passed_count += 1
         elif name in known:
-            status = f"FAIL (known failing: {known[name]})"
+            status = f"FAIL (known failing, scope {known[name][0]}: {known[name][1]})"
             known_count += 1
         else:
             status = "FAIL"

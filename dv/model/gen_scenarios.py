@@ -2,6 +2,7 @@
 """Expand the top-level test cases into scenario files."""
 
 import argparse
+import collections
 import json
 import pathlib
 import sys
@@ -19,6 +20,11 @@ from scenario import GenerationError, Scenario
 CASES_DIR = pathlib.Path(__file__).resolve().parent.parent / "tests" / "cases"
 KNOWN_FAILING = pathlib.Path(__file__).resolve().parent.parent / "known_failing.txt"
 
+# Known-failing scopes, which the testbench also checks. A test of scope rate may fail only
+# by missing a throughput target.
+KNOWN_FAILING_SCOPES = ("rate", "any")
+KnownFailing = collections.namedtuple("KnownFailing", "scope reason")
+
 # Longest wait for a status record that a doorbell waits on
 CYCLES_WAIT_RECORD = 100000
 
@@ -27,18 +33,23 @@ soft_engines = engines.package_engines()
 
 
 def load_known_failing(path=KNOWN_FAILING):
-    """Test name to reason, for the tests that fail for a reason outside the testbench."""
+    """Test name to scope and reason, for the tests that fail for a reason outside the testbench."""
     known = {}
     if not path.exists():
         return known
-    for line in path.read_text().splitlines():
+    for number, line in enumerate(path.read_text().splitlines(), start=1):
         text = line.split("#", 1)[0].strip()
         if not text:
             continue
-        fields = text.split(None, 1)
+        fields = text.split(None, 2)
         if len(fields) < 2:
-            raise GenerationError(f"{path}: '{fields[0]}' has no reason")
-        known[fields[0].removeprefix("top/")] = fields[1]
+            raise GenerationError(f"{path}:{number}: '{fields[0]}' has no scope and no reason")
+        if fields[1] not in KNOWN_FAILING_SCOPES:
+            raise GenerationError(f"{path}:{number}: '{fields[0]}' needs a scope of "
+                                  f"{' or '.join(KNOWN_FAILING_SCOPES)} before its reason, not '{fields[1]}'")
+        if len(fields) < 3:
+            raise GenerationError(f"{path}:{number}: '{fields[0]}' has no reason")
+        known[fields[0].removeprefix("top/")] = KnownFailing(fields[1], fields[2])
     return known
 
 
@@ -596,7 +607,9 @@ def build(case, seed, known=None):
     mixed = zlib.crc32(case["name"].encode()) ^ (case.get("seed", 1) * 7919) ^ (seed * 104729)
     scenario = Scenario(case["name"], mixed)
     known = load_known_failing() if known is None else known
-    scenario.xfail = known.get(case["name"])
+    # Pass the scope ahead of the reason on the xfail line
+    listed = known.get(case["name"])
+    scenario.xfail = f"{listed.scope} {listed.reason}" if listed else None
     if case.get("description"):
         scenario.note(case["description"])
     state = {}
@@ -623,7 +636,10 @@ def write_case(case, out_dir, seed, records=False):
     (out_dir / "gmd_link.txt").write_text(scenario.link_text())
     if records:
         (out_dir / "gmd_records.txt").write_text(link.records(scenario.link_passes))
-    flag = f", known failing ({scenario.xfail})" if scenario.xfail else ""
+    flag = ""
+    if scenario.xfail:
+        scope, reason = scenario.xfail.split(" ", 1)
+        flag = f", known failing with scope {scope} ({reason})"
     if scenario.attempt_words:
         print(f"gen_scenarios: {case['name']}: the decision returns the word sent for {scenario.attempt_corrected} "
               f"of {scenario.attempt_words} words that one attempt corrects")
@@ -664,7 +680,7 @@ def main():
     if args.list:
         known = load_known_failing()
         for name in cases:
-            print(name + (" (known failing)" if name in known else ""))
+            print(name + (f" (known failing, scope {known[name].scope})" if name in known else ""))
         return 0
     if args.out is None:
         parser.error("--out is required")

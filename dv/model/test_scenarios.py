@@ -29,15 +29,43 @@ class ScenarioTest(unittest.TestCase):
                     commands = {line.split()[0] for line in text.splitlines() if line}
                     self.assertEqual(commands - commands_known, set(), name)
                     self.assertTrue(text.rstrip().endswith("end"))
-                    flagged = any(line.startswith("xfail ") for line in text.splitlines()[:3])
-                    self.assertEqual(flagged, name in known, name)
+                    flagged = [line for line in text.splitlines()[:3] if line.startswith("xfail ")]
+                    self.assertEqual(bool(flagged), name in known, name)
+                    if flagged:
+                        listed = known[name]
+                        self.assertEqual(flagged[0], f"xfail {listed.scope} {listed.reason}", name)
             self.assertTrue(pathlib.Path(folder).exists())
 
     def test_known_failing_names_real_tests(self):
         cases = gen_scenarios.load_cases(gen_scenarios.CASES_DIR)
-        for name, reason in gen_scenarios.load_known_failing().items():
+        for name, listed in gen_scenarios.load_known_failing().items():
             self.assertIn(name, cases)
-            self.assertTrue(reason.endswith("."), name)
+            self.assertIn(listed.scope, gen_scenarios.KNOWN_FAILING_SCOPES, name)
+            self.assertTrue(listed.reason.endswith("."), name)
+
+    def test_known_failing_scopes(self):
+        lines = {
+            "rate": ("top/top_smoke  rate  Misses the target.", ("rate", "Misses the target.")),
+            "any": ("top/top_smoke any Fails.  # note", ("any", "Fails.")),
+            "no scope": ("top/top_smoke  Misses the target.", None),
+            "unknown scope": ("top/top_smoke  perf  Misses the target.", None),
+            "scope alone": ("top/top_smoke  rate", None),
+            "name alone": ("top/top_smoke", None),
+        }
+        with tempfile.TemporaryDirectory() as folder:
+            path = pathlib.Path(folder) / "known_failing.txt"
+            for label, (line, expected) in lines.items():
+                path.write_text(f"# list\n{line}\n")
+                if expected is None:
+                    with self.assertRaises(gen_scenarios.GenerationError, msg=label):
+                        gen_scenarios.load_known_failing(path)
+                else:
+                    self.assertEqual(gen_scenarios.load_known_failing(path), {"top_smoke": expected}, label)
+
+    def test_testbench_knows_the_scopes(self):
+        runner = (TB_DIR / "tb_scenario.svh").read_text()
+        compared = set(re.findall(r'xfail_scope [!=]= "(\w+)"', runner))
+        self.assertEqual(compared, set(gen_scenarios.KNOWN_FAILING_SCOPES))
 
 
 if __name__ == "__main__":

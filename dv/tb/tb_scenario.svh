@@ -94,6 +94,10 @@ function automatic runner_addr_t next_addr();
   return runner_addr_t'(next_hex());
 endfunction
 
+// Known-failing scope, and the errors that were missed throughput targets
+string xfail_scope = "";
+int unsigned rate_miss_count = 0;
+
 // Print the verdict and end the run. The caller never resumes, because Verilator lets
 // the current process run on after $finish until it waits.
 task automatic finish_test();
@@ -110,14 +114,20 @@ task automatic finish_test();
 
   // Print one verdict line, then exit 0 only for PASS and XFAIL
   if (xfail_reason != "") begin
-    $display("[%0d] listed as known failing: %s", cycle, xfail_reason);
-    if (error_count != 0) begin
+    $display("[%0d] listed as known failing with scope %s: %s", cycle, xfail_scope, xfail_reason);
+    if (error_count == 0) begin
+      $display("XPASS %s", test_name);
+      $fatal(1, "test passed but is listed as known failing");
+    end
+
+    // Scope rate covers only missed throughput targets
+    if (xfail_scope == "any" || (xfail_scope == "rate" && error_count == rate_miss_count)) begin
       $display("XFAIL %s", test_name);
       $finish;
       forever @(negedge clk);
     end
-    $display("XPASS %s", test_name);
-    $fatal(1, "test passed but is listed as known failing");
+    $display("[%0d] %0d of %0d errors are not throughput misses, which scope %s does not cover", cycle,
+             error_count - rate_miss_count, error_count, xfail_scope);
   end
   if (error_count == 0) begin
     $display("PASS %s", test_name);
@@ -408,6 +418,7 @@ task automatic run_perf(longint unsigned symbols, longint unsigned min_milli);
       cycle, symbols, span, rate_milli / 1000, rate_milli % 1000, min_milli / 1000,
       min_milli % 1000);
   if (rate_milli < min_milli) begin
+    rate_miss_count++;
     fail("throughput below target");
   end
 endtask
@@ -454,9 +465,13 @@ task automatic run_command(string command);
       $write("[%0d] %s", cycle, text);
     end
     "xfail": begin
+      void'($fscanf(scenario_fd, "%s", xfail_scope));
       void'($fgets(text, scenario_fd));
       xfail_reason = text.substr(1, text.len() - 2);
-      $display("[%0d] expected to fail: %s", cycle, xfail_reason);
+      $display("[%0d] expected to fail with scope %s: %s", cycle, xfail_scope, xfail_reason);
+      if (xfail_scope != "rate" && xfail_scope != "any") begin
+        fail($sformatf("known-failing scope '%s' is neither rate nor any", xfail_scope));
+      end
     end
     "timeout":   watchdog_limit = next_hex();
     "mem_latency": begin
