@@ -40,7 +40,9 @@ The repository holds these folders.
    * - ``dv/mutants/``
      - mutant table and waivers
    * - ``dv/known_failing.txt``
-     - top-level tests that are expected to fail, one a line with its reason
+     - top-level tests that are expected to fail, one a line with its scope
+       (``rate`` for missed throughput targets only, ``any`` for every error)
+       and its reason
    * - ``dv/coverage_waivers.tsv``, ``dv/coverage.vlt``
      - coverage exclusions, each with its reason, and the testbench files left
        out of the figures

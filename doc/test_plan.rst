@@ -309,7 +309,8 @@ Normal operation
      - Threshold erasures at every ``ERASE_THRESH`` value
    * - top_short_codes
      - Back-to-back DECODE of seven short codes, 200 words each, against the
-       short-code rate rule. Known failing (see ``dv/known_failing.txt``)
+       short-code rate rule. Known failing on missed throughput targets only
+       (scope ``rate`` in ``dv/known_failing.txt``)
    * - top_priority_tags
      - Strict priority across four queues, 13 tags on one queue with the
        others still served, then all 16 tags in use while write responses

@@ -368,4 +368,6 @@ the toggle ratio 18.0%.
   the unit reads. The result of an aborted pass is discarded, so no output
   changes, but the unit's last reads of that pass see the next pass's row.
 - Top-level tests listed in `dv/known_failing.txt` fail for the reason given
-  there and do not fail CI.
+  there and do not fail CI, as long as every error is of the scope written
+  before the reason (`rate` for missed throughput targets only, `any` for
+  every error).
