@@ -308,9 +308,10 @@ Normal operation
    * - top_hard_threshold
      - Threshold erasures at every ``ERASE_THRESH`` value
    * - top_short_codes
-     - Back-to-back DECODE of seven short codes, 200 words each, against the
-       short-code rate rule. Known failing on missed throughput targets only
-       (scope ``rate`` in ``dv/known_failing.txt``)
+     - Back-to-back DECODE of 25 short codes, 200 words each, against the
+       short-code rate rule (see Performance, Short codes). Known failing on
+       missed throughput targets only (scope ``rate`` in
+       ``dv/known_failing.txt``)
    * - top_priority_tags
      - Strict priority across four queues, 13 tags on one queue with the
        others still served, then all 16 tags in use while write responses
@@ -1489,6 +1490,193 @@ longer holds the expected loop. Figures taken before this fix (19.5% to
 20.4%) counted the upper words of wide registers such as the input beat of
 bth_dma several times over.
 
+
+Short codes
+~~~~~~~~~~~
+
+top_short_codes holds 25 codes to the short-code rule of the interface
+specification, section Performance, at most L = max(n, 2(d-1)+16, 32) cycles
+per word over 200 back-to-back DECODE words of one profile. Half the words of
+each code are error-free and half carry 1 to t errors, except in RS(16,14),
+RS(40,8) and RS(64,48), whose words carry 0 to 1, 0 to 16 and 0 to 8 errors.
+The test is known failing with scope ``rate``, so any error other than a
+missed rate fails it. The table gives the cycles per word of commit 3fb95de
+at seeds 1 and 2, from ``make test-top TESTS=top_short_codes``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 10 14 14 12
+
+   * - Code
+     - L, and the term that sets it
+     - n - L
+     - Seed 1
+     - Seed 2
+     - Rule
+   * - RS(32,24)
+     - 32, n
+     - +0
+     - 34.145
+     - 34.145
+     - missed
+   * - RS(36,26)
+     - 36, n
+     - +0
+     - 38.175
+     - 38.180
+     - missed
+   * - RS(40,28)
+     - 40, n
+     - +0
+     - 42.045
+     - 42.210
+     - missed
+   * - RS(48,40)
+     - 48, n
+     - +0
+     - 50.200
+     - 50.070
+     - missed
+   * - RS(64,48)
+     - 64, n
+     - +0
+     - 66.315
+     - 66.315
+     - missed
+   * - RS(128,96)
+     - 128, n
+     - +0
+     - 130.150
+     - 130.615
+     - missed
+   * - RS(16,14)
+     - 32, 32
+     - -16
+     - 25.460
+     - 25.465
+     - met
+   * - RS(29,27)
+     - 32, 32
+     - -3
+     - 31.090
+     - 31.090
+     - met
+   * - RS(30,28)
+     - 32, 32
+     - -2
+     - 32.045
+     - 32.085
+     - missed
+   * - RS(30,22)
+     - 32, 32 and 2(d-1)+16
+     - -2
+     - 32.030
+     - 32.030
+     - missed
+   * - RS(31,29)
+     - 32, 32
+     - -1
+     - 33.090
+     - 33.040
+     - missed
+   * - RS(33,23)
+     - 36, 2(d-1)+16
+     - -3
+     - 35.165
+     - 35.170
+     - met
+   * - RS(34,24)
+     - 36, 2(d-1)+16
+     - -2
+     - 36.170
+     - 36.030
+     - missed
+   * - RS(35,25)
+     - 36, 2(d-1)+16
+     - -1
+     - 37.175
+     - 37.175
+     - missed
+   * - RS(43,28)
+     - 46, 2(d-1)+16
+     - -3
+     - 45.055
+     - 45.235
+     - met
+   * - RS(45,30)
+     - 46, 2(d-1)+16
+     - -1
+     - 47.045
+     - 47.255
+     - missed
+   * - RS(45,29)
+     - 48, 2(d-1)+16
+     - -3
+     - 47.045
+     - 47.050
+     - met
+   * - RS(46,30)
+     - 48, 2(d-1)+16
+     - -2
+     - 48.265
+     - 48.060
+     - missed
+   * - RS(47,31)
+     - 48, 2(d-1)+16
+     - -1
+     - 49.055
+     - 49.055
+     - missed
+   * - RS(61,37)
+     - 64, 2(d-1)+16
+     - -3
+     - 63.380
+     - 63.075
+     - met
+   * - RS(62,38)
+     - 64, 2(d-1)+16
+     - -2
+     - 64.385
+     - 64.380
+     - missed
+   * - RS(40,8)
+     - 80, 2(d-1)+16
+     - -40
+     - 65.305
+     - 63.875
+     - met
+   * - RS(77,45)
+     - 80, 2(d-1)+16
+     - -3
+     - 79.150
+     - 79.495
+     - met
+   * - RS(78,46)
+     - 80, 2(d-1)+16
+     - -2
+     - 80.495
+     - 80.490
+     - missed
+   * - RS(79,47)
+     - 80, 2(d-1)+16
+     - -1
+     - 81.140
+     - 81.490
+     - missed
+
+Every code with n >= L - 2 misses the rule and every code with n <= L - 3
+meets it. In steady state each word takes n+1 cycles on the input stream of
+the hard path, a header beat and n symbols, and the window adds its fill and
+drain: the descriptor read, the data reads and the status write at 40 cycles
+each, and the depth of the hard pipeline. In every code but RS(16,14) and
+RS(40,8), the window took 206 to 323 cycles more than 200(n+1), so the
+average lies between n + 2.03 and n + 2.615 cycles per word. It is longest
+when the last word of the window has errors, because that word then passes
+the Berlekamp-Massey stage and the root search before its status is written.
+RS(16,14) takes 25.460 cycles per word, more than n + 3 but within the 32
+term, which the specification gives for the descriptor prefetch. In
+RS(40,8) the Berlekamp-Massey stage of about 2(d-1) cycles is longer than a
+word, and the code takes 65.305 and 63.875 cycles per word against 80.
 
 Gate-level runs
 ---------------
@@ -2750,12 +2938,9 @@ the requirements and their figures are in Bethel-RS, section Release 1.0.
    * - Back-to-back DECODE of short codes of one profile, 40-cycle memory,
        200 words a code
      - at most max(n, 2(d-1)+16, 32) cycles per word
-     - Missed. RS(32,24), RS(36,26), RS(40,28), RS(48,40) and RS(64,48) take
-       34.15, 38.18, 42.05, 50.20 and 66.32 cycles per word against 32, 36,
-       40, 48 and 64. RS(16,14) takes 25.46 against 32 and RS(40,8) 65.31
-       against 80. Commit 2c303c6 at seed 1. At seed 2 each code has the same
-       result, and the missed codes are within 0.2 cycles of these figures
-       (see Known issues of the README)
+     - Missed by every code with n >= L - 2, where L is the limit, and met by
+       every code with n <= L - 3, over 25 codes at seeds 1 and 2 of commit
+       3fb95de. The figures are in Performance, Short codes
      - ``make test-top TESTS=top_short_codes``
    * - Queue 0 DECODE behind back-to-back RESUMEs of queue 3 while the soft
        engine works through words of queues 1 and 2, doorbell to first AWVALID

@@ -138,7 +138,7 @@ plan, section Unit and test-plan figures, gives the budgets of the units.
 | Target | Required | Measured | Make target |
 |---|---|---|---|
 | Hard throughput, 200 back-to-back RS(255,223), 40-cycle memory | >= 0.95 symbols per cycle | 0.991 (51,000 symbols in 51,450 cycles) | `make perf-hard` |
-| Short-code rate, 200 back-to-back DECODE jobs of one profile, 40-cycle memory | <= max(n, 2(d-1)+16, 32) cycles per word | Missed by every code where n sets the limit: RS(32,24), RS(36,26), RS(40,28), RS(48,40) and RS(64,48) take 34.15, 38.18, 42.05, 50.20 and 66.32 cycles per word against 32, 36, 40, 48 and 64. RS(16,14) at 25.46 against 32 and RS(40,8) at 65.31 against 80 meet it. Commit 2c303c6 at seed 1 (see Known issues) | `make test-top TESTS=top_short_codes` |
+| Short-code rate, 200 back-to-back DECODE jobs of one profile, 40-cycle memory | <= max(n, 2(d-1)+16, 32) cycles per word | Missed by every code with n >= L - 2, where L is the limit, and met by every code with n <= L - 3, over 25 codes at seeds 1 and 2. At seed 1, RS(30,28) takes 32.045 cycles per word against 32, RS(34,24) 36.170 against 36, RS(46,30) 48.265 against 48, RS(78,46) 80.495 against 80 and RS(64,48) 66.315 against 64, while RS(29,27) at 31.090, RS(33,23) at 35.165, RS(45,29) at 47.045 and RS(77,45) at 79.150 meet theirs. Commit 3fb95de. The test plan, section Performance, gives every code (see Known issues) | `make test-top TESTS=top_short_codes` |
 | Soft decision of a worst-case RS(255,223), last symbol in to decision | <= 1,200 cycles | 817 cycles at most from the last read beat to the first `o_awvalid`, and 723 from the last symbol into `bth_syn` to the decision, over ten words of five profiles, interleaved. The second word of a queued pair takes at most 998 cycles to the first `o_awvalid` and 902 to the decision, against its limit of 2,400. Commit 1353334 at seed 1 | `make perf-soft` |
 | Resume with 8 more check symbols of RS(255,223) | <= 300 cycles | 263 and 265 cycles when the soft decision stands, 231 and 231 when the hard path corrects | `make perf-resume` |
 | Flop toggles per symbol, error-free words against all soft at Es/N0 = 5.0 dB | <= 20% | 18.0% (216.8 against 1,203.5) at seed 1, 18.7% at seed 2 and 18.8% at seed 3 (test plan, section Performance), and 69.9% against policy 2 on error-free words at each seed | `make perf-toggle`, with `SEED=2` and `SEED=3` |
@@ -346,15 +346,22 @@ the toggle ratio 18.0%.
   head register or a stranded word goes back in the cycle the younger one
   arrives. Status records of a queue still follow descriptor order, so only
   latency is affected.
-- The short-code rate rule of the specification, max(n, 2(d-1)+16, 32)
-  cycles per word from the first descriptor read address to the last status
-  write response, is missed by every code where n sets it, and
-  `top_short_codes` is known failing. Each word takes n+1 cycles on the input
-  stream (a header beat and n symbols), and the window adds about 210 to 265
-  cycles of fill and drain: three memory latencies of 40 cycles and the
-  pipeline depth. No design can meet the rule where n sets it, because even
-  without the header beat the window holds more than 200n cycles. Figures are
-  in the target table.
+- The short-code rate rule of the specification, at most
+  L = max(n, 2(d-1)+16, 32) cycles per word from the first descriptor read
+  address to the last status write response of 200 back-to-back DECODE
+  jobs, is missed by every code with n >= L - 2, and `top_short_codes` is
+  known failing. This takes in every code where n sets L, the codes with
+  n = L - 1 or L - 2 below a limit that the 32 term or 2(d-1)+16 sets, such
+  as RS(30,28) and RS(31,29) against 32 or RS(46,30) and RS(47,31) against
+  48, and, because d-1 is at most 32, every code with n >= 78. Each word
+  takes n+1 cycles on the input stream (a header beat and n symbols), and the
+  window adds its fill and drain, which took 206 to 323 cycles in every code
+  of the test but RS(16,14) and RS(40,8): three memory latencies of
+  40 cycles, the pipeline depth, and the Berlekamp-Massey stage and root
+  search when the last word has errors. That is more than 200 cycles, so
+  n + 1 >= L - 1 misses, and less than 400, so n <= L - 3 meets the rule.
+  Taking the header beat off the input stream would still leave the codes
+  with n = L - 1 and n = L missing. Figures are in the target table.
 - `make gl-smoke` cannot build `tb_top` on a netlist of the current RTL.
   `tb_top` instantiates the engine monitor, which `dv/gl/tb.f` does not list,
   and both that monitor and the end-beat counter of the scenario runner
