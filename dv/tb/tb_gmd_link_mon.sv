@@ -59,6 +59,7 @@ module tb_gmd_link_mon
   // A pass on the link, from its header to its end beat
   typedef struct {
     int index;
+    int queue;
     int tails;
     int bodies;
     int extras;
@@ -68,6 +69,9 @@ module tb_gmd_link_mon
   link_pass_t expected[$];
   open_pass_t open[$];
   int unsigned passes_here;
+
+  // The end beat on offer has been counted for its pass
+  bit end_counted;
 
   // Beats taken before the header of their pass, because each channel has its own ready
   gmd_tail_cp_t early_tails[$];
@@ -162,6 +166,7 @@ module tb_gmd_link_mon
 
   initial begin
     string dir;
+    end_counted = 1'b0;
     tb_top.link_monitors++;
     if (!$value$plusargs("SCENARIO=%s", dir)) begin
       tb_top.fail("link: no +SCENARIO given, so the soft passes cannot be checked");
@@ -212,6 +217,7 @@ module tb_gmd_link_mon
     int         slot;
     int         check = int'(hdr.hdr.profile.check);
     pass.index = find_pass(hdr);
+    pass.queue = int'(hdr.hdr.queue_id);
     pass.tails = 0;
     pass.bodies = 0;
     pass.extras = 0;
@@ -394,13 +400,25 @@ module tb_gmd_link_mon
     end
   endfunction
 
+  // Count the end beat on offer once, for the oldest open pass. A pass that the model does not
+  // expect is open as well, so the queue is taken from its header.
+  function automatic void count_end();
+    if (end_counted || open.size() == 0) return;
+    tb_top.link_end_offers[open[0].queue]++;
+    end_counted = 1'b1;
+  endfunction
+
+  // An end beat taken before its header is counted here, when the header has come
   function automatic void take_end(gmd_end_t last);
     open_pass_t pass;
     link_pass_t p;
     if (open.size() == 0) begin
       early_ends.push_back(last);
+      end_counted = 1'b0;
       return;
     end
+    count_end();
+    end_counted = 1'b0;
     pass = open[0];
     if (pass.index < 0 || expected[pass.index].kind != PASS_FIRST) begin
       void'(open.pop_front());
@@ -437,13 +455,19 @@ module tb_gmd_link_mon
     foreach (ends[i]) take_end(ends[i]);
   endfunction
 
+  // Drop the passes in flight
+  function automatic void drop();
+    open.delete();
+    early_tails.delete();
+    early_bodies.delete();
+    early_ends.delete();
+    end_counted = 1'b0;
+  endfunction
+
   // Check every beat as it is taken, a reset drops the passes in flight
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
-      open.delete();
-      early_tails.delete();
-      early_bodies.delete();
-      early_ends.delete();
+      drop();
     end else begin
       if (o_hdr_valid && i_hdr_ready) begin
         take_header();
@@ -451,6 +475,7 @@ module tb_gmd_link_mon
       end
       if (o_tail_valid && i_tail_ready) take_tail(o_tail);
       if (o_body_valid && i_body_ready) take_body(o_body);
+      if (o_end_valid) count_end();
       if (o_end_valid && i_end_ready) take_end(o_end);
     end
   end

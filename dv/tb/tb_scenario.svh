@@ -34,41 +34,10 @@ int unsigned link_left_open = 0;
 localparam int unsigned LINK_DRAIN_CYCLES = 20000;
 int unsigned link_left_unclaimed = 0;
 
-// End beats offered on the bth_gmd links, counted by the queue of their pass. Passes end in
-// header order on one engine, so each engine keeps the queues of its open passes in that order.
+// End beats offered on the bth_gmd links by the queue of their pass, counted by the link monitor
 int unsigned link_end_offers[RUNNER_QUEUES];
 
 initial foreach (link_end_offers[q]) link_end_offers[q] = 0;
-
-for (genvar e = 0; e < SOFT_ENGINES; e++) begin : g_link_end
-  int unsigned pass_queues[$];
-  bit          counted;
-
-  initial counted = 1'b0;
-
-  function automatic void sample(bit header, int unsigned queue, bit offered, bit taken);
-    if (!rst_n) begin
-      pass_queues.delete();
-      counted = 1'b0;
-      return;
-    end
-    if (header) pass_queues.push_back(queue);
-    if (offered && !counted && pass_queues.size() != 0) begin
-      link_end_offers[pass_queues[0]]++;
-      counted = 1'b1;
-    end
-    if (taken) begin
-      if (pass_queues.size() != 0) void'(pass_queues.pop_front());
-      counted = 1'b0;
-    end
-  endfunction
-
-  always @(posedge u_dut.g_soft[e].u_soft.u_gmd.i_clk) begin
-    sample(u_dut.g_soft[e].u_soft.u_gmd.o_hdr_valid && u_dut.g_soft[e].u_soft.u_gmd.i_hdr_ready,
-           32'(u_dut.g_soft[e].u_soft.u_gmd.o_hdr.hdr.queue_id), u_dut.g_soft[e].u_soft.u_gmd.o_end_valid,
-           u_dut.g_soft[e].u_soft.u_gmd.o_end_valid && u_dut.g_soft[e].u_soft.u_gmd.i_end_ready);
-  end
-end
 
 // Soft clock enable or busy of any soft unit, -1 until the soft idle monitor reports
 int soft_activity = -1;
