@@ -17,9 +17,10 @@ lint_off -rule UNUSEDSIGNAL -file "*dv/gl/RM_IHPSG13_1P_*" -match "*'A_BIST_*"
 // Both ports of the model share one array and may run on different clocks
 lint_off -rule MULTIDRIVEN -file "*dv/gl/bth_gl_sram.sv"
 
-// The gate-level latency and race commands keep their arguments only to match the callers
+// The gate-level latency, race and engine commands keep their arguments only to match the callers
 lint_off -rule UNUSEDSIGNAL -file "*dv/gl/tb_latency.svh"
 lint_off -rule UNUSEDSIGNAL -file "*dv/gl/tb_race.svh"
+lint_off -rule UNUSEDSIGNAL -file "*dv/gl/tb_engine_mon.sv"
 
 // Only the latency and race probes read these
 lint_off -rule UNUSEDSIGNAL -file "*dv/tb/tb_scenario.svh" -match "*'last_class'*"

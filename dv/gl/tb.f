@@ -5,3 +5,4 @@ dv/gl/gl.vlt
 dv/tb/bth_axi_mem.sv
 dv/tb/bth_apb_bfm.sv
 dv/tb/tb_top.sv
+dv/gl/tb_engine_mon.sv

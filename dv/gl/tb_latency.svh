@@ -20,6 +20,10 @@ function automatic void latency_check(longint unsigned target);
   gate_level_unsupported("lat_check");
 endfunction
 
+function automatic void latency_check_spread(longint unsigned target, longint unsigned other_target);
+  gate_level_unsupported("lat_check_spread");
+endfunction
+
 function automatic void latency_check_io(longint unsigned target);
   gate_level_unsupported("lat_check_io");
 endfunction

@@ -705,16 +705,23 @@ task automatic run_command(string command);
       longint unsigned timeout = next_hex();
       longint unsigned start = cycle;
       int unsigned     base = link_end_offers[queue];
-      while (link_end_offers[queue] - base < count) begin
-        if (cycle - start > timeout) begin
-          fail($sformatf("%0d of %0d end beats of queue %0d offered on the link after %0d cycles",
-                         link_end_offers[queue] - base, count, queue, cycle - start));
-          break;
+
+      // Fail at once without a link monitor, because nothing counts the end beats then
+      if (link_monitors == 0) begin
+        fail($sformatf("link_wait_offer of queue %0d needs the link monitor of bth_gmd, which this build leaves out",
+                       queue));
+      end else begin
+        while (link_end_offers[queue] - base < count) begin
+          if (cycle - start > timeout) begin
+            fail($sformatf("%0d of %0d end beats of queue %0d offered on the link after %0d cycles",
+                           link_end_offers[queue] - base, count, queue, cycle - start));
+            break;
+          end
+          @(negedge clk);
         end
-        @(negedge clk);
+        $display("[%0d] %0d end beats of queue %0d offered on the link after %0d cycles", cycle,
+                 link_end_offers[queue] - base, queue, cycle - start);
       end
-      $display("[%0d] %0d end beats of queue %0d offered on the link after %0d cycles", cycle,
-               link_end_offers[queue] - base, queue, cycle - start);
     end
     "link_wait": begin
       int unsigned     expected = 32'(next_hex());
