@@ -149,7 +149,13 @@ widths, whose values are the same at full size, and in an elaboration check of
 the same cells, flops, macros, area and slack as its row, in 1,198 s and 643 s,
 each on a machine shared with two layouts. Before the soft queue kept its
 payload in RAM (commit 3fea2d0), ``bth_top`` was 538,030 cells, 63,853 flops,
-36 macros and 10,956,608 um^2 at +4.146 ns.
+36 macros and 10,956,608 um^2 at +4.146 ns. On commit b6c719f, whose RTL
+is that of the mends to ``bth_cmdq_status`` and ``bth_sel`` (commit 96b1bad)
+at one soft engine, ``make synth TOP=bth_top`` gave 473,871 cells, 53,231 flops, 48
+macros and 10,630,663 um^2 at +4.282 ns, in 856 s and 2.6 GB on a machine
+shared with four test runs. Its worst path there runs from a payload macro
+of the selection's queue in ``bth_sel`` to a register of its correction
+unit (``head_z2_r`` of ``bth_sel_fix``).
 
 The worst path of ``bth_top`` ends at the read enable (``B_MEN``) of the soft
 queue's payload RAM. The worst path of ``bth_hdd`` alone runs from its record
