@@ -8,6 +8,9 @@ import sys
 import threading
 import time
 
+sys.path.append(str(pathlib.Path(__file__).resolve().parent.parent / "dv" / "model"))
+import known_failing  # noqa: E402
+
 print_lock = threading.Lock()
 
 
@@ -24,33 +27,12 @@ def usable_cores():
     return os.cpu_count() or 1
 
 
-# Known-failing scopes. Only the top-level testbench can tell a missed throughput target from
-# other errors, so scope rate is refused for every other test.
-SCOPES = ("rate", "any")
-
-
 def read_known_failing(path):
-    """Test name to scope and reason."""
-    known = {}
-    if not path.exists():
-        return known
-    for number, line in enumerate(path.read_text().splitlines(), start=1):
-        text = line.split("#", 1)[0].strip()
-        if not text:
-            continue
-        fields = text.split(None, 2)
-        if len(fields) < 2:
-            sys.exit(f"run_tests: {path}:{number}: '{fields[0]}' has no scope and no reason")
-        if fields[1] not in SCOPES:
-            sys.exit(f"run_tests: {path}:{number}: '{fields[0]}' needs a scope of {' or '.join(SCOPES)} "
-                     f"before its reason, not '{fields[1]}'")
-        if len(fields) < 3:
-            sys.exit(f"run_tests: {path}:{number}: '{fields[0]}' has no reason")
-        if fields[1] == "rate" and not fields[0].startswith("top/"):
-            sys.exit(f"run_tests: {path}:{number}: '{fields[0]}' is not a top-level test, so scope rate "
-                     f"cannot be checked for it")
-        known[fields[0]] = (fields[1], fields[2])
-    return known
+    """Test name to scope and reason, from the reader that the scenario generator also uses."""
+    try:
+        return known_failing.read(path)
+    except known_failing.ListError as error:
+        sys.exit(f"run_tests: {error}")
 
 
 def make(target, variables, log_prefix):

@@ -2,7 +2,6 @@
 """Expand the top-level test cases into scenario files."""
 
 import argparse
-import collections
 import json
 import pathlib
 import sys
@@ -11,6 +10,7 @@ import zlib
 import contexts
 import engine_steps
 import engines
+import known_failing
 import link
 from link import algo
 import records as rec
@@ -18,12 +18,6 @@ import rscode
 from scenario import GenerationError, Scenario
 
 CASES_DIR = pathlib.Path(__file__).resolve().parent.parent / "tests" / "cases"
-KNOWN_FAILING = pathlib.Path(__file__).resolve().parent.parent / "known_failing.txt"
-
-# Known-failing scopes, which the testbench also checks. A test of scope rate may fail only
-# by missing a throughput target.
-KNOWN_FAILING_SCOPES = ("rate", "any")
-KnownFailing = collections.namedtuple("KnownFailing", "scope reason")
 
 # Longest wait for a status record that a doorbell waits on
 CYCLES_WAIT_RECORD = 100000
@@ -32,25 +26,13 @@ CYCLES_WAIT_RECORD = 100000
 soft_engines = engines.package_engines()
 
 
-def load_known_failing(path=KNOWN_FAILING):
-    """Test name to scope and reason, for the tests that fail for a reason outside the testbench."""
-    known = {}
-    if not path.exists():
-        return known
-    for number, line in enumerate(path.read_text().splitlines(), start=1):
-        text = line.split("#", 1)[0].strip()
-        if not text:
-            continue
-        fields = text.split(None, 2)
-        if len(fields) < 2:
-            raise GenerationError(f"{path}:{number}: '{fields[0]}' has no scope and no reason")
-        if fields[1] not in KNOWN_FAILING_SCOPES:
-            raise GenerationError(f"{path}:{number}: '{fields[0]}' needs a scope of "
-                                  f"{' or '.join(KNOWN_FAILING_SCOPES)} before its reason, not '{fields[1]}'")
-        if len(fields) < 3:
-            raise GenerationError(f"{path}:{number}: '{fields[0]}' has no reason")
-        known[fields[0].removeprefix("top/")] = KnownFailing(fields[1], fields[2])
-    return known
+def load_known_failing(path=known_failing.PATH):
+    """Top-level test name to scope and reason, for the tests that fail for a reason outside the testbench."""
+    try:
+        listed = known_failing.read(path)
+    except known_failing.ListError as error:
+        raise GenerationError(str(error)) from error
+    return {name.removeprefix("top/"): entry for name, entry in listed.items() if name.startswith("top/")}
 
 
 def profile_from(spec):

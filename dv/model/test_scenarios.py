@@ -6,6 +6,7 @@ import tempfile
 import unittest
 
 import gen_scenarios
+import known_failing
 
 TB_DIR = pathlib.Path(__file__).resolve().parents[1] / "tb"
 RUNNERS = [TB_DIR / "tb_scenario.svh", TB_DIR / "tb_engine_mon.sv"]
@@ -40,7 +41,7 @@ class ScenarioTest(unittest.TestCase):
         cases = gen_scenarios.load_cases(gen_scenarios.CASES_DIR)
         for name, listed in gen_scenarios.load_known_failing().items():
             self.assertIn(name, cases)
-            self.assertIn(listed.scope, gen_scenarios.KNOWN_FAILING_SCOPES, name)
+            self.assertIn(listed.scope, known_failing.SCOPES, name)
             self.assertTrue(listed.reason.endswith("."), name)
 
     def test_known_failing_scopes(self):
@@ -65,7 +66,7 @@ class ScenarioTest(unittest.TestCase):
     def test_testbench_knows_the_scopes(self):
         runner = (TB_DIR / "tb_scenario.svh").read_text()
         compared = set(re.findall(r'xfail_scope [!=]= "(\w+)"', runner))
-        self.assertEqual(compared, set(gen_scenarios.KNOWN_FAILING_SCOPES))
+        self.assertEqual(compared, set(known_failing.SCOPES))
 
 
 if __name__ == "__main__":
