@@ -2049,6 +2049,16 @@ outputs, and it counts each one as an error.
      - ``make gl-smoke``
      - Flatten
      - Verilator build
+   * - Commit 8ef6d47, the netlist of ``make synth`` on commit b6c719f,
+       whose RTL is the same, 473,871 cells
+     - pass
+     - pass, every control output at its reset value from the first reset edge
+       on, and 459 errors without reset
+     - pass, ``top_smoke`` ends at cycle 952, and the three reset and
+       Q-Channel tests pass
+     - 132 s
+     - 655 s, 10.1 GB and 886 s for the whole ``make gl``, on a machine
+       shared with two test runs
    * - Commit b33de57, release RTL, the netlist of ``make synth`` on commit
        bc6f95d, 474,709 cells
      - pass

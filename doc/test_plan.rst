@@ -1733,10 +1733,12 @@ has Yosys replace every cell by its Liberty function and flatten the
 netlist. A wrapper written by ``dv/gl/gl_wrapper.py`` joins the port bits
 that synthesis split back into the buses of ``bth_top``. The cover points,
 the link monitor and the soft-idle monitor are bound into units of the RTL,
-so the gate-level build leaves them out. The latency and race probes also
-look inside ``bth_top``, and ``dv/gl`` holds versions of them that fail the
-test when a scenario calls them. Only scenarios without those commands can
-therefore run on the netlist.
+so the gate-level build leaves them out, and the ``link_wait_offer`` step,
+which counts the end beats that the link monitor sees, fails at once there.
+The latency and race probes and the engine monitor also look inside
+``bth_top``, and ``dv/gl`` holds versions of them that fail the test when a
+scenario calls them. Only scenarios without those commands can therefore
+run on the netlist.
 
 The Sign-off document, section Gate-level runs, gives the results and times
 of ``make gl`` on the netlist of the release RTL, which holds the soft

@@ -153,7 +153,7 @@ plan, section Unit and test-plan figures, gives the budgets of the units.
 | Clock of IHP SG13G2 | 64 MHz, no negative setup slack | +2.303 ns worst setup slack at the slow corner, before placement, on the release RTL (the read enable of the soft queue's payload RAM). Every passing layout has positive setup slack at both corners (see Layout) | `make synth` |
 | Layout, every net routed, no router DRC, no negative setup or hold slack at both corners | every unit or the whole block | met by 28 layouts of this release, which hold 53 of the 54 modules below `bth_top`. Missed by `bth_gmd`, whose layout has not been run (see Layout) | `make pnr` |
 | Area | no figure given | 10,638,742 um^2 in synthesis, 474,709 cells, 53,349 flops and 48 SRAM macros on the release RTL, against 10,956,608 um^2, 538,030 cells, 63,853 flops and 36 macros before the soft queue kept its payload in RAM (commit 3fea2d0) | `make synth` |
-| Netlist passes one top-level test and leaves reset from X with every control output known | both | both, on the netlist of the release RTL (474,709 cells, `make synth` on commit bc6f95d, `make gl` on commit b33de57): `top_smoke` and three reset and Q-Channel tests pass, and every control output is known and at its reset value from the first reset edge | `make gl` |
+| Netlist passes one top-level test and leaves reset from X with every control output known | both | both, on the netlist of the current RTL at one soft engine (473,871 cells, `make synth` on commit b6c719f, `make gl` on commit 8ef6d47, whose RTL is the same): `top_smoke` and three reset and Q-Channel tests pass, and every control output is known and at its reset value from the first reset edge. The release RTL passed the same runs (Sign-off document) | `make gl` |
 | Line and branch coverage, test plan cover points | >= 90% each, every point | 99.2% of lines (3,777 of 3,806), 99.3% of branches (1,501 of 1,511), 38 of 38 points | `make coverage` |
 | Mutants, 30 one-line faults | every mutant killed or proved equivalent, at most 2 waived | 50 rows, 25 control and 25 datapath. 48 killed, M010 and M011 proved equivalent by eqy, none waived | `make mutants` |
 | Proofs (order, ownership, Q-Channel, pass bound, field tables) | each proved | 5 of 5 pass. The pass bound is proved unbounded by abc pdr at d-1 = 4, 8 steps and 11 cycles | `make formal` |
@@ -193,7 +193,7 @@ and of the selection's drain changed `bth_cmdq_status` and `bth_sel`, and
 the layouts of `bth_cmdq` and of `bth_sel` with its three children were run
 again on commit 96b1bad and pass (Sign-off document). `make gl-layout` of
 `bth_cmdq` passes on its new netlist. `make synth` and `make gl` of the
-whole block have not been run on the mended RTL.
+whole block pass on the mended RTL at one soft engine.
 
 ## Two soft engines
 
@@ -362,13 +362,11 @@ the toggle ratio 18.0%.
   n + 1 >= L - 1 misses, and less than 400, so n <= L - 3 meets the rule.
   Taking the header beat off the input stream would still leave the codes
   with n = L - 1 and n = L missing. Figures are in the target table.
-- `make gl-smoke` cannot build `tb_top` on a netlist of the current RTL.
-  `tb_top` instantiates the engine monitor, which `dv/gl/tb.f` does not list,
-  and both that monitor and the end-beat counter of the scenario runner
-  (the `link_wait_offer` step) read internal signals of `bth_top`, which a
-  flattened netlist does not have. The gate-level runs in the target table
-  were made before both were added. A gate-level build of `tb_top` must leave
-  them out, as the link monitor is left out today.
+- Gate-level runs of `tb_top` leave out the link monitor, the soft idle
+  monitor, the cover points and the probes of the latency, race and engine
+  checks, because these read signals inside `bth_top` that a flattened
+  netlist does not have. A scenario step that needs them fails on the
+  netlist, so only the scenarios without such steps run there.
 - When an abort sends `bth_sel` to its drain while its correction unit is
   still running, the drain can take the end beat before that unit is idle,
   and `bth_gmd` then starts the next pass and changes the starting row that
