@@ -198,7 +198,7 @@ def main():
         seconds = sum(part.seconds for part in parts)
         if passed == "xfail":
             entry = listed.get("top/" + name.split("/", 1)[-1])
-            status = f"XFAIL (listed in dv/known_failing.txt, scope {entry[0]})" if entry else \
+            status = f"XFAIL (listed in dv/known_failing.txt, scope {entry.scope})" if entry else \
                 "XFAIL (no longer in dv/known_failing.txt)"
             known_count += 1
         elif passed and name in known:
@@ -208,7 +208,7 @@ def main():
             status = "PASS"
             passed_count += 1
         elif name in known:
-            status = f"FAIL (known failing, scope {known[name][0]}: {known[name][1]})"
+            status = f"FAIL (known failing, scope {known[name].scope}: {known[name].reason})"
             known_count += 1
         else:
             status = "FAIL"

@@ -3,9 +3,7 @@
 // The engine monitor follows requests, takes and output jobs inside bth_top, which the netlist
 // no longer has. Every engine command that needs them fails here instead of passing unchecked,
 // and the rest of its line is skipped so that the scenario reads on.
-module tb_engine_mon
-  import bth_pkg::*;
-(
+module tb_engine_mon (
     input logic i_clk,
     input logic i_rst_n
 );
@@ -14,18 +12,7 @@ module tb_engine_mon
     string rest;
     handled = 1'b0;
 
-    // Check the engine count, which needs no probe
-    if (command == "eng_need") begin
-      int wanted = int'(tb_top.next_hex());
-      handled = 1'b1;
-      if (int'(SOFT_ENGINES) < wanted) begin
-        tb_top.fail($sformatf("engines: the test needs %0d soft engines, the build has %0d", wanted,
-                              SOFT_ENGINES));
-      end
-      return;
-    end
-
-    // Fail every other engine command
+    // Fail every engine command
     if (command.len() < 4 || command.substr(0, 3) != "eng_") return;
     handled = 1'b1;
     void'($fgets(rest, tb_top.scenario_fd));

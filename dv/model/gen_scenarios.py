@@ -589,9 +589,7 @@ def build(case, seed, known=None):
     mixed = zlib.crc32(case["name"].encode()) ^ (case.get("seed", 1) * 7919) ^ (seed * 104729)
     scenario = Scenario(case["name"], mixed)
     known = load_known_failing() if known is None else known
-    # Pass the scope ahead of the reason on the xfail line
-    listed = known.get(case["name"])
-    scenario.xfail = f"{listed.scope} {listed.reason}" if listed else None
+    scenario.xfail = known.get(case["name"])
     if case.get("description"):
         scenario.note(case["description"])
     state = {}
@@ -618,10 +616,7 @@ def write_case(case, out_dir, seed, records=False):
     (out_dir / "gmd_link.txt").write_text(scenario.link_text())
     if records:
         (out_dir / "gmd_records.txt").write_text(link.records(scenario.link_passes))
-    flag = ""
-    if scenario.xfail:
-        scope, reason = scenario.xfail.split(" ", 1)
-        flag = f", known failing with scope {scope} ({reason})"
+    flag = f", known failing with scope {scenario.xfail.scope} ({scenario.xfail.reason})" if scenario.xfail else ""
     if scenario.attempt_words:
         print(f"gen_scenarios: {case['name']}: the decision returns the word sent for {scenario.attempt_corrected} "
               f"of {scenario.attempt_words} words that one attempt corrects")

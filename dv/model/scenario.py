@@ -1280,7 +1280,7 @@ class Scenario:
         self.emit("link", *self.hexs(required, len(self.link_passes)))
         header = [self.lines[0], f"timeout {self.budget * 2 + 200000:x}"]
         if self.xfail:
-            header.append(f"xfail {self.xfail}")
+            header.append(f"xfail {self.xfail.scope} {self.xfail.reason}")
         return "\n".join(header + self.lines[1:] + ["end"]) + "\n"
 
     def link_text(self):

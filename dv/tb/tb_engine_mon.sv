@@ -492,12 +492,6 @@ module tb_engine_mon
   task automatic run_command(string command, output bit handled);
     handled = 1'b1;
     case (command)
-      "eng_need": begin
-        int wanted = next_int();
-        if (int'(ENGINES) < wanted) begin
-          tb_top.fail($sformatf("engines: the test needs %0d soft engines, the build has %0d", wanted, ENGINES));
-        end
-      end
       "eng_mark": mark();
       "eng_takes": begin
         int engine = next_int();

@@ -762,6 +762,12 @@ task automatic run_command(string command);
       run_perf(symbols, (longint'(SOFT_ENGINES) == engines) ? target : other_target);
     end
     "soft_gaps": soft_gaps(32'(next_hex()));
+    "eng_need": begin
+      int unsigned wanted = 32'(next_hex());
+      if (SOFT_ENGINES < wanted) begin
+        fail($sformatf("engines: the test needs %0d soft engines, the build has %0d", wanted, SOFT_ENGINES));
+      end
+    end
     "link": begin
       int unsigned required = 32'(next_hex());
       int unsigned total = 32'(next_hex());
