@@ -9,19 +9,26 @@ MAKEFLAGS += --no-print-directory
 PYTHON ?= build/venv/bin/python
 BUILD ?= build
 TOP := bth_top
-PNR_TOP ?= $(TOP)
+PNR_TOP ?=
 SYNTH_DIR = $(BUILD)/synth/$(TOP)$(SIZE_SUFFIX)$(ENGINES_SUFFIX)
 SYNTH_UNITS := bth_regs bth_cmdq bth_dma bth_enc bth_syn bth_hdd bth_sort bth_sort_queue bth_newt bth_gmd \
 	bth_sel bth_ctx bth_ctx_resume
 REDUCED_UNITS := bth_dma bth_hdd bth_sort_queue bth_newt bth_gmd bth_sel bth_dma_wr bth_dma_pack \
 	bth_gmd_tail bth_gmd_body bth_gmd_body_step bth_sel_score bth_sel_choose bth_sel_fix
 
-# Layouts of the sign-off set, each UNIT or UNIT:reduced
-PNR_LAYOUTS ?= bth_regs bth_ctx bth_newt:reduced bth_cmdq bth_hdd:reduced bth_clock_gate bth_gmd_ctrl bth_dma_unpack \
-	bth_dma_rd bth_dma_bytebuf bth_dma_pack bth_sel_summary bth_sel_choose bth_sort_queue bth_enc bth_syn bth_sort bth_dma \
-	bth_ctx_resume bth_gmd_script bth_gmd_body_step:reduced bth_gmd_tail:reduced \
-	bth_sel_score:reduced bth_sel_choose:reduced bth_sel_fix:reduced bth_gmd_bank:reduced bth_sel:reduced \
-	bth_gmd_body:reduced
+# Layouts of the sign-off set, each UNIT or UNIT:reduced. Plain make pnr runs them all, PNR_JOBS
+# at a time, each child before the parent that takes it as a block, and the longest first.
+PNR_LAYOUTS ?= bth_gmd_tail:reduced bth_gmd_body:reduced bth_gmd:reduced bth_dma_rd bth_dma_bytebuf bth_dma_pack \
+	bth_dma bth_sel_fix:reduced bth_sel_score:reduced bth_sel_choose:reduced bth_sel:reduced bth_ctx_resume \
+	bth_hdd:reduced bth_newt:reduced bth_cmdq bth_ctx bth_regs bth_sort_queue bth_sort bth_gmd_script bth_enc bth_syn \
+	bth_gmd_body_step:reduced bth_gmd_bank:reduced bth_sel_choose bth_sel_summary bth_gmd_ctrl bth_dma_unpack \
+	bth_soft_pass bth_soft_out bth_clock_gate
+PNR_JOBS ?= 2
+PNR_CORES ?= $(shell jobs=$$(( $$(nproc) / $(PNR_JOBS) )); echo $$(( jobs > 0 ? jobs : 1 )))
+
+# The block's top and the soft engine's wrapper join units, and no layout holds them. Besides
+# wiring, bth_top has only the OR of the unit busy flags and the force term of its clock gate.
+PNR_ASSEMBLIES := bth_top bth_soft
 
 # Tables of pnr-report and synth-report, md or rst
 PNR_REPORT_FORMAT ?= md
@@ -147,8 +154,8 @@ STDCELL_SLOW_LIB = $(SG13G2)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.l
 SRAM_SLOW_LIBS = $(wildcard $(SG13G2)/sg13g2_sram/lib/RM_IHPSG13_*_slow_1p08V_125C.lib)
 
 .PHONY: help lint lint-rtl lint-macros lint-header elab test test-top unit-test unit-gen \
-	unit-build unit-run top-build top-test top-gen top-run formal synth synth-units synth-report pnr pnr-abstract \
-	pnr-block-check pnr-report gl gl-sram gl-check gl-reset gl-smoke gl-run gl-layout gl-layout-check gl-layout-build \
+	unit-build unit-run top-build top-test top-gen top-run formal synth synth-units synth-report pnr pnr-one pnr-check \
+	pnr-abstract pnr-block-check pnr-report gl gl-sram gl-check gl-reset gl-smoke gl-run gl-layout gl-layout-check gl-layout-build \
 	gl-layout-run mutants mutant-eqy coverage \
 	perf-hard perf-soft perf-resume perf-capacity perf-toggle test-models model-figures clean
 
@@ -528,7 +535,8 @@ PNR_BLOCKS_bth_dma := bth_dma_rd bth_dma_bytebuf bth_dma_pack
 PNR_BLOCKS_bth_gmd := bth_gmd_tail bth_gmd_body
 PNR_BLOCKS_bth_sel := bth_sel_score bth_sel_choose bth_sel_fix
 PNR_BLOCKS = $(PNR_BLOCKS_$(PNR_TOP))
-block_size = $(if $(and $(filter reduced,$(SIZE)),$(filter $(1),$(REDUCED_UNITS))),reduced,full)
+block_size_at = $(if $(and $(filter reduced,$(2)),$(filter $(1),$(REDUCED_UNITS))),reduced,full)
+block_size = $(call block_size_at,$(1),$(SIZE))
 block_folder = $(1)$(if $(filter reduced,$(call block_size,$(1))),-reduced)
 block_dir = $(BUILD)/pnr/$(call block_folder,$(1))
 block_results = $(call block_dir,$(1))/$(call PNR_RESULTS,$(1))
@@ -538,6 +546,41 @@ PNR_BLOCK_VIEWS = $(foreach child,$(PNR_BLOCKS),$(abspath $(call block_results,$
 # Children that have blocks of their own
 PNR_NESTED_BLOCKS = $(strip $(foreach child,$(PNR_BLOCKS),$(if $(PNR_BLOCKS_$(child)),$(child))))
 
+# Unit, size, work folder and pass stamp of a PNR_LAYOUTS entry, and the entries of its blocks
+pnr_unit = $(firstword $(subst :, ,$(1)))
+pnr_size = $(if $(filter %:reduced,$(1)),reduced,full)
+pnr_folder = $(BUILD)/pnr/$(call pnr_unit,$(1))$(if $(filter reduced,$(call pnr_size,$(1))),-reduced)
+pnr_stamp = $(call pnr_folder,$(1))/pnr.pass
+pnr_child_entry = $(1)$(if $(filter reduced,$(call block_size_at,$(1),$(2))),:reduced)
+pnr_children = $(foreach child,$(PNR_BLOCKS_$(call pnr_unit,$(1))),$(call pnr_child_entry,$(child),$(call pnr_size,$(1))))
+PNR_BLOCK_ENTRIES = $(sort $(foreach entry,$(PNR_LAYOUTS),$(call pnr_children,$(entry))))
+PNR_SOURCES := $(RTL_LIST) $(shell find rtl syn -type f)
+$(foreach entry,$(PNR_LAYOUTS),$(foreach child,$(call pnr_children,$(entry)),$(if $(filter $(child),$(PNR_LAYOUTS)),,\
+	$(error PNR_LAYOUTS holds $(entry) but not its block $(child)))))
+
+# Each layout of the set waits for the layouts of its blocks and runs again when any file of
+# rtl or syn is newer than its stamp
+define pnr_set_rule
+$(call pnr_stamp,$(1)): $(PNR_SOURCES) $(foreach child,$(call pnr_children,$(1)),$(call pnr_stamp,$(child)))
+	@$(MAKE) -j1 pnr-one PNR_TOP=$(call pnr_unit,$(1)) SIZE=$(call pnr_size,$(1)) \
+		PNR_ABSTRACT=$(if $(filter $(1),$(PNR_BLOCK_ENTRIES)),yes,no)
+endef
+$(foreach entry,$(PNR_LAYOUTS),$(eval $(call pnr_set_rule,$(entry))))
+
+ifeq ($(PNR_TOP),)
+# Lay out the whole set, go on past a failed layout with every layout that does not need it,
+# and then check that each layout passes and every module but the assemblies sits in one
+pnr:
+	$(call check_pdk,pnr)
+	@test -n "$${FLOW_HOME:-}" || { echo "pnr: FLOW_HOME must point to the OpenROAD flow"; exit 1; }
+	@echo "pnr: $(words $(PNR_LAYOUTS)) layouts, $(PNR_JOBS) at a time with $(PNR_CORES) threads each"
+	@status=0; \
+	$(MAKE) -k -j$(PNR_JOBS) $(foreach entry,$(PNR_LAYOUTS),$(call pnr_stamp,$(entry))) || status=1; \
+	python3 scripts/pnr_report.py --build $(BUILD) --layouts $(PNR_LAYOUTS) --rtl $(RTL_LIST) \
+		--exclude $(PNR_ASSEMBLIES) --require-pass || status=1; \
+	test $$status -eq 0 || { echo "pnr: FAIL"; exit 1; }; \
+	echo "pnr: PASS, $(words $(PNR_LAYOUTS)) layouts"
+else
 pnr:
 	$(call check_pdk,pnr)
 	@test -n "$${FLOW_HOME:-}" || { echo "pnr: FLOW_HOME must point to the OpenROAD flow"; exit 1; }
@@ -555,6 +598,59 @@ endif
 		DESIGN_HOME=$(CURDIR) DESIGN_NAME=$(PNR_TOP) BTH_DEFINES="$(SIZE_DEFINES)" \
 		$(if $(PNR_BLOCKS),BTH_BLOCKS="$(PNR_BLOCK_VIEWS)" BTH_NESTED_BLOCKS="$(PNR_NESTED_BLOCKS)" \
 		BTH_BLOCK_SCRIPT=$(abspath $(PNR_BLOCK_SCRIPT))) $(PNR_STAGE)
+ifeq ($(PNR_STAGE),finish)
+	@$(MAKE) pnr-check
+endif
+endif
+
+# One layout of the set. A finished layout that passes and is newer than every file of rtl and
+# syn is kept, and any other work folder is removed and laid out again.
+pnr-one:
+	@test -n "$(PNR_TOP)" || { echo "pnr-one: PNR_TOP must name a unit"; exit 1; }
+	@odb=$(PNR_DIR)/$(call PNR_RESULTS,$(PNR_TOP))/6_final.odb; \
+	if test -f $$odb && test -z "$$(find $(PNR_SOURCES) -newer $$odb -print -quit)" \
+		&& $(MAKE) pnr-check > /dev/null 2>&1; then \
+		echo "pnr: $(PNR_TOP) at $(SIZE) size kept from $(PNR_DIR), it passes and is newer than rtl and syn"; \
+	else \
+		rm -rf $(PNR_DIR); \
+		mkdir -p $(PNR_DIR); \
+		echo "pnr: $(PNR_TOP) at $(SIZE) size started, log in $(PNR_DIR)/pnr.log"; \
+		start=$$(date +%s); \
+		$(MAKE) pnr PNR_STAGE=finish NUM_CORES=$(PNR_CORES) > $(PNR_DIR)/pnr.log 2>&1 \
+			|| { tail -n 5 $(PNR_DIR)/pnr.log; echo "pnr: $(PNR_TOP) at $(SIZE) size FAIL after $$(( ($$(date +%s) - start) / 60 )) min, see $(PNR_DIR)/pnr.log"; exit 1; }; \
+		echo "pnr: $(PNR_TOP) at $(SIZE) size passes, $$(( ($$(date +%s) - start) / 60 )) min"; \
+	fi
+	@results=$(PNR_DIR)/$(call PNR_RESULTS,$(PNR_TOP)); \
+	if test $(PNR_ABSTRACT) = yes; then \
+		fresh=yes; \
+		for view in $(PNR_TOP).lef $(PNR_TOP)_slow.lib $(PNR_TOP)_fast.lib; do \
+			test $$results/$$view -nt $$results/6_final.odb || fresh=no; \
+		done; \
+		test $$fresh = yes || $(MAKE) pnr-abstract > $(PNR_DIR)/abstract.log 2>&1 \
+			|| { tail -n 5 $(PNR_DIR)/abstract.log; echo "pnr: abstract of $(PNR_TOP) FAIL, see $(PNR_DIR)/abstract.log"; exit 1; }; \
+		echo "pnr: abstract of $(PNR_TOP) at $(SIZE) size in $$results"; \
+	fi
+	@touch $(PNR_DIR)/pnr.pass
+
+# Refuse a layout that has not finished, misses setup or hold at either corner, or has
+# unrouted nets, router violations or antenna violations
+pnr-check:
+	@test -n "$(PNR_TOP)" || { echo "pnr-check: PNR_TOP must name a unit"; exit 1; }
+	@results=$(PNR_DIR)/$(call PNR_RESULTS,$(PNR_TOP)); reports=$(PNR_DIR)/$(call PNR_REPORTS,$(PNR_TOP)); \
+	logs=$(PNR_DIR)/$(call PNR_LOGS,$(PNR_TOP)); \
+	test -f $$results/6_final.odb -a -f $$reports/6_checks.rpt \
+		|| { echo "pnr: $(PNR_DIR) holds no finished layout of $(PNR_TOP)"; exit 1; }; \
+	test ! $$results/6_final.odb -nt $$reports/6_checks.rpt \
+		|| { echo "pnr: $$reports/6_checks.rpt is older than the layout, its final report did not finish"; exit 1; }; \
+	test $$(grep -c -E '^Worst (setup|hold) slack, (slow|fast) corner: [0-9.]+ ns$$' $$reports/6_checks.rpt) -eq 4 \
+		|| { echo "pnr: $(PNR_TOP) misses timing, see $$reports/6_checks.rpt"; exit 1; }; \
+	grep -q '^Unrouted nets: 0$$' $$reports/6_checks.rpt \
+		|| { echo "pnr: $(PNR_TOP) has unrouted nets, see $$reports/6_checks.rpt"; exit 1; }; \
+	test -f $$reports/5_route_drc.rpt && ! grep -q 'violation type:' $$reports/5_route_drc.rpt \
+		|| { echo "pnr: $(PNR_TOP) has router DRC violations, see $$reports/5_route_drc.rpt"; exit 1; }; \
+	python3 -c 'import json, sys; sys.exit(json.load(open(sys.argv[1])).get("detailedroute__antenna__violating__nets") != 0)' \
+		$$logs/5_2_route.json || { echo "pnr: $(PNR_TOP) has antenna violations or no count of them, see $$logs/5_2_route.json"; exit 1; }; \
+	echo "pnr: $(PNR_TOP) at $(SIZE) size passes every check of $$reports/6_checks.rpt and the router"
 
 # Refuse a child without a finished layout or an abstract newer than it. A parent never lays
 # out its children.
@@ -581,24 +677,12 @@ pnr-block-check:
 # than the layout.
 pnr-abstract:
 	$(call check_pdk,pnr-abstract)
+	@test -n "$(PNR_TOP)" || { echo "pnr-abstract: PNR_TOP must name a unit"; exit 1; }
 	@test -n "$${FLOW_HOME:-}" || { echo "pnr-abstract: FLOW_HOME must point to the OpenROAD flow"; exit 1; }
 	@for child in $(PNR_BLOCKS); do \
 		$(MAKE) pnr-block-check PNR_CHILD=$$child || exit 1; \
 	done
-	@results=$(PNR_DIR)/$(call PNR_RESULTS,$(PNR_TOP)); reports=$(PNR_DIR)/$(call PNR_REPORTS,$(PNR_TOP)); \
-	logs=$(PNR_DIR)/$(call PNR_LOGS,$(PNR_TOP)); \
-	test -f $$results/6_final.odb -a -f $$reports/6_checks.rpt \
-		|| { echo "pnr-abstract: $(PNR_DIR) holds no finished layout of $(PNR_TOP)"; exit 1; }; \
-	test ! $$results/6_final.odb -nt $$reports/6_checks.rpt \
-		|| { echo "pnr-abstract: $$reports/6_checks.rpt is older than the layout, its final report did not finish"; exit 1; }; \
-	test $$(grep -c -E '^Worst (setup|hold) slack, (slow|fast) corner: [0-9.]+ ns$$' $$reports/6_checks.rpt) -eq 4 \
-		|| { echo "pnr-abstract: $(PNR_TOP) misses timing, see $$reports/6_checks.rpt"; exit 1; }; \
-	grep -q '^Unrouted nets: 0$$' $$reports/6_checks.rpt \
-		|| { echo "pnr-abstract: $(PNR_TOP) has unrouted nets, see $$reports/6_checks.rpt"; exit 1; }; \
-	test -f $$reports/5_route_drc.rpt && ! grep -q 'violation type:' $$reports/5_route_drc.rpt \
-		|| { echo "pnr-abstract: $(PNR_TOP) has router DRC violations, see $$reports/5_route_drc.rpt"; exit 1; }; \
-	python3 -c 'import json, sys; sys.exit(json.load(open(sys.argv[1])).get("detailedroute__antenna__violating__nets") != 0)' \
-		$$logs/5_2_route.json || { echo "pnr-abstract: $(PNR_TOP) has antenna violations or no count of them, see $$logs/5_2_route.json"; exit 1; }
+	@$(MAKE) pnr-check
 	@echo "pnr-abstract: abstract of $(PNR_TOP) at $(SIZE) size from $(PNR_DIR)"
 	@for corner in slow fast; do \
 		log=$(PNR_DIR)/abstract_$$corner.log; \
@@ -749,6 +833,7 @@ gl-layout:
 # Refuse a missing netlist, cell models or testbench, and a layout older than its RTL
 gl-layout-check:
 	$(call check_pdk,gl-layout)
+	@test -n "$(PNR_TOP)" || { echo "gl-layout: PNR_TOP must name a unit"; exit 1; }
 	@test -f dv/unit/$(GL_LAYOUT_UNIT)/tb.f || { echo "gl-layout: dv/unit/$(GL_LAYOUT_UNIT)/tb.f not found, set GL_LAYOUT_UNIT"; exit 1; }
 	@test -n "$(GL_LAYOUT_RTL_FILE)" || { echo "gl-layout: no RTL file under rtl defines $(PNR_TOP)"; exit 1; }
 	@test -f $(GL_LAYOUT_NETLIST) || { echo "gl-layout: $(GL_LAYOUT_NETLIST) not found, run make pnr PNR_TOP=$(PNR_TOP) SIZE=$(SIZE) or set PNR_BUILD"; exit 1; }

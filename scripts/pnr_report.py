@@ -227,10 +227,12 @@ def unfinished_row(work, unit, finished, result):
                     f"{seconds / 60:.0f} min in finished stages"]
 
 
-def layout_row(work, unit, size, command):
+def layout_row(work, unit, size, command, missing_ok=False):
     """Read one layout into a table row, finished or not."""
     if not work.is_dir():
-        raise ReportError(f"{work}: no work folder")
+        if not missing_ok:
+            raise ReportError(f"{work}: no work folder")
+        return False, [f"`{unit}`", size, "not run, no work folder", *["not reached"] * 10, f"`{command}`"]
     finished, stop = run_progress(work / "logs" / PLATFORM / unit / "base")
     if len(finished) < len(STAGE_LOGS):
         result, cells = unfinished_row(work, unit, finished, stop)
@@ -347,6 +349,9 @@ def main():
     parser.add_argument("--exclude", nargs="*", default=[], help="modules of the file list to leave out")
     parser.add_argument("--format", choices=FORMATS, default="md",
                         help="Markdown tables, or RST list tables for the sign-off document")
+    parser.add_argument("--require-pass", action="store_true",
+                        help="fail unless every layout passes and every module of --rtl sits in one; "
+                             "a layout without a work folder is then a row that fails")
     args = parser.parse_args()
     table = FORMATS[args.format]
     if not args.synth and not args.layouts:
@@ -368,14 +373,18 @@ def main():
             source = f"work folders in {folders.as_posix()}"
             rows = []
             passing = {}
+            failures = []
             for entry in args.layouts:
                 unit, size, folder, arguments = split_size(entry)
                 work = folders / folder
                 print(f"pnr report: layout of {unit} at {size} size from {work}", file=sys.stderr)
-                passed, row = layout_row(work, unit, size, f"make pnr PNR_TOP={unit}{arguments}")
+                passed, row = layout_row(work, unit, size, f"make pnr PNR_TOP={unit}{arguments}",
+                                         missing_ok=args.require_pass)
                 rows.append(row)
                 if passed:
                     passing[entry] = layout_modules(work, unit)
+                else:
+                    failures.append(f"layout {entry}: {row[2]}")
             header = ("Layout", "Size", "Result", "Cells", "Utilization",
                       "Setup slow (ns)", "Setup fast (ns)", "Hold slow (ns)", "Hold fast (ns)",
                       "Unrouted nets", "DRC", "Antenna nets", "Run time", "Command")
@@ -398,6 +407,14 @@ def main():
                     tick = "``" if args.format == "rst" else "`"
                     names = ", ".join(f"{tick}{entry}{tick}" for entry in holders) or "none"
                     print(f"- {tick}{module}{tick}: {names}")
+                    if not holders:
+                        failures.append(f"module {module}: in no passing layout")
+            if args.require_pass:
+                for failure in failures:
+                    print(f"pnr report: FAIL {failure}", file=sys.stderr)
+                if failures:
+                    return 1
+                print(f"pnr report: all {len(args.layouts)} layouts pass", file=sys.stderr)
     except ReportError as error:
         print(f"pnr report: {error}", file=sys.stderr)
         return 1

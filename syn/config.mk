@@ -1,7 +1,7 @@
 # OpenROAD flow setup for Bethel-RS on IHP SG13G2
 
-# Lay out the top by default, or one unit when DESIGN_NAME names it. The result folders carry
-# the unit name, because make pnr-report, pnr-abstract and gl-layout look for them there.
+# make pnr names the unit to lay out in DESIGN_NAME. The result folders carry the unit name,
+# because make pnr-report, pnr-abstract and gl-layout look for them there.
 export DESIGN_NAME ?= bth_top
 export DESIGN_NICKNAME = $(DESIGN_NAME)
 export PLATFORM = ihp-sg13g2
@@ -50,9 +50,9 @@ export PDN_TCL = $(BETHEL_ROOT)/syn/pdn.tcl
 # the same way at 87 violations on its right edge.
 export CORE_MARGIN = 18.5
 
-# These layouts were run with the platform margin before it was widened, and keep it until
-# they are laid out again
-ifneq ($(filter $(DESIGN_NAME),bth_regs bth_ctx bth_newt),)
+# The bth_newt layout was run with the platform margin before it was widened, and keeps it
+# until it is laid out again
+ifeq ($(DESIGN_NAME),bth_newt)
 export CORE_MARGIN = 17.5
 endif
 
