@@ -103,6 +103,10 @@ Units
      - one soft engine, with its clock gate, its pass count and the units
        from bth_sort to bth_sel
      - outputs, slot frees, hard decision requests
+   * - bth_soft_pass
+     - inside bth_soft, the enable and force-open term of the engine's clock
+       gate and the pass count, on the core clock
+     - gate enable, pass count and busy of the engine
    * - bth_soft_out
      - two instances, each leading one output of every engine to bth_dma a
        job at a time
@@ -470,8 +474,10 @@ Each engine is one bth_soft, placed by the generate loop ``g_soft[e]`` of
 bth_top as ``g_soft[e].u_soft``. It contains its own clock gate
 (``u_soft_gate``, fed by the core clock and forced open in test mode and in
 reset) and the units ``u_sort``, ``u_ctx_resume``, ``u_newt``, ``u_gmd`` and
-``u_sel`` on the gated clock ``soft_clk``. The soft queue, the pass counts,
-the verdict queues and the output arbiters are on the core clock.
+``u_sel`` on the gated clock ``soft_clk``. The gate enable and the pass count
+are in the leaf bth_soft_pass (``u_pass``), so bth_soft itself holds only
+instances and wiring. The soft queue, the pass counts, the verdict queues
+and the output arbiters are on the core clock.
 
 .. list-table::
    :header-rows: 1
@@ -521,10 +527,10 @@ returns to idle, whether it wrote an outcome, failed, was aborted or was
 dropped after an ok verdict, or when bth_ctx_resume sends the outcome of a
 RESUME that it ends itself. The count runs on the core clock, so it settles
 while the engine's clock is stopped, and it finds bth_sel's return to idle
-one cycle late from bth_sel's header ready. Assertions in bth_soft check that
-the count never goes below zero or above the 24 word store slots, and that
-it is zero whenever every unit is idle. bth_top shows the counts as
-``engine_passes[e]``.
+one cycle late from bth_sel's header ready. Assertions in bth_soft_pass
+check that the count never goes below zero or above the 24 word store
+slots, and that it is zero whenever every unit is idle. bth_top shows the
+counts as ``engine_passes[e]``.
 
 Pinning
 ~~~~~~~

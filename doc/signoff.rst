@@ -2175,7 +2175,7 @@ selection after the entry, gave the two-engine top 774,802 cells at
 soft queue misses by 0.297 ns at unit level, on the path from the pass count
 input ``i_passes`` (with the 4 ns input budget of ``syn/constraints.sdc``)
 through the engine choice to the read address of the payload RAM. In
-``bth_top`` that input comes from a flop of ``bth_soft``. The worst path of the release, at the read enable of the soft
+``bth_top`` that input comes from a flop of ``bth_soft_pass`` in ``bth_soft``. The worst path of the release, at the read enable of the soft
 queue's payload RAM, is gone, because the queue now reads a payload in the
 cycle after its choice. At two engines every context bank exists once per
 engine, which gives the 33 extra macros (design review, finding 25). No

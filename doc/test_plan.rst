@@ -2487,13 +2487,13 @@ are drawn with:
      - unit/ctx
      - killed
    * - M058
-     - ``bth_soft.sv`` 94
+     - ``bth_soft_pass.sv`` 39
      - outcome beat of bth_ctx_resume and bth_sel's slot free joined into
        one AND term of the engine's gate enable
      - top/top_soft_random
      - survived, waived
    * - M059
-     - ``bth_soft.sv`` 265
+     - ``bth_soft_pass.sv`` 70
      - pass count kept through reset
      - top/top_soft_random
      - killed
@@ -2564,6 +2564,12 @@ keeps every term of the single soft gate. M058 is waived by reason in
 take in every unit of the engine. The draw script's bth_regs draw was not
 added, because the only changed lines it offered were the elaboration check
 of the engine count.
+
+When the gate enable and the pass count moved from bth_soft into the leaf
+bth_soft_pass, M058 and M059 followed their lines into the new file, with
+the signals renamed to the leaf's ports. A run of the two rows with
+``scripts/mutants_run.py --ids``, ``--jobs 2`` and ``--opt=-O0`` passed in
+211 s, with M059 killed and M058 surviving under its waiver.
 
 Rows M060 and M061 were drawn from the lines that the mends of the queue
 unit's busy and of the selection's drain changed, each against the top-level

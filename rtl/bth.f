@@ -14,6 +14,7 @@ rtl/pkg/bth_gmd_pkg.sv
 -f rtl/newt/bth_newt.f
 -f rtl/gmd/bth_gmd.f
 -f rtl/sel/bth_sel.f
+rtl/top/bth_soft_pass.sv
 rtl/top/bth_soft.sv
 rtl/top/bth_soft_out.sv
 rtl/top/bth_top.sv

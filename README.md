@@ -327,8 +327,8 @@ the toggle ratio 18.0%.
 - `make synth TOP=bth_sort_queue ENGINES=2` misses 64 MHz by 0.297 ns, on
   the path from the pass count input `i_passes`, with the 4 ns input budget
   of the SDC, through the engine choice to the read address of the payload
-  RAM. In `bth_top` that input comes from a flop of `bth_soft`. The queue
-  at one engine has +4.156 ns.
+  RAM. In `bth_top` that input comes from a flop of `bth_soft_pass` in
+  `bth_soft`. The queue at one engine has +4.156 ns.
 - The two-engine build has no layout and no gate-level run. Its changed
   units (the soft queue, `bth_hdd`, `bth_ctx`, `bth_soft` and its arbiter)
   have not been laid out.
@@ -339,7 +339,7 @@ the toggle ratio 18.0%.
   design review adds (a beat offered to the output arbiter), because each
   engine's `bth_sel` counts its buffered output beats in its busy, which
   also holds the gate open. Removing the term leaves the test passing.
-- Mutant M058 of `bth_soft` survives and is waived by reason: it joins two
+- Mutant M058 of `bth_soft_pass` survives and is waived by reason: it joins two
   terms of the gate enable that the units' busy outputs also hold.
 - The soft queue's rules let a younger word of a queue start before an older
   word of the same queue, when the older one waits untaken in a busy engine's
