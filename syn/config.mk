@@ -50,12 +50,6 @@ export PDN_TCL = $(BETHEL_ROOT)/syn/pdn.tcl
 # the same way at 87 violations on its right edge.
 export CORE_MARGIN = 18.5
 
-# The bth_newt layout was run with the platform margin before it was widened, and keeps it
-# until it is laid out again
-ifeq ($(DESIGN_NAME),bth_newt)
-export CORE_MARGIN = 17.5
-endif
-
 export FASTROUTE_TCL = $(BETHEL_ROOT)/syn/fastroute.tcl
 
 # The soft queue's payload RAM is 12 macros of 703 by 75 um, which with their halos need a
