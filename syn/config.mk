@@ -121,9 +121,11 @@ export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks -exclude bottom
   -exclude left:0-220
 endif
 
-# bth_clock_gate is one clock-gating cell. A core sized by utilization would be narrower than
-# the power ring and the first TopMetal stripe, so it gets a fixed 100 um core.
-ifeq ($(DESIGN_NAME),bth_clock_gate)
+# bth_clock_gate is one clock-gating cell, and bth_soft_pass and bth_soft_out have under 100
+# cells each. A core sized by utilization would be narrower than the power ring and the first
+# TopMetal1 stripe, where the power grid of both small units stopped (PDN-0185), so each gets
+# a fixed 100 um core.
+ifneq ($(filter $(DESIGN_NAME),bth_clock_gate bth_soft_pass bth_soft_out),)
 export CORE_UTILIZATION =
 export DIE_AREA = 0 0 137 137
 export CORE_AREA = 18.5 18.5 118.5 118.5
