@@ -72,10 +72,11 @@ endif
 # 7 ns of logic after its 4 ns input budget, was repaired at global route from -0.638 ns to
 # +0.008 ns, and hold repair had put 4.8 ns of delay cells for the macro inputs' hold on the
 # shared part of that cone. The extracted parasitics after detailed route took the path to
-# -0.367 ns at the slow corner. Its repairs, and the hold repair's limit on setup, aim 0.5 ns
-# above zero. The second run, with the margin, passes.
+# -0.367 ns at the slow corner. Its repairs, and the hold repair's limit on setup, aimed 0.5 ns
+# above zero, and the second run passed. The run on commit 3e97e74 ended at -0.001 ns on the
+# same path, through five hold delay cells, so the margin is now 1.0 ns.
 ifeq ($(DESIGN_NAME),bth_sort_queue)
-export SETUP_SLACK_MARGIN = 0.5
+export SETUP_SLACK_MARGIN = 1.0
 endif
 
 # bth_gmd_bank holds its body sets in twelve macros of 784 by 119 um beside 9,125 cells and
