@@ -162,7 +162,7 @@ SRAM_SLOW_LIBS = $(wildcard $(SG13G2)/sg13g2_sram/lib/RM_IHPSG13_*_slow_1p08V_12
 help:
 	@echo "CI targets: lint test elab formal mutants coverage"
 	@echo "By hand:    mutant-eqy model-figures"
-	@echo "Sign-off:   synth synth-units synth-report pnr pnr-abstract pnr-report gl gl-layout"
+	@echo "Sign-off:   synth synth-units synth-report pnr pnr-check pnr-abstract pnr-report gl gl-layout"
 	@echo "One test:   test-<unit> (units: $(UNITS)), test-top TESTS='<test> ...', perf-hard, perf-soft, perf-resume, perf-capacity, perf-toggle"
 
 define check_python

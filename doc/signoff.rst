@@ -155,7 +155,11 @@ at one soft engine, ``make synth TOP=bth_top`` gave 473,871 cells, 53,231 flops,
 macros and 10,630,663 um^2 at +4.282 ns, in 856 s and 2.6 GB on a machine
 shared with four test runs. Its worst path there runs from a payload macro
 of the selection's queue in ``bth_sel`` to a register of its correction
-unit (``head_z2_r`` of ``bth_sel_fix``).
+unit (``head_z2_r`` of ``bth_sel_fix``). On commit daac830, which moved the
+soft engine's gate enable and pass count into ``bth_soft_pass``, plain
+``make synth`` gave 474,113 cells, 53,231 flops, 48 macros and
+10,626,949 um^2 at +3.913 ns, in 38 minutes on a machine shared with two
+layouts, with its worst path again from a queue macro of ``bth_sel``.
 
 The worst path of ``bth_top`` ends at the read enable (``B_MEN``) of the soft
 queue's payload RAM. The worst path of ``bth_hdd`` alone runs from its record
@@ -516,17 +520,36 @@ that ``SIZE=reduced`` passes them.
 Layout
 ------
 
-``make pnr PNR_TOP=<unit>`` takes one unit, or one submodule of a unit,
-through the OpenROAD flow from ``syn/config.mk`` and ``syn/constraints.sdc``,
-with its work folder in ``build/pnr/<unit>``. Add ``SIZE=reduced`` for the
-reduced size, and set the flow's ``NUM_CORES`` on the same command line to
-give it more threads. Every unit is its own design, with its ports on the die
-edge and the same budgets on every port (4.0 ns maximum input and output
-delay, 0.5 ns minimum input delay and 0.3 ns minimum output delay). After the
-final report the flow runs ``syn/final_checks.tcl``, which writes the worst
-setup and hold slack of the slow and fast corners and the count of unrouted
-signal nets. ``bth_top`` as a whole is synthesized and timed by
-``make synth`` and not laid out.
+Plain ``make pnr`` lays out the block unit by unit, because ``bth_top`` has
+474,113 cells in synthesis. It takes the 31 layouts of ``PNR_LAYOUTS`` in the
+Makefile through the OpenROAD flow from ``syn/config.mk`` and
+``syn/constraints.sdc``, two at a time (``PNR_JOBS``) with the cores shared out
+between them (``PNR_CORES``). Each layout has its work folder in
+``build/pnr/<unit>``, or ``build/pnr/<unit>-reduced`` at the reduced size, and
+its output in ``pnr.log`` there. A child that a parent takes as a block is laid
+out and abstracted before the parent starts. After the last layout,
+``make pnr`` runs ``make pnr-report`` and fails unless every layout passes and
+every module of ``rtl/bth.f`` other than ``bth_top`` and ``bth_soft`` sits in a
+passing layout. These two join units. ``bth_soft`` holds only instances and
+wiring, and ``bth_top`` holds besides these only the OR of the unit busy flags
+and the force term of its clock gate. A layout of the set is kept on a second
+``make pnr`` when it passes and is newer than every file of ``rtl`` and
+``syn``, and any other is removed and run again.
+
+``make pnr PNR_TOP=<unit>`` takes one unit, or one submodule of a unit. Add
+``SIZE=reduced`` for the reduced size, and set the flow's ``NUM_CORES`` on the
+same command line to give it more threads. Every unit is its own design, with
+its ports on the die edge and the same budgets on every port (4.0 ns maximum
+input and output delay, 0.5 ns minimum input delay and 0.3 ns minimum output
+delay). After the final report the flow runs ``syn/final_checks.tcl``, which
+writes the worst setup and hold slack of the slow and fast corners and the
+count of unrouted signal nets, and ``make pnr-check`` then fails the run when
+the layout misses.
+
+A flat layout of the whole block, which plain ``make pnr`` ran until commit
+0419c63, stopped in global route on that commit after 7.4 hours with
+congestion (GRT-0116). The global router's table gave a total overflow of
+99,568 while 17.68% of the routing resource of the die was in use.
 
 A layout passes when every signal net is routed, the detailed router leaves
 no violation, no net has an antenna violation, and setup and hold slack are
@@ -544,8 +567,7 @@ platform. None of them relaxes the clock, a port budget or a check.
 
    * - Setting
      - Reason
-   * - Core margin of 18.5 um instead of 17.5 um, except for ``bth_regs``,
-       ``bth_ctx`` and ``bth_newt``
+   * - Core margin of 18.5 um instead of 17.5 um
      - At 17.5 um the outer power ring ends 1 um inside the die edge, and
        depending on how the core width rounds to the 0.48 um site grid, the
        Metal3 pads of its via stacks came within 0.395 um of the 0.72 um
@@ -554,8 +576,7 @@ platform. None of them relaxes the clock, a port budget or a check.
        0.21 um) from the fourth to the twentieth iteration and was stopped
        in the 21st. 18.5 um leaves at least 1.4 um. The first ``bth_cmdq``
        run of this release stalled the same way at 87 violations on its
-       right edge. Both pass with 18.5 um. The three units keep 17.5 um
-       because their passing layouts were run with it.
+       right edge. Both pass with 18.5 um.
    * - Metal5 stripes over the SRAM macros (``syn/pdn.tcl``)
      - The macro supply rails are on Metal4, and the platform's grid has no
        stripes to join them to TopMetal1.
@@ -625,16 +646,19 @@ platform. None of them relaxes the clock, a port budget or a check.
        global route left those paths at +0.005 ns, and the extracted
        parasitics after detailed route took them to -0.073 ns at the slow
        corner.
-   * - Setup repairs of ``bth_sort_queue`` aim 0.5 ns above zero
+   * - Setup repairs of ``bth_sort_queue`` aim 1.0 ns above zero
        (``SETUP_SLACK_MARGIN``)
      - In its first run the read enable of the twelve payload macros, which
        ``i_sort_ready`` reaches after its 4.0 ns input budget, was repaired at
        global route from -0.638 ns to +0.008 ns, and the extracted parasitics
        after detailed route took the path to -0.367 ns at the slow corner. The
        margin also bounds the setup slack that the hold repair may use up. The
-       second run, with the margin, passes, and its worst setup path at the
-       slow corner runs from ``i_word_slot[1]`` into a payload macro through
-       hold delay cells.
+       second run, with a margin of 0.5 ns, passed, and its worst setup path
+       at the slow corner ran from ``i_word_slot[1]`` into a payload macro
+       through hold delay cells. The run on commit 3e97e74, after the RTL of
+       the unit changed, ended at -0.001 ns at the slow corner on the path from
+       ``i_sort_ready`` to a payload macro, through five hold delay cells, so
+       the margin is now 1.0 ns.
    * - Signals of ``bth_gmd_bank`` routed up to TopMetal1, with TopMetal1
        parasitics taken from the technology LEF (``syn/layer_rc.tcl``)
      - It holds its body sets in twelve SRAM macros, over which global route
@@ -665,10 +689,12 @@ platform. None of them relaxes the clock, a port budget or a check.
        shorts. Its earlier run also had a gap of only 0.385 um at its right
        edge under the 17.5 um margin. The reduced layout with the padding
        passes, and no full-size run has used it.
-   * - A fixed core of 100 by 100 um for ``bth_clock_gate``
-       (``DIE_AREA``, ``CORE_AREA``)
-     - A core sized by utilization for its single cell is narrower than the
-       power ring.
+   * - A fixed core of 100 by 100 um for ``bth_clock_gate``,
+       ``bth_soft_pass`` and ``bth_soft_out`` (``DIE_AREA``, ``CORE_AREA``)
+     - A core sized by utilization for their few cells is narrower than the
+       power ring and a TopMetal1 stripe. The first runs of ``bth_soft_pass``
+       and ``bth_soft_out`` stopped in the power grid (PDN-0185), with 48.96
+       and 47.52 um of width for 40 um of TopMetal1 stripes.
    * - A fixed core of 2,921.5 by 1,791.5 um, fixed block positions and a
        60 um halo for ``bth_dma`` (``DIE_AREA``, ``CORE_AREA``,
        ``BTH_BLOCK_PLACEMENT``, ``MACRO_PLACE_HALO``)
@@ -754,23 +780,36 @@ gives the figures of each layout with the commit of its run and its
 Layouts of this release
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Every run below used the current RTL of its unit, and each row holds the
-figures that ``make pnr-report`` printed from the run's work folder. The Commit
-column gives the commit that the run was made on or, where that was not
-recorded and the cell says row added, the commit that added the row to this
-document. The work folders are not kept after their figures are recorded
-here, so ``make pnr-report`` and ``make gl-layout`` need a layout run again
-first. A passing row stays as long as the RTL of its unit does not change.
+Every run below used the current RTL and flow settings of its unit, and each
+row holds the figures that ``make pnr-report`` printed from the run's work
+folder. The Commit column gives the commit that the run was made on or, where
+that was not recorded and the cell says row added, the commit that added the
+row to this document. The work folders are not kept after their figures are
+recorded here, so ``make pnr-report`` and ``make gl-layout`` need a layout run
+again first. A passing row stays as long as neither the netlist of its unit
+nor a flow setting that applies to it changes.
 
-Every run used four threads (three for ``bth_regs``, ``bth_ctx`` and
-``bth_newt``), with at most two runs at a time. The runs on commit cc2ed7c had
-the resizer's buffer limit of 20% for the hold repairs, and synthesis still had
-``SYNTH_MEMORY_MAX_BITS`` at 8192, which commit 927f545 removed. Every other
-run used the settings above.
+The rows of commits 0419c63, 3096e35, 3e97e74 and 8ed22f8 were run for this
+change, because the RTL of their units changed, the units are new, or
+``bth_gmd`` needs their work folders (the tail and the body). The runs of the tail and
+the body started on commit 0419c63, and the later commits changed no file
+that they read. For every earlier row, ``make synth TOP=<unit>`` (with
+``SIZE=reduced`` where the row is reduced) was run at the row's commit and at
+commit 0419c63 with the Makefile of 0419c63, and the netlists are the same. The
+one exception is ``bth_dma_rd``, whose netlist lists 11 constant assignments of
+output ports in another order. The flow variables of ``syn/config.mk`` were
+also expanded for each unit at both commits, and no setting or hook that acts
+on the unit changed. Where the Commit column says row added, the run itself was
+made on an earlier commit that was not recorded. Synthesis in the flow was not
+compared, and neither were the OpenROAD flow and the PDK, which are not in the
+repository.
+
+Every run used four threads, with at most two runs at a time. Every run with
+a recorded commit used the settings above. For the five rows marked row added,
+only the settings at the commit that added the row are known.
 
 .. list-table::
    :header-rows: 1
-
    * - Layout
      - Size
      - Result
@@ -789,48 +828,33 @@ run used the settings above.
    * - ``bth_regs``
      - full
      - pass
-     - 10,237
-     - 46.6%
-     - +1.641
-     - +6.392
-     - +0.509
-     - +0.196
-     - 0 of 10,438
+     - 10,031
+     - 47.6%
+     - +2.683
+     - +6.615
+     - +0.395
+     - +0.194
+     - 0 of 10,225
      - 0
      - 0
-     - 59 min
-     - cc2ed7c
+     - 28 min
+     - 3e97e74
      - ``make pnr PNR_TOP=bth_regs``
    * - ``bth_ctx``
      - full
      - pass
-     - 22,674
-     - 39.5%
-     - +2.244
-     - +5.772
-     - +0.531
-     - +0.159
-     - 0 of 22,803
+     - 23,650
+     - 39.7%
+     - +1.866
+     - +5.173
+     - +0.534
+     - +0.157
+     - 0 of 23,781
      - 0
      - 0
-     - 80 min
-     - cc2ed7c
+     - 61 min
+     - 3096e35
      - ``make pnr PNR_TOP=bth_ctx``
-   * - ``bth_newt``
-     - reduced
-     - pass
-     - 29,209
-     - 39.4%
-     - +3.452
-     - +5.762
-     - +0.389
-     - +0.163
-     - 0 of 29,805
-     - 0
-     - 0
-     - 97 min
-     - cc2ed7c
-     - ``make pnr PNR_TOP=bth_newt SIZE=reduced``
    * - ``bth_cmdq``
      - full
      - pass
@@ -849,17 +873,17 @@ run used the settings above.
    * - ``bth_hdd``
      - reduced
      - pass
-     - 48,162
-     - 25.0%
-     - +0.491
-     - +4.620
-     - +0.538
-     - +0.162
-     - 0 of 48,663
+     - 48,030
+     - 25.4%
+     - +0.583
+     - +4.656
+     - +0.478
+     - +0.139
+     - 0 of 48,491
      - 0
      - 0
-     - 111 min
-     - 83feb8e, row added
+     - 154 min
+     - 3096e35
      - ``make pnr PNR_TOP=bth_hdd SIZE=reduced``
    * - ``bth_clock_gate``
      - full
@@ -1044,17 +1068,17 @@ run used the settings above.
    * - ``bth_sort_queue``
      - full
      - pass
-     - 11,916
-     - 22.5%
-     - +0.408
-     - +6.466
-     - +0.527
-     - +0.150
-     - 0 of 12,709
+     - 10,860
+     - 22.6%
+     - +0.496
+     - +5.658
+     - +0.622
+     - +0.190
+     - 0 of 11,674
      - 0
      - 0
-     - 48 min
-     - 0781ce8
+     - 30 min
+     - 8ed22f8
      - ``make pnr PNR_TOP=bth_sort_queue``
    * - ``bth_ctx_resume``
      - full
@@ -1068,8 +1092,8 @@ run used the settings above.
      - 0 of 39,245
      - 0
      - 0
-     - 128 min
-     - 0781ce8
+     - 114 min
+     - 3096e35
      - ``make pnr PNR_TOP=bth_ctx_resume``
    * - ``bth_gmd_script``
      - full
@@ -1113,8 +1137,8 @@ run used the settings above.
      - 0 of 39,440
      - 0
      - 0
-     - 127 min
-     - aa69d9f
+     - 106 min
+     - 0419c63
      - ``make pnr PNR_TOP=bth_gmd_tail SIZE=reduced``
    * - ``bth_gmd_bank``
      - reduced
@@ -1143,8 +1167,8 @@ run used the settings above.
      - 0 of 63,138
      - 0
      - 0
-     - 94 min
-     - 8051788
+     - 197 min
+     - 0419c63
      - ``make pnr PNR_TOP=bth_gmd_body SIZE=reduced``
    * - ``bth_sel``
      - reduced
@@ -1206,9 +1230,43 @@ run used the settings above.
      - 58 min
      - 96b1bad
      - ``make pnr PNR_TOP=bth_sel_fix SIZE=reduced``
+   * - ``bth_soft_pass``
+     - full
+     - pass
+     - 104
+     - 12.7%
+     - +6.260
+     - +6.900
+     - +0.422
+     - +0.195
+     - 0 of 127
+     - 0
+     - 0
+     - 1 min
+     - 3e97e74
+     - ``make pnr PNR_TOP=bth_soft_pass``
+   * - ``bth_soft_out``
+     - full
+     - pass
+     - 33
+     - 4.6%
+     - +6.705
+     - +7.080
+     - +0.465
+     - +0.354
+     - 0 of 109
+     - 0
+     - 0
+     - 1 min
+     - 3e97e74
+     - ``make pnr PNR_TOP=bth_soft_out``
 
-Twenty-eight layouts of this table pass. The runs that came before them, and
-those that have not passed, are listed under Earlier runs. The three reduced
+The 29 layouts of this table pass. Plain ``make pnr`` also runs ``bth_newt``
+and ``bth_gmd`` at the reduced size, which have no row here, so it fails.
+The runs that came before them, and those that have not passed, are listed
+under Earlier runs. The tail, body and ``bth_ctx_resume`` layouts of this
+change gave the same cell counts and slacks as their earlier runs on commits
+aa69d9f, 8051788 and 0781ce8. The three reduced
 children of ``bth_sel`` passed first on commit ae8c782 and again on commit
 bc6f95d, with the same figures, and were run a third time on commit 96b1bad,
 whose RTL of these units is the same, because ``bth_sel`` needs their work
@@ -1228,8 +1286,8 @@ folder was kept.
 - ``bth_clock_gate``: ``bth_clock_gate``
 - ``bth_fifo``: ``bth_cmdq``, ``bth_hdd:reduced``, ``bth_dma_rd``, ``bth_dma_pack``, ``bth_enc``, ``bth_syn``, ``bth_dma``, ``bth_sel:reduced``
 - ``bth_ws_reader``: ``bth_hdd:reduced``, ``bth_sel:reduced``
-- ``bth_ram_sp_macro``: ``bth_ctx``, ``bth_newt:reduced``, ``bth_sel_summary``, ``bth_ctx_resume``, ``bth_sel:reduced``, ``bth_gmd_bank:reduced``, ``bth_gmd_body:reduced``
-- ``bth_ram_sp``: ``bth_newt:reduced``, ``bth_sel_summary``, ``bth_ctx_resume``, ``bth_sel:reduced``, ``bth_gmd_bank:reduced``, ``bth_gmd_body:reduced``
+- ``bth_ram_sp_macro``: ``bth_ctx``, ``bth_sel_summary``, ``bth_ctx_resume``, ``bth_sel:reduced``, ``bth_gmd_bank:reduced``, ``bth_gmd_body:reduced``
+- ``bth_ram_sp``: ``bth_sel_summary``, ``bth_ctx_resume``, ``bth_sel:reduced``, ``bth_gmd_bank:reduced``, ``bth_gmd_body:reduced``
 - ``bth_ram_sp_masked``: ``bth_ctx``
 - ``bth_ram_tp_macro``: ``bth_sort_queue``
 - ``bth_ram_tp``: ``bth_sort_queue``, ``bth_sel:reduced``
@@ -1265,7 +1323,7 @@ folder was kept.
 - ``bth_hdd``: ``bth_hdd:reduced``
 - ``bth_sort``: ``bth_sort``
 - ``bth_sort_queue``: ``bth_sort_queue``
-- ``bth_newt``: ``bth_newt:reduced``
+- ``bth_newt``: none
 - ``bth_gmd_ctrl``: ``bth_gmd_ctrl``, ``bth_gmd_tail:reduced``
 - ``bth_gmd_tail``: ``bth_gmd_tail:reduced``
 - ``bth_gmd_script``: ``bth_gmd_script``
@@ -1278,9 +1336,14 @@ folder was kept.
 - ``bth_sel_choose``: ``bth_sel_choose``, ``bth_sel_choose:reduced``
 - ``bth_sel_fix``: ``bth_sel_fix:reduced``
 - ``bth_sel``: ``bth_sel:reduced``
+- ``bth_soft_pass``: ``bth_soft_pass``
+- ``bth_soft_out``: ``bth_soft_out``
 
-``bth_gmd`` is the one module marked none. It takes the body and the tail as
-blocks, and its run has not been made (see Hierarchical layouts).
+``bth_gmd`` and ``bth_newt`` are the two modules marked none. The run of
+``bth_gmd`` failed (see Hierarchical layouts), and the passing run of
+``bth_newt`` on commit cc2ed7c had flow settings that have changed since (see
+Earlier runs). ``bth_top`` and ``bth_soft``, which join units, are left out of
+the list.
 
 Hierarchical layouts
 ~~~~~~~~~~~~~~~~~~~~
@@ -1678,25 +1741,46 @@ because the nets between the steps and the row registers had only the
 channels beside the blocks. Flat, the same nets route over the step logic,
 and global route finished with no overflow.
 
-``bth_gmd`` has not been run. It needs the work folders of the tail and the
-body on one machine, and the reduced tail layout, whose folder was lost,
-must be run again first (127 minutes on four threads). The run of
-``bth_gmd`` itself, with 87,128 cells in synthesis of which the blocks hold
-78,850, did not fit in the time left after the body had passed.
+``make pnr PNR_TOP=bth_gmd SIZE=reduced`` was run on commit 3096e35 with the
+tail and body layouts of commit 0419c63 and their abstracts, and it failed in
+clock tree synthesis. Two faults stand in its way, and neither is mended yet.
+
+- Setup. After detailed placement, with ideal clocks, the worst setup slack
+  was -3.834 ns, from ``i_tail_ready`` through the tail to its ``o_done``
+  and on through the glue to ``i_start`` of the body. The path takes the
+  4.0 ns input budget, 4.110 ns inside the tail, 1.9 ns of glue and
+  buffering, and 7.458 ns of setup time in the body's model plus its 1.198 ns
+  clock tree. Each child meets the port budgets on its own, but a path that
+  passes through one child combinationally into another is longer than one
+  cycle. ``make synth`` of the whole block, which times the path from its
+  true start in ``bth_sel``, has +3.913 ns of worst setup slack. A mend would
+  be in the RTL, a register between the tail's end and the body's start,
+  which changes the cycle at which a pass's body starts.
+- Hold. The glue's 2,353 flops are spread over the die of 4,100.5 by
+  2,450.5 um, and their clock net has an average sink wire length of
+  3,371 um. After the clock tree was built, 2,383 endpoints had hold
+  violations, the worst -3.758 ns at the header register (``o_hdr``), whose
+  inputs come from the ports with the 0.5 ns minimum input delay. Hold repair
+  inserted 7,913 buffers, reached the buffer limit at -0.693 ns and stopped
+  the run (RSZ-0060). A smaller die for the glue, or blocks that stand
+  closer to their ports, would shorten the tree. No run has tried either.
+
+So ``bth_gmd`` has no passing layout. Its two children pass on their own,
+the pass control is part of the tail's layout, and the script has a passing
+layout at full size only (see Modules and their layouts).
 
 Earlier runs
 ~~~~~~~~~~~~
 
 The runs below came before the layouts of this release or have not passed, and
 they are not counted in the list of modules above. Most were made before some
-of the settings above, and three of them on earlier RTL. In the RTL column,
-unchanged since means that the unit's RTL has not changed since the run.
+of the settings above, and some on earlier RTL. In the RTL column, unchanged
+since means that the unit's RTL has not changed since the run.
 ``make pnr-report`` does not print these runs, because it reads only the
 layouts of ``PNR_LAYOUTS``. Their work folders were lost.
 
 .. list-table::
    :header-rows: 1
-
    * - Unit
      - Size
      - RTL
@@ -1989,6 +2073,54 @@ layouts of ``PNR_LAYOUTS``. Their work folders were lost.
      - +0.200 (clock tree, both corners)
      - 27 min
      - ``make pnr PNR_TOP=bth_sel SIZE=reduced``
+   * - ``bth_newt``
+     - reduced
+     - unchanged since, flow settings changed
+     - pass
+     - +3.452 / +5.762
+     - +0.389 / +0.163
+     - 97 min
+     - ``make pnr PNR_TOP=bth_newt SIZE=reduced``
+   * - ``bth_ctx``
+     - full
+     - before the soft engine work
+     - pass
+     - +2.244 / +5.772
+     - +0.531 / +0.159
+     - 80 min
+     - ``make pnr PNR_TOP=bth_ctx``
+   * - ``bth_gmd``
+     - reduced
+     - unchanged since
+     - failed in clock tree synthesis (RSZ-0060), -3.834 ns setup slack after placement
+     - not reached
+     - not reached
+     - 10 min
+     - ``make pnr PNR_TOP=bth_gmd SIZE=reduced``
+   * - ``bth_regs``
+     - full
+     - before the soft engine work
+     - pass
+     - +1.641 / +6.392
+     - +0.509 / +0.196
+     - 59 min
+     - ``make pnr PNR_TOP=bth_regs``
+   * - ``bth_sort_queue``
+     - full
+     - unchanged since
+     - miss: setup, -0.001 ns on commit 3e97e74 with a setup margin of 0.5 ns
+     - -0.001 / +5.966
+     - +0.612 / +0.186
+     - 28 min
+     - ``make pnr PNR_TOP=bth_sort_queue``
+   * - ``bth_hdd``
+     - reduced
+     - before the soft engine work
+     - pass
+     - +0.491 / +4.620
+     - +0.538 / +0.162
+     - 111 min
+     - ``make pnr PNR_TOP=bth_hdd SIZE=reduced``
 
 The first ten runs used two threads each on a machine shared by up to six
 layout runs, a ``.ci/run`` and gate-level builds. Most of their time was in

@@ -115,7 +115,8 @@ lint` and `make elab` always check both engine counts.
 | `make mutants`, `make mutant-eqy` | mutant table with its eqy proofs, the proofs alone | `make mutants` only |
 | `make coverage` | line, branch and cover point report | yes |
 | `make model-figures` | figures of the reference and algorithm models that the documents quote (the attempt search, hard decisions with check symbols held back, and the soft decision on BPSK channel words of RS(255,223) at five Es/N0 points), about two minutes on two cores | no |
-| `make synth`, `make pnr`, `make gl` | synthesis, layout and gate-level runs | no |
+| `make synth`, `make gl` | synthesis and gate-level runs of the whole block | no |
+| `make pnr`, `make pnr PNR_TOP=<unit>` | every layout of `PNR_LAYOUTS`, unit by unit (see Layout), or one layout | no |
 | `make gl-layout PNR_TOP=<unit>` | the unit's own test on the final netlist of its layout | no |
 | `make synth-report`, `make pnr-report` | tables of the synthesis figures and of the layouts of `PNR_LAYOUTS`, from the work folders in `build/` | no |
 
@@ -150,10 +151,10 @@ plan, section Unit and test-plan figures, gives the budgets of the units.
 | Resume equal to a fresh decode of the combined word | every RESUME | every RESUME of the RESUME tests | `make test` |
 | Codewords equal to reedsolo, punctured subsets as configured | every job | 24 ENCODE jobs of random profiles | `make test-top TESTS=top_encode` |
 | Coding gain, frame error rate | no figure given | RS(255,223) on BPSK at 4.2, 4.5, 4.8, 5.1 and 5.4 dB: hard path 0.861, 0.563, 0.219, 0.064, 0.007; policy 1 with `ACCEPT` at 0x1FFF 0.841, 0.529, 0.174, 0.039, 0.002; soft decision alone 0.912, 0.665, 0.263, 0.062, 0.005 | `make model-figures` |
-| Clock of IHP SG13G2 | 64 MHz, no negative setup slack | +2.303 ns worst setup slack at the slow corner, before placement, on the release RTL (the read enable of the soft queue's payload RAM). Every passing layout has positive setup slack at both corners (see Layout) | `make synth` |
-| Layout, every net routed, no router DRC, no negative setup or hold slack at both corners | every unit or the whole block | met by 28 layouts of this release, which hold 53 of the 54 modules below `bth_top`. Missed by `bth_gmd`, whose layout has not been run (see Layout) | `make pnr` |
+| Clock of IHP SG13G2 | 64 MHz, no negative setup slack | +3.913 ns worst setup slack at the slow corner, before placement, on commit daac830 (from a queue RAM of `bth_sel`), and +2.303 ns on the release RTL. Every passing layout has positive setup slack at both corners (see Layout) | `make synth` |
+| Layout, every net routed, no router DRC, no negative setup or hold slack at both corners | every unit or the whole block, through `make pnr` | missed. `make pnr` lays out the block unit by unit in 31 layouts, and 29 of them pass on the current RTL and settings. `bth_gmd` failed in clock tree synthesis with -3.834 ns of setup slack after placement and hold repair stopped at its buffer limit, and `bth_newt` has not been run since its settings changed (see Layout) | `make pnr` |
 | Area | no figure given | 10,638,742 um^2 in synthesis, 474,709 cells, 53,349 flops and 48 SRAM macros on the release RTL, against 10,956,608 um^2, 538,030 cells, 63,853 flops and 36 macros before the soft queue kept its payload in RAM (commit 3fea2d0) | `make synth` |
-| Netlist passes one top-level test and leaves reset from X with every control output known | both | both, on the netlist of the current RTL at one soft engine (473,871 cells, `make synth` on commit b6c719f, `make gl` on commit 8ef6d47, whose RTL is the same): `top_smoke` and three reset and Q-Channel tests pass, and every control output is known and at its reset value from the first reset edge. The release RTL passed the same runs (Sign-off document) | `make gl` |
+| Netlist passes one top-level test and leaves reset from X with every control output known | both | both, on the netlist of commit b6c719f at one soft engine (473,871 cells, `make synth` on commit b6c719f, `make gl` on commit 8ef6d47, whose RTL is the same): `top_smoke` and three reset and Q-Channel tests pass, and every control output is known and at its reset value from the first reset edge. The RTL since moved the gate enable and pass count of `bth_soft` into the leaf `bth_soft_pass`. A Yosys equivalence check of the old and new `bth_soft` with the units as black boxes, which is not in the repository, proved every output equal, and `make gl` has not run on the new netlist. The release RTL passed the same runs (Sign-off document) | `make gl` |
 | Line and branch coverage, test plan cover points | >= 90% each, every point | 99.2% of lines (3,777 of 3,806), 99.3% of branches (1,501 of 1,511), 38 of 38 points | `make coverage` |
 | Mutants, 30 one-line faults | every mutant killed or proved equivalent, at most 2 waived | 50 rows, 25 control and 25 datapath. 48 killed, M010 and M011 proved equivalent by eqy, none waived | `make mutants` |
 | Proofs (order, ownership, Q-Channel, pass bound, field tables) | each proved | 5 of 5 pass. The pass bound is proved unbounded by abc pdr at d-1 = 4, 8 steps and 11 cycles | `make formal` |
@@ -161,39 +162,71 @@ plan, section Unit and test-plan figures, gives the budgets of the units.
 
 ## Layout
 
-Each unit, or a submodule of a large unit, is laid out as its own design
-with the OpenROAD flow (`make pnr PNR_TOP=<unit>`, with `SIZE=reduced` for
-the reduced size), and `bth_top` as a whole is synthesized and timed by
-`make synth` and not laid out. A unit above 40,000 cells is laid out with its
-large children as hard blocks, except `bth_gmd_body`, whose reduced layout of
-49,661 cells in synthesis is flat. `make pnr-report` prints the table of the
-layouts of `PNR_LAYOUTS` from their work folders in `build/`, and for every
-module of `rtl/bth.f` the passing layouts that contain it. Set `PNR_LAYOUTS`
-to the layouts whose work folders you have. The layout table of the Sign-off
-document in `doc/`, section Layouts of this release, gives the figures, commit
-and `make pnr` command of every run. That document also gives the flow
-settings with their reasons, the hierarchical layouts, the earlier runs, the
-synthesis of every unit and the gate-level runs.
+`bth_top` has 474,113 cells in synthesis, far past the 40,000 cells up to
+which the requirements ask for a whole layout, so the block is laid out unit
+by unit. A flat layout of the whole block, which plain `make pnr` ran until
+commit 0419c63, stopped in global route with congestion (GRT-0116) after 7.4
+hours. Plain `make pnr` now runs the 31 layouts of `PNR_LAYOUTS` in the
+Makefile through the OpenROAD flow, all from one configuration
+(`syn/config.mk`) and one SDC (`syn/constraints.sdc`). Each layout has its
+ports on the die edge with the port budgets of the SDC. A unit still past
+40,000 cells is laid out at the reduced size, with its largest children as
+hard blocks from their own layouts, or both (`bth_dma` takes blocks at full
+size, `bth_sel` and `bth_gmd` at the reduced size). The Sign-off document in `doc/`, section Layout, gives the flow
+settings with their reasons, the modules of each layout and the hierarchical
+floorplans.
 
-Twenty-eight layouts of that table pass, and 53 of the 54 modules of
-`rtl/bth.f` below `bth_top` in the release RTL (commit e09bd8a) sit inside
-one of them. Fifteen of these are laid
-out at the reduced size only: `bth_hdd` with its five submodules
-(`bth_ws_reader`, `bth_hdd_resume`, `bth_hdd_bm`, `bth_hdd_chien` and
-`bth_hdd_out`), `bth_newt`, `bth_gmd_tail`, `bth_gmd_body`,
+`make pnr` runs two layouts at a time (`PNR_JOBS`), with the cores shared
+out between them (`PNR_CORES`), the longest first, and writes the abstract
+of a child before the parent that takes it as a block starts. A layout
+passes when every signal net is routed, the detailed router leaves no
+violation and no antenna violation, and setup and hold slack are positive at
+the slow and fast corners. After a failed layout `make pnr` goes on with
+every layout that does not need it. It then prints the table of
+`make pnr-report` and fails unless every layout passes and every module of
+`rtl/bth.f` sits in a passing layout. The two exceptions are `bth_top` and
+`bth_soft`, which join units. `bth_soft` holds only instances and wiring,
+and `bth_top` holds besides these only the OR of the unit busy flags and the
+force term of its clock gate, which `make synth` times with the whole block.
+The output of each layout goes to `build/pnr/<unit>[-reduced]/pnr.log`. A
+second `make pnr` keeps every passing layout that is newer than every file
+of `rtl/` and `syn/`, and runs the others again. The recorded run times of
+the 30 layouts other than `bth_gmd`, which has no finished run, add up to
+about 26 hours of flow on four threads, or about 13 hours at two at a time.
+
+`make pnr PNR_TOP=<unit>`, with `SIZE=reduced` for the reduced size, runs
+one layout and fails when it misses. A parent needs the layouts and
+abstracts of its children first (`make pnr-abstract PNR_TOP=<child>`).
+`make pnr-report` prints the table of the layouts of `PNR_LAYOUTS` from
+their work folders in `build/`, and for every module of `rtl/bth.f` the
+passing layouts that contain it.
+
+Plain `make pnr` does not pass yet, and it has not been run from start to
+end in one go. The Sign-off document, section Layouts of this release, gives
+each of the 31 layouts with its figures and commit. Of these, 29 pass on the
+current RTL and flow settings. The layouts of `bth_gmd_tail`,
+`bth_gmd_body`, `bth_ctx_resume`, `bth_ctx`, `bth_hdd`, `bth_sort_queue`,
+`bth_regs`, `bth_soft_pass` and `bth_soft_out` were run for this change on
+commits 0419c63 to 8ed22f8. The other 20 were run earlier, and their
+netlists from `make synth` and the flow settings that act on them are the
+same today. Two layouts do not pass:
+
+- `bth_gmd` at the reduced size failed in clock tree synthesis (see Known
+  issues).
+- `bth_newt` at the reduced size passed on commit cc2ed7c, before the hold
+  repair got its higher buffer limit and before its core margin was made
+  that of every other unit, so that pass does not count, and it has not been
+  run again.
+
+So 54 of the 56 modules of `rtl/bth.f` other than `bth_top` and `bth_soft`
+sit in a passing layout, and `bth_gmd` and `bth_newt` do not. Fourteen of
+the 54 are laid out at the reduced size only: `bth_hdd` with its five
+submodules (`bth_ws_reader`, `bth_hdd_resume`, `bth_hdd_bm`,
+`bth_hdd_chien` and `bth_hdd_out`), `bth_gmd_tail`, `bth_gmd_body`,
 `bth_gmd_body_step`, `bth_gmd_bank`, `bth_sel`, `bth_sel_score`,
-`bth_sel_fix` and `bth_gf_inv`. The other module, `bth_gmd`, has no passing
-layout, because its run has not been made. The Sign-off document, sections
-Modules and their layouts and Hierarchical layouts, gives the list and the
-state of the runs. The soft engine work after the release changed
-`bth_sort_queue`, `bth_hdd`, `bth_hdd_out`, `bth_ctx`, `bth_ctx_store`,
-`bth_ctx_resume` and `bth_regs`, and added `bth_soft` and `bth_soft_out`.
-None of these has been laid out since. The mends of the queue unit's busy
-and of the selection's drain changed `bth_cmdq_status` and `bth_sel`, and
-the layouts of `bth_cmdq` and of `bth_sel` with its three children were run
-again on commit 96b1bad and pass (Sign-off document). `make gl-layout` of
-`bth_cmdq` passes on its new netlist. `make synth` and `make gl` of the
-whole block pass on the mended RTL at one soft engine.
+`bth_sel_fix` and `bth_gf_inv`. `make synth` passes on commit daac830, whose
+RTL is the current one (474,113 cells, +3.913 ns worst setup slack at
+the slow corner).
 
 ## Two soft engines
 
@@ -261,20 +294,27 @@ the toggle ratio 18.0%.
   `bth_sel` drops on the verdict. Its tag is freed at the status write and
   can be reissued during that pass, so verdicts reach `bth_sel` through a
   queue in pass order rather than a table by tag.
-- The layout is not complete. See Layout for the module without a passing
-  layout.
-- `bth_gmd` has no layout. It takes the reduced body and tail as blocks, so
-  it needs their work folders on one machine, and both must be laid out
-  again first, because their folders were lost (127 and 95 minutes on four
-  threads each, side by side on a machine with nothing else running). A run
-  of the two side by side on commit e09bd8a was stopped after 100 minutes in
-  detailed route, because other builds loaded the machine (load average
-  about 25 on 8 cores) and `bth_gmd` could no longer have followed in time.
+- `make pnr` fails. `bth_gmd` at the reduced size, with its body and tail
+  as blocks, failed in clock tree synthesis on commit 3096e35. After
+  placement its worst setup slack was -3.834 ns, on a path from the port
+  `i_tail_ready` through the tail's `o_done` into the body's `i_start`,
+  because each child spends its own share of the cycle behind the 4.0 ns
+  port budget. A register between the tail's end and the body's start would
+  mend it. After the clock tree was built, the glue flops spread over the
+  die of 4,100.5 by 2,450.5 um had 2,383 hold violations, the worst
+  -3.758 ns, and hold repair stopped at its buffer limit after 7,913
+  buffers at -0.693 ns. This was the first run of `bth_gmd`, and no second
+  has been made.
+- `bth_newt` has no layout on the current flow settings. Its run of commit
+  cc2ed7c passed with the hold repair's buffer limit of 20% and a core
+  margin of 17.5 um, and it must run again (97 minutes on that run).
 - The work folders of the layouts are not kept, so `make pnr-report` cannot
   print their rows and `make gl-layout` cannot run on their netlists until
-  they are run again. A parent with blocks needs the work folders of its
-  children, so the layouts of a parent and its children must run on one
-  machine without a loss between them.
+  they are run again. Plain `make pnr` lays out every child before its
+  parent, so one run of it holds every folder that a parent needs.
+- A flat layout of the whole block stopped in global route with congestion
+  (GRT-0116) after 7.4 hours on commit 0419c63, when it was what plain
+  `make pnr` ran. `make pnr PNR_TOP=bth_top` still runs it.
 - No foundry DRC deck and no LVS have been run on the merged GDS of any
   layout. The DRC figure of a layout is the detailed router's own count, and
   KLayout only merges the GDS. Timing is checked at the slow and fast corners
@@ -286,12 +326,6 @@ the toggle ratio 18.0%.
   iterations in every unit. A track script (`MAKE_TRACKS`) with the LEF
   pitches is a candidate fix, and every layout would have to be run again
   with it.
-- The layouts of `bth_regs`, `bth_ctx` and `bth_newt` use the platform's
-  core margin of 17.5 um, with which they were run, and every other unit
-  18.5 um. At 17.5 um the Metal3 pads of the power ring's via stacks can
-  come within 0.395 um of a Metal3 pin on the die edge, depending on how the
-  core width rounds to the site grid, which stalled detailed route of
-  `bth_dma_pack` and of the first `bth_cmdq` run.
 - A claim held behind its context's status write stops only its own queue,
   and it is picked again under strict priority. While higher-priority queues
   keep the accept stage busy, a held RESUME can therefore find its context
