@@ -2121,6 +2121,14 @@ layouts of ``PNR_LAYOUTS``. Their work folders were lost.
      - +0.538 / +0.162
      - 111 min
      - ``make pnr PNR_TOP=bth_hdd SIZE=reduced``
+   * - ``bth_sort_queue``
+     - full
+     - before the soft engine work
+     - pass
+     - +0.408 / +6.466
+     - +0.527 / +0.150
+     - 48 min
+     - ``make pnr PNR_TOP=bth_sort_queue``
 
 The first ten runs used two threads each on a machine shared by up to six
 layout runs, a ``.ci/run`` and gate-level builds. Most of their time was in

@@ -92,9 +92,9 @@ and `mutants` side by side and `make coverage` once the test stage has ended.
 Each stage writes its log to `build/ci/<stage>.log`, and the run ends with
 the start, time and result of every stage. A failure in any stage fails the
 run. On this machine, with nothing else running, a clean clone of commit
-139f3ff with an empty HOME passed in 1,013 s with 180 tests (venv 13 s,
-and from 13 s on lint 490 s, test 986 s, elab 676 s, formal 999 s and
-mutants 435 s side by side, then coverage 3 s). The
+e74534e with an empty HOME passed in 993 s with 179 tests and one known
+failing (venv 17 s, and from 17 s on lint 501 s, test 968 s, elab 685 s,
+formal 924 s and mutants 448 s side by side, then coverage 4 s). The
 test plan, section Running the tests, describes the schedule. You can also
 run one part on its own, as below. Pass `PYTHON=<python>` to use another
 environment with the same packages.
@@ -158,7 +158,7 @@ plan, section Unit and test-plan figures, gives the budgets of the units.
 | Line and branch coverage, test plan cover points | >= 90% each, every point | 99.2% of lines (3,777 of 3,806), 99.3% of branches (1,501 of 1,511), 38 of 38 points | `make coverage` |
 | Mutants, 30 one-line faults | every mutant killed or proved equivalent, at most 2 waived | 50 rows, 25 control and 25 datapath. 48 killed, M010 and M011 proved equivalent by eqy, none waived | `make mutants` |
 | Proofs (order, ownership, Q-Channel, pass bound, field tables) | each proved | 5 of 5 pass. The pass bound is proved unbounded by abc pdr at d-1 = 4, 8 steps and 11 cycles | `make formal` |
-| CI run time once every unit runs at the top level | about half an hour | 1,013 s on a clean clone of commit 139f3ff with an empty HOME, 180 tests passed (`top_short_codes` known failing), with the machine to itself. There, lint took 490 s, test 986 s, elab 676 s, formal 999 s and mutants 435 s side by side, with 56 rows killed, M010 and M011 proved equivalent and M058 waived, and coverage gave 99.5% of lines and 99.4% of branches, with a toggle ratio of 18.0%. Earlier, 579 s on a clean clone of commit ed5a853, 104 tests passed, on a machine shared with `make gl`. Earlier, 654 s for commit 43344fa with the machine to itself, 99 tests (661 s for commit 0017e0b, whose RTL and testbench are the same) | `.ci/run` |
+| CI run time once every unit runs at the top level | about half an hour | 993 s on a clean clone of commit e74534e with an empty HOME, 179 tests passed and `top_short_codes` known failing, with the machine to itself (lint 501 s, test 968 s, elab 685 s, formal 924 s and mutants 448 s side by side, 56 rows killed, coverage 99.5% of lines and 99.4% of branches). Earlier, 1,013 s on a clean clone of commit 139f3ff with an empty HOME, 180 tests passed (`top_short_codes` known failing), with the machine to itself. There, lint took 490 s, test 986 s, elab 676 s, formal 999 s and mutants 435 s side by side, with 56 rows killed, M010 and M011 proved equivalent and M058 waived, and coverage gave 99.5% of lines and 99.4% of branches, with a toggle ratio of 18.0%. Earlier, 579 s on a clean clone of commit ed5a853, 104 tests passed, on a machine shared with `make gl`. Earlier, 654 s for commit 43344fa with the machine to itself, 99 tests (661 s for commit 0017e0b, whose RTL and testbench are the same) | `.ci/run` |
 
 ## Layout
 
