@@ -791,9 +791,9 @@ nor a flow setting that applies to it changes.
 
 The rows of commits 0419c63, 3096e35, 3e97e74 and 8ed22f8 were run for this
 change, because the RTL of their units changed, the units are new, or
-``bth_gmd`` needs their work folders (the tail and the body). The runs of the tail and
-the body started on commit 0419c63, and the later commits changed no file
-that they read. For every earlier row, ``make synth TOP=<unit>`` (with
+``bth_gmd`` needs their work folders (the tail and the body). The runs of the
+tail and the body started on commit 0419c63, and the later commits changed no
+file that they read. For every earlier row, ``make synth TOP=<unit>`` (with
 ``SIZE=reduced`` where the row is reduced) was run at the row's commit and at
 commit 0419c63 with the Makefile of 0419c63, and the netlists are the same. The
 one exception is ``bth_dma_rd``, whose netlist lists 11 constant assignments of
@@ -1759,8 +1759,8 @@ clock tree synthesis. Two faults stand in its way, and neither is mended yet.
 - Hold. The glue's 2,353 flops are spread over the die of 4,100.5 by
   2,450.5 um, and their clock net has an average sink wire length of
   3,371 um. After the clock tree was built, 2,383 endpoints had hold
-  violations, the worst -3.758 ns at the header register (``o_hdr``), whose
-  inputs come from the ports with the 0.5 ns minimum input delay. Hold repair
+  violations, the worst -3.758 ns at the header register (``o_hdr``). The
+  start points of these paths were not traced. Hold repair
   inserted 7,913 buffers, reached the buffer limit at -0.693 ns and stopped
   the run (RSZ-0060). A smaller die for the glue, or blocks that stand
   closer to their ports, would shorten the tree. No run has tried either.
